@@ -1,9 +1,8 @@
-// Register block: the APB3 slave with the global, PTP clock, timestamp FIFO and port registers,
-// interrupts and error injection, around the counter bank and the table access engines. Address,
+// Register block: the APB3 slave with the global, PTP clock and port registers, interrupts and
+// error injection, around the counter bank, the table access engines and the read path. Address,
 // direction and write data are registered in the setup phase, so every decision in the access
 // phase comes from flops. Writes complete in their first access cycle unless their group holds
-// them, and reads pass a two-stage mux (within a block, then across blocks) to complete after two
-// wait states, with any read side effect in the completing cycle.
+// them. Reads complete after ApbReadWait wait states, with any read side effect in that cycle.
 module mts_csr
   import mts_pkg::*;
   import mts_lookup_pkg::*;
@@ -144,10 +143,6 @@ module mts_csr
 );
 
   localparam logic [MaxPorts-1:0] PortsPresent = MaxPorts'((1 << NUM_PORTS) - 1);
-  localparam logic [3:0] Kind = BUF_LANES > 1 ? 4'd1 : 4'd0;
-  localparam logic [31:0] VariantValue = {
-    Kind, 4'b0, 8'(QUEUE_DEPTH), 4'b0, 4'(CELL_WORDS), 4'(BUF_LANES), 4'(NUM_PORTS)
-  };
   localparam logic [23:0] PcpIdentity = 24'hFA_C688;
   localparam logic [CellW:0] QuotaReset = (CellW + 1)'(NumCells);
 
@@ -161,7 +156,8 @@ module mts_csr
   logic hold;
   logic refuse;
   logic wr_en;
-  logic rd_sample;
+  logic rd_start;
+  logic rd_combine;
   logic rd_done;
   logic [1:0] rd_phase;
 
@@ -180,14 +176,15 @@ module mts_csr
 
   assign access = psel && penable;
 
-  // Read pipeline: sample, cross-block select, complete
+  // Read sequence: start, combine the groups, complete
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_phase <= '0;
-    else if (rd_sample) rd_phase <= 2'd1;
+    else if (rd_start) rd_phase <= 2'd1;
     else if (rd_phase != '0) rd_phase <= rd_phase == 2'(ApbReadWait) ? 2'd0 : rd_phase + 1'b1;
   end
 
-  assign rd_sample = access && !write && rd_phase == '0 && !hold;
+  assign rd_start = access && !write && rd_phase == '0 && !hold;
+  assign rd_combine = rd_phase == 2'(ApbReadWait - 1);
   assign rd_done = rd_phase == 2'(ApbReadWait);
   assign wr_en = access && write && !hold;
   assign pready = wr_en || rd_done;
@@ -198,22 +195,15 @@ module mts_csr
 
   logic global_hit;
   logic ptp_hit;
-  logic ts_hit;
   logic port_hit;
   logic [7:0] offset;
   logic [PortW-1:0] port;
-  logic [8:0] ts_rel;
-  logic [4:0] ts_offset;
 
   assign offset = addr[7:0];
   assign port = addr[10:8];
   assign global_hit = addr[15:8] == BaseGlobal[15:8];
   assign ptp_hit = addr[15:8] == BasePtp[15:8];
   assign port_hit = addr[15:11] == BasePort[15:11] && 32'(port) < NUM_PORTS;
-  assign ts_rel = addr[8:0] - BaseTs[8:0];
-  assign ts_hit = addr[15:11] == '0 && addr[10:8] inside {3'd5, 3'd6}
-      && 32'(ts_rel[8:6]) < NUM_PORTS;
-  assign ts_offset = ts_rel[4:0];
 
   // ---------------------------------------------------------------------------------------------
   // PTP commands: the write waits PtpCmdLatency cycles and acts on the time of its last one
@@ -275,8 +265,12 @@ module mts_csr
   // Tables and counters
 
   logic table_hold;
-  logic [31:0] table_data;
-  logic [31:0] counter_data;
+  logic [31:0] fdb_data;
+  logic [31:0] stream_data;
+  logic [31:0] gcl_data;
+  logic [31:0] port_count_data;
+  logic [31:0] queue_drop_data;
+  logic [31:0] global_count_data;
   logic evt_fdb_done;
   logic evt_stream_done;
   logic evt_gcl_refused;
@@ -291,9 +285,10 @@ module mts_csr
       .wr_en              (wr_en),
       .addr               (addr),
       .wdata              (wdata),
-      .rd_sample          (rd_sample),
       .rd_done            (rd_done),
-      .rd_data            (table_data),
+      .fdb_data           (fdb_data),
+      .stream_data        (stream_data),
+      .gcl_data           (gcl_data),
       .hold               (table_hold),
       .refuse             (refuse),
       .core_ready         (core_ready),
@@ -350,10 +345,11 @@ module mts_csr
       .evt_tmr_clock       (evt_tmr_clock),
       .evt_tmr_gcl         (evt_tmr_gcl),
       .evt_tmr_gate        (evt_tmr_gate),
-      .rd_sample           (rd_sample),
       .rd_done             (rd_done),
       .rd_addr             (addr),
-      .rd_data             (counter_data)
+      .port_count_data     (port_count_data),
+      .queue_drop_data     (queue_drop_data),
+      .global_count_data   (global_count_data)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -483,85 +479,32 @@ module mts_csr
   // ---------------------------------------------------------------------------------------------
   // Error injection
 
-  logic ecc_arm;
-  ram_e ecc_ram;
-  logic ecc_double;
-  logic [2:0] ecc_bit;
-  logic [1:0] ecc_lane;
-  logic tmr_arm;
-  tmr_target_e tmr_target;
-  logic [1:0] tmr_copy;
-  logic [PortW-1:0] tmr_port;
-  logic [6:0] tmr_bit;
-  logic ecc_taken;
-  logic tmr_taken;
+  logic [31:0] inj_ecc_value;
+  logic [31:0] inj_tmr_value;
 
-  always_comb begin
-    ecc_taken = 1'b1;
-    for (int ram = 0; ram < int'(NumRams); ram++) begin
-      if (ecc_ram == ram_e'(ram)) ecc_taken = inj_ecc_done[ram];
-    end
-  end
-
-  // A missing copy, port or RAM takes nothing and disarms at once
-  always_comb begin
-    unique case (tmr_target)
-      TmrTargetGcl: tmr_taken = tmr_copy == 2'd3 || tmr_inj_gcl_done;
-      default: tmr_taken = 1'b1;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_arm    <= 1'b0;
-      ecc_ram    <= RamBuffer;
-      ecc_double <= 1'b0;
-      ecc_bit    <= '0;
-      ecc_lane   <= '0;
-      tmr_arm    <= 1'b0;
-      tmr_target <= TmrTargetPtp;
-      tmr_copy   <= '0;
-      tmr_port   <= '0;
-      tmr_bit    <= '0;
-    end else begin
-      if (ecc_arm && ecc_taken) ecc_arm <= 1'b0;
-      if (tmr_arm && tmr_taken) tmr_arm <= 1'b0;
-      if (wr_en && global_hit && offset == RegInjEcc) begin
-        ecc_arm    <= wdata[31];
-        ecc_ram    <= ram_e'(wdata[2:0]);
-        ecc_double <= wdata[4];
-        ecc_bit    <= wdata[10:8];
-        ecc_lane   <= wdata[13:12];
-      end
-      if (wr_en && global_hit && offset == RegInjTmr) begin
-        tmr_arm    <= wdata[31];
-        tmr_target <= tmr_target_e'(wdata[1:0]);
-        tmr_copy   <= wdata[5:4];
-        tmr_port   <= wdata[10:8];
-        tmr_bit    <= wdata[22:16];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int ram = 0; ram < int'(NumRams); ram++) begin
-      inj_ecc_req[ram] = ecc_arm && ecc_ram == ram_e'(ram);
-    end
-    for (int index = 0; index < int'(NUM_PORTS); index++) begin
-      tmr_inj_gate_valid[index] = tmr_arm && tmr_target == TmrTargetGate && tmr_copy != 2'd3
-          && tmr_port == PortW'(index);
-    end
-  end
-
-  assign inj_ecc_double = ecc_double;
-  assign inj_ecc_bit = ecc_bit;
-  assign inj_ecc_lane = ecc_lane;
-  assign tmr_inj_clock_valid = tmr_arm && tmr_target inside {TmrTargetPtp, TmrTargetResidence}
-      && tmr_copy != 2'd3;
-  assign tmr_inj_clock = tmr_target == TmrTargetResidence;
-  assign tmr_inj_gcl_req = tmr_arm && tmr_target == TmrTargetGcl && tmr_copy != 2'd3;
-  assign tmr_inj_copy = tmr_copy;
-  assign tmr_inj_bit = tmr_bit;
+  mts_csr_inject #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_inject (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ecc_write          (wr_en && global_hit && offset == RegInjEcc),
+      .tmr_write          (wr_en && global_hit && offset == RegInjTmr),
+      .wdata              (wdata),
+      .ecc_value          (inj_ecc_value),
+      .tmr_value          (inj_tmr_value),
+      .inj_ecc_req        (inj_ecc_req),
+      .inj_ecc_double     (inj_ecc_double),
+      .inj_ecc_bit        (inj_ecc_bit),
+      .inj_ecc_lane       (inj_ecc_lane),
+      .inj_ecc_done       (inj_ecc_done),
+      .tmr_inj_clock_valid(tmr_inj_clock_valid),
+      .tmr_inj_clock      (tmr_inj_clock),
+      .tmr_inj_gate_valid (tmr_inj_gate_valid),
+      .tmr_inj_gcl_req    (tmr_inj_gcl_req),
+      .tmr_inj_gcl_done   (tmr_inj_gcl_done),
+      .tmr_inj_copy       (tmr_inj_copy),
+      .tmr_inj_bit        (tmr_inj_bit)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Port configuration
@@ -637,130 +580,66 @@ module mts_csr
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Timestamp FIFOs: the head of the addressed FIFO is sampled, and only an entry that was
-  // sampled is popped, so a push between the sample and the pop is never lost
+  // Read path
 
-  logic ts_sampled;
-
-  assign ts_sel_port = ts_rel[8:6];
-  assign ts_sel_tx = ts_rel[5];
-  assign ts_pop = rd_done && ts_hit && ts_offset == RegTsResNs && ts_sampled;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ts_sampled <= 1'b0;
-    else if (rd_sample) ts_sampled <= ts_hit && ts_count != '0;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Read: own registers, then the blocks combined
-
-  logic [31:0] global_word;
-  logic [31:0] ptp_word;
-  logic [31:0] port_word;
-  logic [31:0] ts_word;
-  logic [31:0] own_data;
-
-  always_comb begin
-    global_word = '0;
-    unique case (offset)
-      RegId: global_word = IdValue;
-      RegVersion: global_word = {VersionMajor, VersionMinor};
-      RegVariant: global_word = VariantValue;
-      RegCtrl: global_word = {31'b0, scrub_enable};
-      RegStatus: global_word = {30'b0, flush_active, core_ready};
-      RegFreeCells: global_word = 32'(free_cells);
-      RegIntStatus: global_word = 32'(int_status);
-      RegIntMask: global_word = 32'(int_mask);
-      RegTsOverflow: global_word = {16'b0, ts_overflow};
-      RegInjEcc:
-      global_word = {ecc_arm, 17'b0, ecc_lane, 1'b0, ecc_bit, 3'b0, ecc_double, 1'b0, ecc_ram};
-      RegInjTmr:
-      global_word = {tmr_arm, 8'b0, tmr_bit, 5'b0, tmr_port, 2'b0, tmr_copy, 2'b0, tmr_target};
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    ptp_word = '0;
-    unique case (offset)
-      RegIncNs: ptp_word = increment[63:32];
-      RegIncFrac: ptp_word = increment[31:0];
-      RegSetNsHi: ptp_word = set_ns_reg[63:32];
-      RegSetNsLo: ptp_word = set_ns_reg[31:0];
-      RegSetFrac: ptp_word = set_frac_reg;
-      RegAddNsHi: ptp_word = add_ns_reg[63:32];
-      RegAddNsLo: ptp_word = add_ns_reg[31:0];
-      RegAddFrac: ptp_word = add_frac_reg;
-      RegSnapNsHi: ptp_word = snap_ns[63:32];
-      RegSnapNsLo: ptp_word = snap_ns[31:0];
-      RegSnapFrac: ptp_word = snap_frac;
-      RegResNsHi: ptp_word = snap_res_ns[63:32];
-      RegResNsLo: ptp_word = snap_res_ns[31:0];
-      RegResFrac: ptp_word = snap_res_frac;
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    port_word = '0;
-    for (int index = 0; index < int'(NUM_PORTS); index++) begin
-      if (port == PortW'(index)) begin
-        unique case (offset)
-          RegPortCtrl: begin
-            port_word = {
-              4'b0, default_vid[index], 9'b0, default_tc[index], 3'b0, port_enable[index]
-            };
-          end
-          RegPortPcpMap: port_word = {8'b0, pcp_map[index]};
-          RegPortDefaultMask: port_word = 32'(default_mask[index]);
-          RegPortQuota: port_word = 32'(quota[index]);
-          RegPortRxLatency: port_word = rx_latency[index];
-          RegPortTxLatency: port_word = tx_latency[index];
-          RegPortGuard: port_word = 32'(guard[index]);
-          RegPortStatus:
-          port_word = {5'b0, cells_used[index], 14'b0, tx_ready[index], rx_ready[index]};
-          default: begin
-            for (int tc = 0; tc < int'(NumTc); tc++) begin
-              if (offset == RegPortQueueLimit + 8'(4 * tc)) port_word = 32'(queue_limit[index][tc]);
-              if (offset == RegPortQueueLevel + 8'(4 * tc)) port_word = 32'(queue_level[index][tc]);
-            end
-          end
-        endcase
-      end
-    end
-  end
-
-  always_comb begin
-    ts_word = '0;
-    if (ts_count != '0) begin
-      unique case (ts_offset)
-        RegTsInfo: ts_word = {1'b1, 11'b0, ts_head.msg_type, ts_head.seq_id};
-        RegTsNsHi: ts_word = ts_head.stamp.ns[63:32];
-        RegTsNsLo: ts_word = ts_head.stamp.ns[31:0];
-        RegTsFrac: ts_word = {ts_head.stamp.frac, ts_head_res[StampFracW-1:0]};
-        RegTsResNs: ts_word = ts_head_res[ResStampW-1:StampFracW];
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) own_data <= '0;
-    else if (rd_sample) begin
-      own_data <= '0;
-      if (global_hit) own_data <= global_word;
-      if (ptp_hit) own_data <= ptp_word;
-      if (port_hit) own_data <= port_word;
-      if (ts_hit) own_data <= ts_word;
-    end
-  end
-
-  // Every block returns zero outside its own addresses, so the blocks combine by OR
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) prdata <= '0;
-    else if (rd_phase == 2'd1) prdata <= own_data | table_data | counter_data;
-    else if (rd_done) prdata <= '0;
-  end
+  mts_csr_read #(
+      .NUM_PORTS  (NUM_PORTS),
+      .BUF_LANES  (BUF_LANES),
+      .CELL_WORDS (CELL_WORDS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_read (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_start         (rd_start),
+      .rd_combine       (rd_combine),
+      .rd_done          (rd_done),
+      .addr             (addr),
+      .prdata           (prdata),
+      .fdb_data         (fdb_data),
+      .stream_data      (stream_data),
+      .gcl_data         (gcl_data),
+      .port_count_data  (port_count_data),
+      .queue_drop_data  (queue_drop_data),
+      .global_count_data(global_count_data),
+      .core_ready       (core_ready),
+      .flush_active     (flush_active),
+      .free_cells       (free_cells),
+      .scrub_enable     (scrub_enable),
+      .int_status       (int_status),
+      .int_mask         (int_mask),
+      .ts_overflow      (ts_overflow),
+      .inj_ecc_value    (inj_ecc_value),
+      .inj_tmr_value    (inj_tmr_value),
+      .increment        (increment),
+      .set_ns_reg       (set_ns_reg),
+      .set_frac_reg     (set_frac_reg),
+      .add_ns_reg       (add_ns_reg),
+      .add_frac_reg     (add_frac_reg),
+      .snap_ns          (snap_ns),
+      .snap_frac        (snap_frac),
+      .snap_res_ns      (snap_res_ns),
+      .snap_res_frac    (snap_res_frac),
+      .port_enable      (port_enable),
+      .default_tc       (default_tc),
+      .default_vid      (default_vid),
+      .pcp_map          (pcp_map),
+      .default_mask     (default_mask),
+      .quota            (quota),
+      .rx_latency       (rx_latency),
+      .tx_latency       (tx_latency),
+      .guard            (guard),
+      .queue_limit      (queue_limit),
+      .rx_ready         (rx_ready),
+      .tx_ready         (tx_ready),
+      .cells_used       (cells_used),
+      .queue_level      (queue_level),
+      .ts_pop           (ts_pop),
+      .ts_sel_tx        (ts_sel_tx),
+      .ts_sel_port      (ts_sel_port),
+      .ts_head          (ts_head),
+      .ts_head_res      (ts_head_res),
+      .ts_count         (ts_count)
+  );
 
 `ifndef SYNTHESIS
   // APB protocol
@@ -792,24 +671,20 @@ module mts_csr
   else $error("pslverr without a completing write");
 
   a_read_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_sample |=> !pready ##1 pready)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_start |=> !pready ##1 pready)
   else $error("read did not complete after its wait states");
 
   a_table_waits_init :
   assert property (@(posedge clk) disable iff (!rst_n)
       pready && !core_ready |-> !(addr[15:8] inside {BaseFdb[15:8], BaseStream[15:8]}
       || addr[15:11] == BaseGcl[15:11]) || $past(
-      rd_sample, 2
+      rd_start, 2
   ))
   else $error("table access completed during the init sequence");
 
   a_ts_pop_sampled :
   assert property (@(posedge clk) disable iff (!rst_n) ts_pop |-> ts_count != '0)
   else $error("timestamp FIFO popped while empty");
-
-  a_inj_ecc_one_ram :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inj_ecc_req))
-  else $error("error injection requested from two RAMs");
 `endif
 
 endmodule

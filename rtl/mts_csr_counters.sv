@@ -40,11 +40,12 @@ module mts_csr_counters
     input logic               evt_tmr_gcl,
     input logic               evt_tmr_gate  [NUM_PORTS],
 
-    // Read port: address sampled with rd_sample, data one cycle later, side effect with rd_done
-    input  logic        rd_sample,
+    // Read port: group words one cycle after the address, side effect with rd_done
     input  logic        rd_done,
     input  logic [15:0] rd_addr,
-    output logic [31:0] rd_data
+    output logic [31:0] port_count_data,
+    output logic [31:0] queue_drop_data,
+    output logic [31:0] global_count_data
 );
 
   localparam int unsigned FlushPortW = QueueCntW + $clog2(NumTc) + 1;
@@ -350,20 +351,19 @@ module mts_csr_counters
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_data       <= '0;
-      sampled_hi    <= '0;
-      sampled_carry <= 1'b0;
-      capture_hi    <= '0;
+      port_count_data   <= '0;
+      queue_drop_data   <= '0;
+      global_count_data <= '0;
+      sampled_hi        <= '0;
+      sampled_carry     <= 1'b0;
+      capture_hi        <= '0;
     end else begin
-      if (rd_sample) begin
-        rd_data <= '0;
-        if (hit_port) rd_data <= port_word;
-        if (hit_queue) rd_data <= queue_word;
-        if (hit_global) rd_data <= global_word;
-        sampled_hi    <= sampled_hi_next;
-        sampled_carry <= sampled_carry_next;
-      end
-      capture_hi <= sampled_hi + 32'(sampled_carry);
+      port_count_data   <= hit_port ? port_word : '0;
+      queue_drop_data   <= hit_queue ? queue_word : '0;
+      global_count_data <= hit_global ? global_word : '0;
+      sampled_hi        <= sampled_hi_next;
+      sampled_carry     <= sampled_carry_next;
+      capture_hi        <= sampled_hi + 32'(sampled_carry);
     end
   end
 

@@ -23,9 +23,10 @@ module mts_csr_tables
     input  logic        wr_en,
     input  logic [15:0] addr,
     input  logic [31:0] wdata,
-    input  logic        rd_sample,
     input  logic        rd_done,
-    output logic [31:0] rd_data,
+    output logic [31:0] fdb_data,
+    output logic [31:0] stream_data,
+    output logic [31:0] gcl_data,
     output logic        hold,
     output logic        refuse,
     input  logic        core_ready,
@@ -595,12 +596,14 @@ module mts_csr_tables
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rd_data <= '0;
-    else if (rd_sample) begin
-      rd_data <= '0;
-      if (fdb_hit) rd_data <= fdb_word;
-      if (stream_hit) rd_data <= stream_word;
-      if (gcl_hit) rd_data <= gcl_word;
+    if (!rst_n) begin
+      fdb_data    <= '0;
+      stream_data <= '0;
+      gcl_data    <= '0;
+    end else begin
+      fdb_data    <= fdb_hit ? fdb_word : '0;
+      stream_data <= stream_hit ? stream_word : '0;
+      gcl_data    <= gcl_hit ? gcl_word : '0;
     end
   end
 

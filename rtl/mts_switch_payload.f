@@ -13,6 +13,8 @@ mts_cell_mgr.sv
 mts_crc32.sv
 mts_csr.sv
 mts_csr_counters.sv
+mts_csr_inject.sv
+mts_csr_read.sv
 mts_csr_tables.sv
 mts_ecc_ram_1r1w.sv
 mts_ecc_ram_sp.sv
