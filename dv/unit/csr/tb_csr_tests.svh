@@ -436,6 +436,28 @@ task automatic test_init();
     core_ready <= 1'b0;
     @(posedge clk);
   end
+
+  // A read that waits returns the values of the cycle in which its wait ends, not those of an
+  // earlier or a later cycle (OPER_CYCLE of port 1 is 0x200 in the status pattern)
+  for (int shown = 0; shown < 2; shown++) begin
+    status_pattern <= !shown;
+    fork
+      begin
+        repeat (40) @(posedge clk);
+        core_ready <= 1'b1;
+        status_pattern <= 1'(shown);
+        @(posedge clk);
+        status_pattern <= !shown;
+      end
+      apb.read(16'h2138, data);
+    join
+    check(data === (shown ? 32'h200 : 32'h0), $sformatf(
+          "read waiting for init returned %08x, pattern in its start cycle %0d", data, shown));
+    core_ready <= 1'b0;
+    status_pattern <= 1'b0;
+    @(posedge clk);
+  end
+
   core_ready <= 1'b1;
   @(posedge clk);
   apb.expect_read(16'h014, 32'h1, "STATUS after init");
