@@ -94,8 +94,12 @@ Registers
 The register port is an APB3 slave on the core clock with a 16-bit byte address and 32-bit data.
 Registers are word aligned and ``paddr[1:0]`` is ignored. A write completes in its first access
 cycle and a read after ``APB_READ_WAIT`` wait states, except where a section below says that an
-access waits (PTP commands, and the FDB, stream table and gate control list groups). A side effect
-of a read (a FIFO pop, a high word capture) happens in the cycle in which ``pready`` is high.
+access waits (PTP commands, and the FDB, stream table and gate control list groups). A read
+returns the values that the registers hold in the cycle in which it starts, and completes
+``APB_READ_WAIT`` cycles after that cycle. It starts in its first access cycle, or, if the access
+waits (a table read during the init sequence, for example), in the first cycle in which the reason
+for the wait is gone. A side effect of a read (a FIFO pop, a high word capture) happens in the
+cycle in which ``pready`` is high.
 
 Addresses that are not listed, fields that are not listed and the registers of ports at or above
 ``NUM_PORTS`` read as zero and ignore writes, without an error. ``pslverr`` is raised only for the
