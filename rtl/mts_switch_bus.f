@@ -9,7 +9,10 @@ mts_admission.sv
 mts_buffer.sv
 mts_cdc_event.sv
 mts_cdc_fifo.sv
+mts_cell_flush.sv
 mts_cell_mgr.sv
+mts_cell_pool.sv
+mts_cell_release.sv
 mts_crc32.sv
 mts_csr.sv
 mts_csr_counters.sv

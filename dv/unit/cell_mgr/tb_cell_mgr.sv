@@ -139,9 +139,14 @@ module tb_cell_mgr;
   int longest_wait;
 
   // Cells given back in the last few cycles still count against the quota in the unit,
-  // because its counter drops at the splice, a few cycles after the release is taken
+  // because its counter drops at the splice, which follows the release pipeline and may wait
+  // in the splice queue behind other chains
+  localparam int ReturnWindow = 40;
   int returned_cycle[Ports];
   int returned_cells[Ports];
+
+  // Directed phases drive the ports themselves while the random traffic is off
+  bit directed;
 
 
   task automatic clear_model();
@@ -172,14 +177,15 @@ module tb_cell_mgr;
     int total;
     total = 0;
     for (int port = 0; port < int'(Ports); port++)
-    if (cycle - returned_cycle[port] <= 12) total += returned_cells[port];
+    if (cycle - returned_cycle[port] <= ReturnWindow) total += returned_cells[port];
     return total;
   endfunction
 
   task automatic free_frame(int key);
     foreach (frames[key].cells[index]) owned[frames[key].cells[index]] = 0;
     held[frames[key].port] -= frames[key].cells.size();
-    if (cycle - returned_cycle[frames[key].port] > 12) returned_cells[frames[key].port] = 0;
+    if (cycle - returned_cycle[frames[key].port] > ReturnWindow)
+      returned_cells[frames[key].port] = 0;
     returned_cycle[frames[key].port] = cycle;
     returned_cells[frames[key].port] += frames[key].cells.size();
     frames.delete(key);
@@ -199,6 +205,7 @@ module tb_cell_mgr;
     quiet = 0;
     egress_pause = 0;
     saturate = 0;
+    directed = 0;
     clear_model();
     for (int port = 0; port < int'(Ports); port++)
     cfg_quota[port] = port == 3 ? (CellW + 1)'(40) : (CellW + 1)'(300);
@@ -230,9 +237,10 @@ module tb_cell_mgr;
     end else begin
       // Flush seen: everything in flight is dropped, idle held off for a while
       if (evt_flush) begin
-        // A last release still in flight when the flush starts counts as lost in the unit
+        // Last releases taken in the five cycles before the flush, still in the release
+        // pipeline, count as lost in the unit
         if (evt_frames_lost < (CellW + 1)'(live_frames) ||
-            evt_frames_lost > (CellW + 1)'(live_frames + 1)) begin
+            evt_frames_lost > (CellW + 1)'(live_frames + 5)) begin
           $error("frames lost %0d, model %0d", evt_frames_lost, live_frames);
           errors++;
         end
@@ -261,7 +269,7 @@ module tb_cell_mgr;
         admission_idle <= idle_hold == 0 && !(admit_valid && !admit_ready) &&
             !(free_valid && !free_ready);
         if (idle_hold > 0) idle_hold--;
-      end else begin
+      end else if (!directed) begin
         for (int port = 0; port < int'(Ports); port++) begin
           ingress_idle[port] <= 1'b1;
           egress_idle[port]  <= 1'b1;
@@ -284,7 +292,7 @@ module tb_cell_mgr;
             end else begin
               if (alloc_deny_quota[port]) begin
                 quota_denials++;
-                if (held[port] + (cycle - returned_cycle[port] <= 12 ? returned_cells[port] : 0) <
+                if (held[port] + (cycle - returned_cycle[port] <= ReturnWindow ? returned_cells[port] : 0) <
                     int'(cfg_quota[port])) begin
                   $error("port %0d denied on quota holding %0d", port, held[port]);
                   errors++;
@@ -511,6 +519,185 @@ module tb_cell_mgr;
     end
   end
 
+  // Directed traffic: frames built and admitted by hand, then released or freed back to back
+  typedef struct {
+    chain_t cells;
+    int port;
+  } built_t;
+
+  int offered_cycles;
+  int taken_cycles;
+
+  task automatic build_frame(input int port, input int ncells, output built_t frame);
+    frame.cells.delete();
+    frame.port = port;
+    for (int index = 0; index < ncells; index++) begin
+      alloc_req[port]   <= 1'b1;
+      alloc_first[port] <= index == 0;
+      @(posedge clk);
+      while (!alloc_ack[port]) @(posedge clk);
+      if (!alloc_ok[port]) $fatal(1, "directed allocation on port %0d refused", port);
+      frame.cells.push_back(alloc_cell[port]);
+      alloc_req[port] <= 1'b0;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic admit_frame(input built_t frame, input int copies);
+    frame_info_t info;
+    info = '0;
+    info.length = LenW'(frame.cells.size() * CellBytes);
+    info.tail = frame.cells[$];
+    info.port = PortW'(frame.port);
+    admit_valid  <= 1'b1;
+    admit_head   <= frame.cells[0];
+    admit_info   <= info;
+    admit_refcnt <= 4'(copies);
+    @(posedge clk);
+    while (!admit_ready) @(posedge clk);
+    admit_valid <= 1'b0;
+  endtask
+
+  // Every port offers its releases in every cycle until they are taken. Frees are offered in
+  // every cycle, or with interleave only in every other one, so a release is taken in between.
+  // A cycle that offers anything must take one operation.
+  task automatic drive(ref logic [CellW-1:0] heads[Ports][$], ref built_t drops[$],
+                       input bit interleave);
+    bit pending;
+    bit gap;
+    gap = 0;
+    pending = 1;
+    while (pending) begin
+      for (int port = 0; port < int'(Ports); port++) begin
+        rel_valid[port] <= heads[port].size() > 0;
+        if (heads[port].size() > 0) rel_head[port] <= heads[port][0];
+      end
+      free_valid <= drops.size() > 0 && !gap;
+      if (drops.size() > 0) begin
+        free_head   <= drops[0].cells[0];
+        free_tail   <= drops[0].cells[$];
+        free_ncells <= CellCntW'(drops[0].cells.size());
+        free_port   <= PortW'(drops[0].port);
+      end
+      @(posedge clk);
+      pending = 0;
+      begin
+        bit offered;
+        bit taken;
+        offered = free_valid;
+        taken   = free_valid && free_ready;
+        for (int port = 0; port < int'(Ports); port++) begin
+          offered = offered || rel_valid[port];
+          if (rel_valid[port] && rel_ready[port]) begin
+            if (taken) begin
+              $error("two operations taken in one cycle");
+              errors++;
+            end
+            taken = 1;
+            void'(heads[port].pop_front());
+          end
+        end
+        if (free_valid && free_ready) void'(drops.pop_front());
+        gap = interleave && free_valid && free_ready;
+        if (offered) offered_cycles++;
+        if (taken) taken_cycles++;
+      end
+      for (int port = 0; port < int'(Ports); port++) if (heads[port].size() > 0) pending = 1;
+      if (drops.size() > 0) pending = 1;
+    end
+    for (int port = 0; port < int'(Ports); port++) rel_valid[port] <= 1'b0;
+    free_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic expect_free(input int count, input string what);
+    repeat (40) @(posedge clk);
+    if (free_cells != (CellW + 1)'(count)) begin
+      $error("%s: %0d cells free, expected %0d", what, free_cells, count);
+      errors++;
+    end
+  endtask
+
+  task automatic directed_phases();
+    logic [CellW-1:0] heads[Ports][$];
+    built_t drops[$];
+    built_t frames_built[$];
+    built_t frame;
+    int base;
+
+    directed = 1;
+    for (int port = 0; port < int'(Ports); port++) cfg_quota[port] = (CellW + 1)'(NumCells);
+    repeat (10) @(posedge clk);
+
+    // Copies of one frame back to back: six of its seven releases leave it held, the last
+    // frees it
+    for (int ingress = 0; ingress < int'(Ports); ingress++) begin
+      int last_port;
+      build_frame(ingress, $urandom_range(1, 4), frame);
+      admit_frame(frame, Ports - 1);
+      base = int'(free_cells);
+      last_port = (ingress + 1 + $urandom_range(0, Ports - 2)) % Ports;
+      for (int port = 0; port < int'(Ports); port++)
+      if (port != ingress && port != last_port) heads[port].push_back(frame.cells[0]);
+      drive(heads, drops, 0);
+      expect_free(base, $sformatf("frame of port %0d after six of seven releases", ingress));
+      heads[last_port].push_back(frame.cells[0]);
+      drive(heads, drops, 0);
+      expect_free(base + frame.cells.size(), $sformatf(
+                  "frame of port %0d after its last release", ingress));
+    end
+
+    // Every port at once: each releases its copy of every frame but its own
+    offered_cycles = 0;
+    taken_cycles = 0;
+    base = int'(free_cells);
+    frames_built.delete();
+    for (int ingress = 0; ingress < int'(Ports); ingress++) begin
+      build_frame(ingress, $urandom_range(1, 4), frame);
+      admit_frame(frame, Ports - 1);
+      frames_built.push_back(frame);
+    end
+    for (int index = 0; index < int'(Ports); index++)
+      for (int port = 0; port < int'(Ports); port++)
+        if (port != index) heads[port].push_back(frames_built[index].cells[0]);
+    drive(heads, drops, 0);
+    expect_free(base, "frames released from every port");
+    $display("releases from every port: %0d taken in %0d cycles with releases waiting",
+             taken_cycles, offered_cycles);
+    if (taken_cycles != offered_cycles || taken_cycles != int'(Ports * (Ports - 1))) begin
+      $error("release throughput below one per cycle");
+      errors++;
+    end
+
+    // Frees of dropped frames interleaved with releases, one operation in every cycle
+    offered_cycles = 0;
+    taken_cycles = 0;
+    base = int'(free_cells);
+    frames_built.delete();
+    for (int index = 0; index < 16; index++) begin
+      build_frame(index % Ports, $urandom_range(1, 4), frame);
+      admit_frame(frame, Ports - 1);
+      for (int port = 0; port < int'(Ports); port++)
+      if (port != index % Ports) heads[port].push_back(frame.cells[0]);
+    end
+    for (int index = 0; index < 48; index++) begin
+      build_frame(index % Ports, $urandom_range(1, 2), frame);
+      drops.push_back(frame);
+    end
+    drive(heads, drops, 1);
+    expect_free(base, "frees interleaved with releases");
+    $display("frees and releases: %0d taken in %0d cycles with operations waiting", taken_cycles,
+             offered_cycles);
+    if (taken_cycles != offered_cycles || taken_cycles != 16 * (Ports - 1) + 48) begin
+      $error("release and free throughput below one per cycle");
+      errors++;
+    end
+
+    for (int port = 0; port < int'(Ports); port++)
+      cfg_quota[port] = port == 3 ? (CellW + 1)'(40) : (CellW + 1)'(300);
+    directed = 0;
+  endtask
+
   // Watchdog
   initial begin
     #2000000;
@@ -563,6 +750,13 @@ module tb_cell_mgr;
       $fatal(1, "free count %0d, model %0d at the end", free_cells, model_free());
     for (int port = 0; port < Ports; port++)
     if (cells_used[port] != '0) $fatal(1, "port %0d still holds %0d cells", port, cells_used[port]);
+    // Directed release bursts on the empty buffer
+    directed_phases();
+    if (free_cells != (CellW + 1)'(NumCells))
+      $fatal(1, "free count %0d after the directed phases", free_cells);
+    for (int port = 0; port < Ports; port++)
+    if (cells_used[port] != '0) $fatal(1, "port %0d still holds %0d cells", port, cells_used[port]);
+
     if (errors != 0) $fatal(1, "%0d errors", errors);
     if (frames_done < 500 || quota_denials == 0 || full_denials == 0 || flushes < 3)
       $fatal(
