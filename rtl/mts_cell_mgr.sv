@@ -403,10 +403,11 @@ module mts_cell_mgr
       .inj_done  (info_high_inj_done)
   );
 
-  // Count words need a read and a write in every cycle, so they sit in a 1R1W RAM
-  mts_ecc_ram_1r1w #(
+  // Count words need a read and a write in every cycle, so they sit in 1R1W RAMs
+  mts_cell_count_ram #(
       .DATA_W(CountWordW),
-      .DEPTH (NumCells)
+      .DEPTH (NumCells),
+      .BANKS (4)
   ) u_count (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -107,10 +107,17 @@ module mts_cell_pool
   logic [NUM_PORTS-1:0] alloc_request;
   logic [PortIdxW-1:0] alloc_last;
   logic [PortIdxW-1:0] alloc_port;
+  logic [NUM_PORTS-1:0] alloc_above;
+  logic [NUM_PORTS-1:0] alloc_pick;
   logic alloc_grant;
   logic alloc_give;
   logic alloc_quota_full;
+  logic [NUM_PORTS-1:0] quota_full;
   logic [CellW:0] held[NUM_PORTS];
+  logic [CellW:0] held_less[NUM_PORTS];
+  logic returned;
+  logic [PortW-1:0] returned_port;
+  logic [CellCntW-1:0] returned_cells;
   logic [CellW-1:0] last_cell[NUM_PORTS];
   logic link_write_pending;
   logic [CellW-1:0] link_write_addr;
@@ -125,8 +132,25 @@ module mts_cell_pool
     for (int port = 0; port < int'(NUM_PORTS); port++) alloc_request[port] = alloc_req[port];
   end
 
+  // Quotas are compared for every port beside the arbiter, which then picks one bit
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++)
+    quota_full[port] = held[port] >= cfg_quota[port];
+  end
+
+  // The grant is found as a one-hot word, because ports wait on the answer in the same cycle.
+  // It goes to the lowest requesting port above the last one granted, else to the lowest.
+  always_comb begin
+    logic [NUM_PORTS-1:0] after_last;
+    for (int port = 0; port < int'(NUM_PORTS); port++)
+    alloc_above[port] = PortIdxW'(port) > alloc_last;
+    after_last = alloc_request & alloc_above;
+    if (after_last != '0) alloc_pick = after_last & (~after_last + 1'b1);
+    else alloc_pick = alloc_request & (~alloc_request + 1'b1);
+  end
+
   assign alloc_port = next_port(alloc_request, alloc_last);
-  assign alloc_quota_full = held[alloc_port] >= cfg_quota[alloc_port];
+  assign alloc_quota_full = |(alloc_pick & quota_full);
   assign cells_used = held;
 
   // Grant from the pool, deny on quota or an empty buffer, wait while the pool refills.
@@ -142,10 +166,12 @@ module mts_cell_pool
         alloc_give  = 1'b1;
       end else if (list_count == '0) alloc_grant = 1'b1;
     end
+    // The answer of each port holds only with its acknowledge, so it is given per port without
+    // waiting for the grant
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
-      alloc_ack[port] = alloc_grant && alloc_port == PortIdxW'(port);
-      alloc_ok[port] = alloc_give;
-      alloc_deny_quota[port] = serving && alloc_quota_full;
+      alloc_ack[port] = alloc_grant && alloc_pick[port];
+      alloc_ok[port] = serving && !quota_full[port] && pool_count != '0;
+      alloc_deny_quota[port] = serving && quota_full[port];
       alloc_cell[port] = pool[pool_top];
     end
   end
@@ -161,10 +187,11 @@ module mts_cell_pool
   end
 
   assign lk_port = next_port(lk_request, lk_last);
-  assign splice_issue = splice_valid && !seq_active && !link_write_pending && !list_busy &&
-      !flush_active;
+  // The splice queue is empty while the sequencer runs, because nothing enters the release
+  // pipeline during init and a flush empties the queue
+  assign splice_issue = splice_valid && !link_write_pending && !list_busy && !flush_active;
   assign splice_ready = splice_issue;
-  assign refill_issue = serving && !seq_active && !link_write_pending && !splice_valid &&
+  assign refill_issue = serving && !link_write_pending && !splice_valid &&
       !list_busy && list_count != '0 && pool_count < PoolCntW'(PoolSize);
   assign lk_grant = |lk_request && !seq_active && !link_write_pending && !splice_issue &&
       !refill_issue;
@@ -244,6 +271,9 @@ module mts_cell_pool
       link_write_pending <= 1'b0;
       link_write_addr <= '0;
       link_write_data <= '0;
+      returned <= 1'b0;
+      returned_port <= '0;
+      returned_cells <= '0;
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
         held[port] <= '0;
         last_cell[port] <= '0;
@@ -254,6 +284,7 @@ module mts_cell_pool
       list_busy <= 1'b0;
       pool_count <= '0;
       link_write_pending <= 1'b0;
+      returned <= 1'b0;
       for (int port = 0; port < int'(NUM_PORTS); port++) held[port] <= '0;
     end else begin
       // The popped head goes to the pool at once; the list waits for its successor
@@ -278,11 +309,25 @@ module mts_cell_pool
       link_write_addr <= last_cell[alloc_port];
       link_write_data <= pool[pool_top];
 
+      returned <= splice_issue;
+      returned_port <= splice_port;
+      returned_cells <= splice_ncells;
+
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
-        held[port] <= held[port] + (CellW + 1)'(alloc_give && alloc_port == PortIdxW'(port))
-            - (splice_issue && splice_port == PortW'(port) ? (CellW + 1)'(splice_ncells) : '0);
+        if (alloc_give && alloc_port == PortIdxW'(port)) held[port] <= held_less[port] + 1'b1;
+        else held[port] <= held_less[port];
         if (alloc_give && alloc_port == PortIdxW'(port)) last_cell[port] <= pool[pool_top];
       end
+    end
+  end
+
+  // A spliced chain leaves its port's count in the next cycle, because the splice queue's
+  // output mux and the subtract do not fit in one cycle with the grant
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      held_less[port] = held[port];
+      if (returned && returned_port == PortW'(port))
+        held_less[port] = held[port] - (CellW + 1)'(returned_cells);
     end
   end
 
@@ -297,12 +342,25 @@ module mts_cell_pool
   assign free_cells = list_count + (CellW + 1)'(pool_count);
 
   always_comb begin
-    idle = !link_write_pending && !list_busy;
+    idle = !link_write_pending && !list_busy && !returned;
     for (int stage = 0; stage < int'(ReadLatency); stage++)
     idle = idle && link_pipe_kind[stage] == LinkNone;
   end
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) seq_active |-> !splice_valid && !serving)
+  else $error("splice or refill possible while the sequencer runs");
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_answer_check
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_ack[port] |-> alloc_ok[port] ==
+                     alloc_give && alloc_deny_quota[port] == (serving && alloc_quota_full))
+    else $error("allocation answer of port %0d differs from the grant", port);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_pick == (|alloc_request ? NUM_PORTS'(1) << alloc_port : '0))
+  else $error("one-hot allocation grant differs from the round-robin choice");
+
   assert property (@(posedge clk) disable iff (!rst_n) pool_count <= PoolCntW'(PoolSize))
   else $error("allocation pool overflow");
 

@@ -1,8 +1,8 @@
 // Release pipeline of the cell manager: admits, frees and releases, one per cycle.
-// Each operation reads the count word of its head cell, and four cycles later the update stage
-// writes the decremented count back. A write that the read could not see yet is forwarded from
-// the last three writes, newest first. A count that reaches zero, or a dropped frame, hands its
-// chain to the splice queue, which waits for the link RAM port.
+// Each operation reads the count word of its head cell, and three cycles later the update stage
+// writes it back decremented. A write that the read could not see yet is forwarded from the last
+// four writes, newest first. A count that reaches zero, or a dropped
+// frame, hands its chain to the splice queue, which waits for the link RAM port.
 module mts_cell_release
   import mts_pkg::*;
 #(
@@ -71,7 +71,7 @@ module mts_cell_release
   localparam int unsigned CellBytesLog2 = $clog2(8 * BUF_LANES * CELL_WORDS);
   localparam int unsigned Stages = 4;
   localparam int unsigned UpdateStage = Stages - 1;
-  localparam int unsigned History = 3;
+  localparam int unsigned Writes = 4;
   localparam int unsigned SpliceDepth = 8;
   localparam int unsigned SpliceIdxW = $clog2(SpliceDepth);
   localparam int unsigned SpliceCntW = $clog2(SpliceDepth + 1);
@@ -194,25 +194,40 @@ module mts_cell_release
   assign count_rd_req  = stage_valid[0] && stage_op[0].kind == OpRelease;
   assign count_rd_addr = stage_op[0].head;
 
-  // Update: the newest write that the read missed wins over the RAM word
-  logic history_valid[History];
-  logic [CellW-1:0] history_head[History];
-  count_word_t history_word[History];
+  // Writes a read can miss: the one landing in the RAM now and the three before it. The count RAM
+  // registers each write before its encoder, so a write lands in the cycle after the update.
+  logic written_valid[Writes];
+  logic [CellW-1:0] written_head[Writes];
+  count_word_t written_word[Writes];
+
+  // Forwarding hits are found a cycle ahead, in stage 2, against the entries as they will be
   op_t update;
+  logic [Writes-1:0] hit_ahead;
+  logic [Writes-1:0] forward_hit;
+  logic update_write;
+
+  assign update = stage_op[UpdateStage];
+
+  always_comb begin
+    hit_ahead[0] = update_write && update.head == stage_op[UpdateStage-1].head;
+    for (int age = 1; age < int'(Writes); age++)
+    hit_ahead[age] = written_valid[age-1] && written_head[age-1] == stage_op[UpdateStage-1].head;
+  end
+
+  always_ff @(posedge clk) forward_hit <= hit_ahead;
+
+  // Update: the newest write that the read missed wins over the RAM word
   count_word_t current;
   count_word_t resolved;
   count_word_t written;
   logic [REF_W-1:0] count_next;
   logic update_good;
-  logic update_write;
   logic splice_push;
-
-  assign update = stage_op[UpdateStage];
 
   always_comb begin
     current = count_rdata;
-    for (int age = int'(History) - 1; age >= 0; age--) begin
-      if (history_valid[age] && history_head[age] == update.head) current = history_word[age];
+    for (int age = int'(Writes) - 1; age >= 0; age--) begin
+      if (forward_hit[age]) current = written_word[age];
     end
   end
 
@@ -232,28 +247,28 @@ module mts_cell_release
     if (update.kind == OpRelease) written.count = count_next;
   end
 
-  // The init walk and the rebuild write zero words while the pipeline is empty
-  assign count_wr_req  = seq_active || update_write;
-  assign count_wr_addr = seq_active ? seq_addr : update.head;
-  assign count_wdata   = seq_active ? '0 : written;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int age = 0; age < int'(History); age++) history_valid[age] <= 1'b0;
+      for (int age = 0; age < int'(Writes); age++) written_valid[age] <= 1'b0;
     end else begin
-      history_valid[0] <= update_write;
-      for (int age = 1; age < int'(History); age++) history_valid[age] <= history_valid[age-1];
+      written_valid[0] <= update_write;
+      for (int age = 1; age < int'(Writes); age++) written_valid[age] <= written_valid[age-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    history_head[0] <= update.head;
-    history_word[0] <= count_wdata;
-    for (int age = 1; age < int'(History); age++) begin
-      history_head[age] <= history_head[age-1];
-      history_word[age] <= history_word[age-1];
+    written_head[0] <= update.head;
+    written_word[0] <= written;
+    for (int age = 1; age < int'(Writes); age++) begin
+      written_head[age] <= written_head[age-1];
+      written_word[age] <= written_word[age-1];
     end
   end
+
+  // The init walk and the rebuild write zero words while the pipeline is empty
+  assign count_wr_req  = seq_active || update_write;
+  assign count_wr_addr = seq_active ? seq_addr : update.head;
+  assign count_wdata   = seq_active ? '0 : written;
 
   // Splice queue, emptied by a flush
   typedef struct packed {
@@ -304,7 +319,7 @@ module mts_cell_release
   assign splice_port   = queue[queue_read].port;
 
   always_comb begin
-    idle = queue_count == '0;
+    idle = queue_count == '0 && !written_valid[0];
     for (int stage = 0; stage < int'(Stages); stage++) idle = idle && !stage_valid[stage];
   end
 
@@ -325,7 +340,8 @@ module mts_cell_release
                    splice_push |-> queue_count != SpliceCntW'(SpliceDepth) || splice_pop)
   else $error("splice pushed into a full queue");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(seq_active && stage_valid[UpdateStage]))
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_active && (update_write ||
+                   written_valid[0])))
   else $error("sequencer and pipeline share the count RAM");
 `endif
 

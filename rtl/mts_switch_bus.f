@@ -9,6 +9,7 @@ mts_admission.sv
 mts_buffer.sv
 mts_cdc_event.sv
 mts_cdc_fifo.sv
+mts_cell_count_ram.sv
 mts_cell_flush.sv
 mts_cell_mgr.sv
 mts_cell_pool.sv

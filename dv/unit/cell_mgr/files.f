@@ -7,6 +7,7 @@
 ../../../rtl/mts_ram_1r1w.sv
 ../../../rtl/mts_ecc_ram_sp.sv
 ../../../rtl/mts_ecc_ram_1r1w.sv
+../../../rtl/mts_cell_count_ram.sv
 ../../../rtl/mts_cell_flush.sv
 ../../../rtl/mts_cell_pool.sv
 ../../../rtl/mts_cell_release.sv

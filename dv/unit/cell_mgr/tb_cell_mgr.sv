@@ -618,6 +618,25 @@ module tb_cell_mgr;
     end
   endtask
 
+  // The init walk links every cell to the next and the list starts at cell 0. The pool holds
+  // four cells, so until a chain comes back the k-th cell granted is below k + 4.
+  task automatic check_fresh_list(input string when);
+    logic [CellW-1:0] heads[Ports][$];
+    built_t drops[$];
+    built_t frame;
+
+    build_frame(0, 12, frame);
+    foreach (frame.cells[index]) begin
+      if (int'(frame.cells[index]) >= index + 4) begin
+        $error("%s: cell %0d granted as number %0d", when, frame.cells[index], index);
+        errors++;
+      end
+    end
+    drops.push_back(frame);
+    drive(heads, drops, 0);
+    expect_free(NumCells, when);
+  endtask
+
   task automatic directed_phases();
     logic [CellW-1:0] heads[Ports][$];
     built_t drops[$];
@@ -628,6 +647,21 @@ module tb_cell_mgr;
     directed = 1;
     for (int port = 0; port < int'(Ports); port++) cfg_quota[port] = (CellW + 1)'(NumCells);
     repeat (10) @(posedge clk);
+
+    // Cell order of a new free list, after a reset and after a flush
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (init_done);
+    @(posedge clk);
+    check_fresh_list("after reset");
+    flush_req_ext <= 1'b1;
+    @(posedge clk);
+    flush_req_ext <= 1'b0;
+    wait (flush_active);
+    wait (!flush_active);
+    @(posedge clk);
+    check_fresh_list("after a flush");
 
     // Copies of one frame back to back: six of its seven releases leave it held, the last
     // frees it
