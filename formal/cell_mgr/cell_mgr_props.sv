@@ -1,5 +1,5 @@
-// Cell manager proof harness: frames built, dropped, admitted and released by a small
-// environment, with one tracked cell and the reference count of every admitted frame
+// Cell manager proof harness: frames built, dropped, admitted and released back to back by a
+// small environment, with one tracked cell and the reference count of every admitted frame
 module cell_mgr_props
   import mts_pkg::*;
 (
@@ -16,7 +16,7 @@ module cell_mgr_props
 
   localparam int unsigned CellBytesLog2 = 6;
   localparam int unsigned Slots = 2;
-  localparam int unsigned ZeroBound = 12;
+  localparam int unsigned ZeroBound = 6;
 
   // Reset once at the start; the tracked cell is fixed during it
   logic reset_seen = 1'b0;
@@ -91,6 +91,8 @@ module cell_mgr_props
   logic                           zero;
   logic [   CellW-1:0]            zero_head;
   logic                           frame_end;
+  logic [   Slots-1:0][      3:0] left_now;
+  logic                           env_empty;
 
   assign granted = alloc_ack[0] && alloc_ok[0];
   assign frame_end = open && end_frame && !asking && !ended && !granted;
@@ -101,8 +103,8 @@ module cell_mgr_props
   assign free_slot = held[0];
 
   // The cell manager's own decision that a frame's last copy has gone
-  assign zero = u_dut.release_last_copy;
-  assign zero_head = u_dut.release_head;
+  assign zero = u_dut.frame_zero;
+  assign zero_head = u_dut.zero_head;
 
   assign alloc_req[0] = asking;
   assign alloc_first[0] = !open;
@@ -213,7 +215,13 @@ module cell_mgr_props
     end
   end
 
-  // Egress: one release at a time to an admitted frame with copies left
+  // Egress: releases to admitted frames with copies left, a new one in the cycle after each
+  // is taken, so copies of one frame can follow each other back to back
+  always_comb begin
+    for (int slot = 0; slot < int'(Slots); slot++)
+    left_now[slot] = held_left[slot] - 4'(release_fire && release_slot == slot);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held <= '0;
@@ -223,9 +231,8 @@ module cell_mgr_props
       releasing <= 1'b0;
       release_slot <= 1'b0;
     end else begin
-      if (release_fire) releasing <= 1'b0;
-      else if (!releasing && release_go && held[release_pick] && held_left[release_pick] != '0) begin
-        releasing <= 1'b1;
+      if (!releasing || release_fire) begin
+        releasing <= release_go && held[release_pick] && left_now[release_pick] != '0;
         release_slot <= release_pick;
       end
 
@@ -284,7 +291,12 @@ module cell_mgr_props
 
   logic checking;
 
-  assign checking = reset_seen && rst_n;
+  assign checking  = reset_seen && rst_n;
+  assign env_empty = !open && !asking && !ended && held == '0;
+
+  // No cell is lost: with no frame anywhere and the unit idle, every cell is free
+  assert property (@(posedge clk) !checking || !init_done || !env_empty || !u_dut.own_idle ||
+                   free_cells == (CellW + 1)'(NumCells));
 
   // A cell is given out only while it is in neither a live frame nor an ended one
   assert property (@(posedge clk) !checking || !tracked_granted || where == CellFree);
@@ -303,5 +315,15 @@ module cell_mgr_props
                    held[1] && held_head[1] == zero_head);
 
   cover property (@(posedge clk) checking && tracked_frame_zero);
+
+  // Two copies of one frame taken in adjacent cycles, the second on a forwarded count
+  logic fired_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fired_before <= 1'b0;
+    else fired_before <= release_fire;
+  end
+
+  cover property (@(posedge clk) checking && release_fire && fired_before);
 
 endmodule
