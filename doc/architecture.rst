@@ -41,8 +41,8 @@ Unit                               Domain          Job
 ``mts_admission``                  core            drop reasons, destination set and reservations, the FRER
                                                    call, frame info and reference count, enqueue fan-out
 ``mts_frer``                       core            stream table, sequence generation and recovery
-``mts_cell_mgr``                   core            free list, link RAM, reference counts, frame info, quotas,
-                                                   flush
+``mts_cell_mgr``                   core            free list, link RAM, release pipeline with reference counts,
+                                                   frame info, quotas, flush
 ``mts_buffer``                     core            packet buffer, slot wheel, Hsiao encode and decode
 ``mts_queue_mgr``                  core            descriptor rings, reservations, head cache, depth limits
 ``mts_egress``                     core, per port  transmission selection, frame reader, release
@@ -117,6 +117,89 @@ passes.
 
 An admitted frame then has its frame info and reference count written, and one descriptor per
 reserved place is enqueued, one per cycle. A frame that ends with no destination is freed at once.
+
+Cell manager
+~~~~~~~~~~~~
+
+``mts_cell_mgr`` holds the free list, the link, frame info and count RAMs, the quotas and the
+flush. Its top level keeps the four RAMs, so that an upset can be aimed at each of them, and shares
+the frame info RAM port. Three units do the work: ``mts_cell_pool`` keeps the free list, the
+allocation pool, the quota counts and the link RAM port, ``mts_cell_release`` is the release
+pipeline with its splice queue, and ``mts_cell_flush`` runs the init walk and the flush sequence.
+
+==========  ====================  ================================  ===============================
+RAM         Wrapper               Word                              Users
+==========  ====================  ================================  ===============================
+link        single-port           next cell (10 bits)               init walk, allocation links,
+                                                                    splices, refills, egress reads
+frame info  single-port, two      ``frame_info_t``                  init walk, admits, egress frame
+            halves                                                  info reads
+count       one read, one write,  count, tail, cells of the chain,  release pipeline, init walk
+            four banks            ingress port (23 bits)
+==========  ====================  ================================  ===============================
+
+The release pipeline takes one operation per cycle: an admit, the free of a dropped frame, or the
+release of one copy. An admit goes first, then a free, then the releases of the egress ports in
+round-robin order. Every operation passes through the same stages, so they leave in the order
+taken.
+
+=======  ==============  ===========================================================================
+Stage    Cycle           Work
+=======  ==============  ===========================================================================
+intake   0               choose the operation, work out an admitted chain's cell count from its
+                         length
+0        1               a release reads the count word of its head cell
+1        2               the count RAM read
+2        3               the count RAM read, compare the head cell with the writes in flight
+update   4               pick the newest count, write it back decremented, hand a chain that
+                         reaches zero, or a free, to the splice queue
+=======  ==============  ===========================================================================
+
+The count word carries a copy of the chain's tail, its cell count and its ingress port next to the
+reference count. A release then never reads the frame info RAM, whose port the egress reads and
+admits share, and one read gives the splice all it needs. Because the pipeline reads and writes the
+count RAM in the same cycle, the count RAM is built from the one-read, one-write wrapper. Its 1,024
+words of 29 bits (23 data and 6 check bits) are far above the 4,096 bits that the wrapper keeps in
+flops, so they take eight 128 x 64 register files, the same number that a bare count would take.
+``mts_cell_count_ram`` splits them into four banks of 256 words, each behind a write register of
+its own that holds zero unless its bank is written. Every encoder then drives the two macros of its
+bank only, because one encoder driving all eight macros was too slow for the clock.
+
+An admit writes its word in the update stage like a release, so the count RAM has one writer, and
+the init walk uses the write port only while the pipeline is empty. A write lands in the RAM in the
+cycle after the update, and a read returns the word as it was before the writes that land in its
+own cycle and the three after. The pipeline therefore keeps the last four writes, finds in stage 2
+which of them hold the same head cell, and the update stage takes the newest of those in place of
+the RAM word. For example, a frame at cell 17 is admitted with a count of 7, and seven egress ports
+release it in cycles 10 to 16. The first release reads cell 17 in cycle 11 and writes 6 in cycle
+14, which lands in cycle 15. The second read cell 17 in cycle 12, so in cycle 15 it takes the 6
+from the write in flight and writes 5, and the seventh writes 0 in cycle 20 and sends the chain to
+the splice queue. A zero count is written back as well, so the pipeline never forwards a stale
+count.
+
+The splice queue holds eight chains and feeds the link RAM port, where the init walk, an
+allocation link write and a splice come before a refill and the egress reads. A splice also waits
+while a refill read is out, because it needs the list head that the refill brings back. A release
+or a free is taken only while the queued chains plus the operations in the stages that can splice
+stay below eight, so the queue never overflows and nothing in the stages ever stalls. With no
+refill or allocation in the way, the queue empties at one chain per cycle.
+
+The init walk writes each cell's link to the next cell and starts the list at cell 0, after reset
+and in the rebuild of a flush. Cells therefore leave the list in ascending order until the first
+chain comes back, and since the pool holds at most four of them, the k-th cell granted (counting
+from 0) is always below k + 4. The unit test checks this after a reset and after a flush.
+
+The payload variant at its worst, 64-byte frames on four 10 Gb/s ports under multicast overload,
+asks for 59.5 M releases and up to 59.5 M frees a second, 0.22 operations per cycle. The unit test
+keeps a release or a free waiting in every cycle and sees one taken in every cycle, 56 releases in
+56 cycles from all eight ports and 160 frees and releases in 160 cycles (``make test-cell_mgr``).
+
+During a flush the intake still takes the releases that egress ports hold from before the flush,
+and drops them. An operation already in the stages reaches the update
+stage but writes nothing and splices nothing, and the splice queue is emptied. The pipeline reports
+idle to the flush sequence only once its stages and queue are empty, and the rebuild then writes a
+zero word to every count. A release whose count word has a double-bit error writes and splices
+nothing either, and starts the flush.
 
 FRER
 ~~~~

@@ -1029,6 +1029,12 @@ Two frames of one stream in adjacent cycles             They are recovered in ad
                                                         second sees the state left by the first.
 Two admissions in one cycle                             They are settled in ascending ingress port
                                                         order, for queues, recovery and counters.
+Releases, frees and admits in one cycle                 The cell manager takes one per cycle: an admit
+                                                        first, then the free of a dropped frame, then
+                                                        the releases of the egress ports in round-robin
+                                                        order. Each release of a frame sees the count
+                                                        that every earlier one left, so the chain is
+                                                        freed exactly once, after the last copy.
 A release and a flush                                   Releases that completed before the flush started
                                                         stand, and every later one, including one in
                                                         flight, is suppressed. FREE_CELLS reads 1,024

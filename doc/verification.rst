@@ -54,6 +54,7 @@ Proof      Event covered                                                      Re
 =========  =================================================================  ==========
 queue_mgr  The tagged descriptor leaves behind one that was queued before it  step 43
 cell_mgr   The frame holding the tracked cell is released to zero             step 27
+cell_mgr   Two releases are taken in adjacent cycles                          step 24
 frer       The slow table answers the last operation                          step 84
 =========  =================================================================  ==========
 
@@ -96,12 +97,13 @@ Proofs
      - 134 s
    * - cell_mgr (16 cells, 1 port)
      - A tracked cell is granted only while it is in no open, ended or admitted frame. The count of
-       an admitted frame reaches zero only after its last release, exactly once, and within 12
-       cycles of it.
+       an admitted frame reaches zero only after its last release, exactly once, and within 6
+       cycles of it, with releases taken back to back through the release pipeline. With no frame
+       held anywhere and the unit idle, every cell is free.
      - smtbmc bitwuzla
      - 42 cycles (26 after the init walk)
      - pass
-     - 75 s
+     - 261 s
    * - cdc_fifo (depth 2)
      - Words leave in write order, every word read was written, and words are skipped only when a
        reset ended the write session that held them, for any clock ratio and resets of either side.
