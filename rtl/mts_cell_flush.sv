@@ -119,11 +119,19 @@ module mts_cell_flush
     end
   end
 
-  // Frames admitted and not yet released by their last copy
+  // Frames admitted and not yet released by their last copy. Both next values are ready before
+  // the late zero of the release pipeline picks one.
+  logic [CellW:0] live_up;
+  logic [CellW:0] live_down;
+
+  assign live_up   = frames_live + 1'b1;
+  assign live_down = frames_live - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) frames_live <= '0;
     else if (seq_last) frames_live <= '0;
-    else frames_live <= frames_live + (CellW + 1)'(admit_fire) - (CellW + 1)'(frame_zero);
+    else if (admit_fire && !frame_zero) frames_live <= live_up;
+    else if (frame_zero && !admit_fire) frames_live <= live_down;
   end
 
 `ifndef SYNTHESIS

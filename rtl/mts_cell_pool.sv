@@ -113,6 +113,7 @@ module mts_cell_pool
   logic alloc_give;
   logic alloc_quota_full;
   logic [NUM_PORTS-1:0] quota_full;
+  logic [CellW:0] quota[NUM_PORTS];
   logic [CellW:0] held[NUM_PORTS];
   logic [CellW:0] held_less[NUM_PORTS];
   logic returned;
@@ -132,10 +133,18 @@ module mts_cell_pool
     for (int port = 0; port < int'(NUM_PORTS); port++) alloc_request[port] = alloc_req[port];
   end
 
-  // Quotas are compared for every port beside the arbiter, which then picks one bit
+  // Quotas are registered, so a new PORT_QUOTA applies a cycle after its write, and compared
+  // for every port beside the arbiter, which then picks one bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < int'(NUM_PORTS); port++) quota[port] <= '0;
+    end else begin
+      quota <= cfg_quota;
+    end
+  end
+
   always_comb begin
-    for (int port = 0; port < int'(NUM_PORTS); port++)
-    quota_full[port] = held[port] >= cfg_quota[port];
+    for (int port = 0; port < int'(NUM_PORTS); port++) quota_full[port] = held[port] >= quota[port];
   end
 
   // The grant is found as a one-hot word, because ports wait on the answer in the same cycle.

@@ -72,7 +72,7 @@ module mts_cell_release
   localparam int unsigned Stages = 4;
   localparam int unsigned UpdateStage = Stages - 1;
   localparam int unsigned Writes = 4;
-  localparam int unsigned SpliceDepth = 8;
+  localparam int unsigned SpliceDepth = 16;
   localparam int unsigned SpliceIdxW = $clog2(SpliceDepth);
   localparam int unsigned SpliceCntW = $clog2(SpliceDepth + 1);
   localparam int unsigned StageCntW = $clog2(Stages + 1);
@@ -237,7 +237,10 @@ module mts_cell_release
   // A word with a double-bit error is never used, and the flush that it starts frees the chain
   assign update_good = stage_valid[UpdateStage] && !flush_active &&
       !(update.kind == OpRelease && count_double);
-  assign update_write = update_good && update.kind != OpFree;
+  // A count that reaches zero is not written back, because the next admit of the cell writes a
+  // new word and no release of the frame can follow its last one
+  assign update_write = update_good && (update.kind == OpAdmit ||
+                                        update.kind == OpRelease && count_next != '0);
   assign frame_zero = update_good && update.kind == OpRelease && count_next == '0;
   assign zero_head = update.head;
   assign splice_push = update_good && (update.kind == OpFree || frame_zero);

@@ -80,7 +80,8 @@ module mts_cell_mgr_sva
 
   // Every count written back is the model's, in the order taken
   assert property (@(posedge clk) disable iff (!rst_n || flush_active)
-                   expect_valid[WriteLatency-1] && !count_double |-> count_wr_req &&
+                   expect_valid[WriteLatency-1] && expect_count[WriteLatency-1] != '0 &&
+                       !count_double |-> count_wr_req &&
                        count_wr_addr == expect_head[WriteLatency-1] &&
                        count_written == expect_count[WriteLatency-1])
   else
@@ -101,8 +102,9 @@ module mts_cell_mgr_sva
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   count_wr_req && !seq_active |-> expect_valid[WriteLatency-1])
-  else $error("count written with no admit or release behind it");
+                   count_wr_req && !seq_active |-> expect_valid[WriteLatency-1] &&
+                       expect_count[WriteLatency-1] != '0)
+  else $error("count written with no admit or release behind it, or written as zero");
 
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
