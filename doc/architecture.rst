@@ -173,16 +173,20 @@ which of them hold the same head cell, and the update stage takes the newest of 
 the RAM word. For example, a frame at cell 17 is admitted with a count of 7, and seven egress ports
 release it in cycles 10 to 16. The first release reads cell 17 in cycle 11 and writes 6 in cycle
 14, which lands in cycle 15. The second read cell 17 in cycle 12, so in cycle 15 it takes the 6
-from the write in flight and writes 5, and the seventh writes 0 in cycle 20 and sends the chain to
-the splice queue. A zero count is written back as well, so the pipeline never forwards a stale
-count.
+from the write in flight and writes 5, and the seventh finds 1 in cycle 20, writes nothing and
+sends the chain to the splice queue. A count that reaches zero is not written back, because the
+next admit of the cell writes a new word and no release of the frame can follow its last one. Every
+count word that is written is therefore read again, so an error injected into the count RAM always
+shows.
 
-The splice queue holds eight chains and feeds the link RAM port, where the init walk, an
+The splice queue holds sixteen chains and feeds the link RAM port, where the init walk, an
 allocation link write and a splice come before a refill and the egress reads. A splice also waits
-while a refill read is out, because it needs the list head that the refill brings back. A release
-or a free is taken only while the queued chains plus the operations in the stages that can splice
-stay below eight, so the queue never overflows and nothing in the stages ever stalls. With no
-refill or allocation in the way, the queue empties at one chain per cycle.
+while a refill read is out, for five cycles, because it needs the list head that the refill brings
+back. A release or a free is taken only while the queued chains plus the operations in the stages
+that can splice stay below sixteen, so the queue never overflows and nothing in the stages ever
+stalls. With no refill or allocation in the way, the queue empties at one chain per cycle. With eight
+places, a refill and a few allocation link writes could hold the queue long enough that the intake
+had to wait a cycle while frees and releases came in every cycle.
 
 The init walk writes each cell's link to the next cell and starts the list at cell 0, after reset
 and in the rebuild of a flush. Cells therefore leave the list in ascending order until the first

@@ -103,7 +103,7 @@ Proofs
      - smtbmc bitwuzla
      - 42 cycles (26 after the init walk)
      - pass
-     - 261 s
+     - 252 s
    * - cdc_fifo (depth 2)
      - Words leave in write order, every word read was written, and words are skipped only when a
        reset ended the write session that held them, for any clock ratio and resets of either side.
