@@ -131,6 +131,48 @@ read side came up holding the write pointer of the aborted session. The handshak
 every drop of the write request asynchronously and holds the acknowledge low until the read side
 has seen the drop. The unit test sweeps the same reset across the handshake.
 
+Upsets
+------
+
+top_upsets flips single bits in every protected RAM and in TMR copies, and checks every count that
+doc/interface.rst specifies exactly (ECC_CORRECTED of each RAM, TMR_GCL, TMR_TIME, TMR_RESIDENCE
+and TMR_GATE), along with no uncorrectable error, no flush and every frame intact against the
+model. A flip counts only when its word is read, so each count is predicted from a reader that is
+certain:
+
+- FDB, stream table and gate control lists: the scrubber reads every word once a pass and writes it
+  back corrected. FDB flips go to sets that no frame looks up, so the scrubber is their only
+  reader, and the count equals the flips.
+- PTP clock and gate engine copies: the copy is outvoted and counted in the next cycle.
+- Buffer, link, frame info, reference count and descriptor ring: these are flipped in their RAM
+  macro models. A probe bound into every macro model (dv/top/mts_tb_ram_probe.sv) logs the writes
+  and reads at its pins and flips one bit of one word. The macros of a RAM are found by the
+  instance names that the upset sites use.
+
+The buffer-management RAMs are first flipped in twelve frames held behind closed gates on ports 5
+and 6. The words that the frames wrote are taken from the pins, one bit of each is flipped, and
+the gates then open, so every flip is read when its copy leaves. A buffer word, a chain link and
+a reference count are read once for a unicast copy, so their count must equal the flips. The
+specification does not say how often the frame info and the descriptor of a copy are read, so
+for those two the count is held to the reads of flipped words seen at the pins. A second round of
+flips lands at blind addresses under traffic, and there too every count must equal those reads.
+``make test-top_upsets`` gave these figures for the held frames:
+
+==================  =====  ==============================  ===============
+RAM                 Flips  Reads of flipped words at pins  ECC_CORRECTED
+==================  =====  ==============================  ===============
+buffer              1,171  1,171                           1,171
+link                140    140                             140
+frame info          12     24                              24
+reference count     12     12                              12
+descriptor ring     12     7                               7
+==================  =====  ==============================  ===============
+
+The frame info is read twice for every copy, and a descriptor that goes straight to an empty
+queue's head is never read back from the ring. Note that the reads at the pins are what the
+design does, so for these two RAMs the test checks the counter against the reads, not the number
+of reads.
+
 Coverage
 --------
 

@@ -825,6 +825,67 @@ task automatic finish_without_counters();
   $finish;
 endtask
 
+// Upsets in frames held behind closed gates. The words that the frames write are taken from the
+// macro pins and one bit of each is flipped while the frames wait, so every flip is read when
+// its copy leaves. A buffer word, a chain link and a reference count are read once for a unicast
+// copy, so their ECC_CORRECTED must equal the flips. The specification does not say how often
+// the frame info and the descriptor of a copy are read, so those two are held to the reads of
+// flipped words seen at the pins, as every RAM is.
+localparam int HeldFrames = 12;
+
+task automatic upsets_held_frames();
+  int probe[$];
+  int address[$];
+  int ram[$];
+  int flips[MacroRams];
+  logic [31:0] start_count[MacroRams];
+  logic [31:0] value;
+  for (int which = 0; which < MacroRams; which++)
+    apb_driver.read(RegEccCorrected + RegEccStride * 16'(which), start_count[which]);
+  hold_ports(8'b0110_0000, 150_000);
+  mts_tb_probe_pkg::writes.delete();
+  mts_tb_probe_pkg::logging = 1;
+  fork
+    for (int i = 0; i < HeldFrames / 2; i++)
+    send(0, make_frame(station(5), 64 + 97 * i, i % 3, 1, 8'(i)));
+    for (int i = 0; i < HeldFrames / 2; i++)
+    send(1, make_frame(station(6), 2000 - 301 * i, 7 - i % 2, 1, 8'(32 + i)));
+  join
+  #(2us);
+  mts_tb_probe_pkg::logging = 0;
+
+  // One flip a word, then every copy leaves when its gate opens
+  logged_words(probe, address, ram);
+  mts_tb_probe_pkg::tracking = 1;
+  foreach (probe[i]) begin
+    probe_flip(probe[i], address[i], (i * 5) % 8);
+    flips[ram[i]]++;
+  end
+  drain();
+  if (scoreboard.matched != HeldFrames)
+    $error("%0d of %0d held frames left intact", scoreboard.matched, HeldFrames);
+  for (int which = 0; which < MacroRams; which++) begin
+    int corrected;
+    apb_driver.read(RegEccCorrected + RegEccStride * 16'(which), value);
+    corrected = int'(value - start_count[which]);
+    $display("held frames, RAM %0d: %0d flips, %0d reads of them at the pins, ECC_CORRECTED %0d",
+             which, flips[which], probe_reads(which), corrected);
+    if (flips[which] == 0) $error("RAM %0d: the held frames wrote no word to flip", which);
+    if (corrected != probe_reads(which))
+      $error(
+          "RAM %0d: ECC_CORRECTED %0d, reads of flipped words %0d",
+          which,
+          corrected,
+          probe_reads(
+              which
+          )
+      );
+    if (which == 0 || which == 1 || which == 3)
+      if (corrected != flips[which])
+        $error("RAM %0d: ECC_CORRECTED %0d, flips %0d", which, corrected, flips[which]);
+  end
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)

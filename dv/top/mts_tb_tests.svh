@@ -316,13 +316,13 @@ task automatic test_reset(string domain);
 endtask
 
 // Upsets in every RAM model and TMR copy during traffic. A flipped bit counts only when its word
-// is read, so the counts are predicted exactly where the reader is certain: the scrubber reads
-// every FDB, stream and gate control list word once a pass and writes it back corrected, and a
-// TMR copy is outvoted and counted in the next cycle. FDB flips go to sets that the traffic never
-// looks up, so the scrubber is their only reader. The buffer and the buffer-management RAMs are
-// flipped at addresses chosen blind, because which words hold a frame is not visible from
-// outside, so their ECC_CORRECTED may only be at most the flips, and every frame must still
-// arrive intact, with no uncorrectable error and no flush.
+// is read, so every count is predicted exactly. The scrubber reads every FDB, stream and gate
+// control list word once a pass and writes it back corrected, and a TMR copy is outvoted and
+// counted in the next cycle. FDB flips go to sets that the traffic never looks up, so the
+// scrubber is their only reader. The buffer and buffer-management RAMs are flipped first in
+// frames held behind closed gates, then blind under traffic, in their macro models, and each
+// count must equal the reads of flipped words seen at the macro pins. Every frame must arrive
+// intact, with no uncorrectable error and no flush.
 localparam int ScrubPassMax = 4096;
 
 task automatic test_upsets();
@@ -332,6 +332,7 @@ task automatic test_upsets();
   for (int port = 0; port < NumPorts; port++)
     used_set[mts_fdb_hash(longint'(station(port)), 0)] = 1;
   used_set[mts_fdb_hash(longint'(48'hFFFF_FFFF_FFFF), 0)] = 1;
+  upsets_held_frames();
 
   // Port 0 runs a list with class 0 open and the others closed, so its engine copy is upset
   // while it drives gates of both states
@@ -379,12 +380,13 @@ task automatic test_upsets();
       );
   end
 
-  // Buffer and buffer-management RAMs, at most once a flip
-  for (int ram = 0; ram <= 4; ram++) begin
+  // Buffer and buffer-management RAMs, once for every read of a flipped word
+  for (int ram = 0; ram < MacroRams; ram++) begin
     apb_driver.read(RegEccCorrected + RegEccStride * 16'(ram), value);
-    if (value > 32'(mts_ram_single(ram)))
+    $display("RAM %0d: ECC_CORRECTED %0d at the end", ram, value);
+    if (value != 32'(probe_reads(ram)))
       $error(
-          "RAM %0d: ECC_CORRECTED %0d, more than the %0d flips", ram, value, mts_ram_single(ram)
+          "RAM %0d: ECC_CORRECTED %0d, reads of flipped words %0d", ram, value, probe_reads(ram)
       );
   end
   for (int ram = 0; ram <= 6; ram++) begin

@@ -33,8 +33,96 @@ localparam upset_site_t UpsetSite[UpsetSites] = '{
     '{"gate_copy", -1, 2, 0, 16}
 };
 
+// Buffer and buffer-management RAMs are flipped in their macro models, whose pins are watched,
+// so every read of a word that still holds its flip is seen. Each RAM's macros are found by the
+// instance name that its upset site uses.
+localparam int MacroRams = 5;
+localparam string MacroRamName[MacroRams] = '{
+    "u_buffer.u_ram",
+    "u_cell_mgr.u_link",
+    "u_cell_mgr.u_info",
+    "u_cell_mgr.u_count",
+    "u_queue_mgr.u_ring"
+};
+
+function automatic int probe_ram(int probe);
+  for (int ram = 0; ram < MacroRams; ram++)
+  if (mts_tb_probe_pkg::path_has(probe, MacroRamName[ram])) return ram;
+  return -1;
+endfunction
+
+// The flip is made between clock edges, so it never races a read of the same word
+task automatic probe_flip(int probe, int address, int bit_index);
+  @(negedge clk);
+  mts_tb_probe_pkg::flip_probe = probe;
+  mts_tb_probe_pkg::flip_address = address;
+  mts_tb_probe_pkg::flip_bit_index = bit_index;
+  fork
+    @(mts_tb_probe_pkg::flip_done);
+    ->mts_tb_probe_pkg::flip_request;
+  join
+endtask
+
+// Reads of flipped words of one RAM seen at its macro pins
+function automatic int probe_reads(int ram);
+  int reads = 0;
+  foreach (mts_tb_probe_pkg::flipped_reads[probe])
+  if (probe_ram(probe) == ram) reads += mts_tb_probe_pkg::flipped_reads[probe];
+  return reads;
+endfunction
+
+// Code words written while logging. Macros of one RAM written at the same address in the same
+// cycle hold slices of one word, which is taken at its lowest probe, and a word written twice
+// is listed once, so no word is ever flipped twice.
+task automatic logged_words(output int probe[$], output int address[$], output int ram[$]);
+  int slice[string];
+  bit seen[string];
+  foreach (mts_tb_probe_pkg::writes[i]) begin
+    mts_tb_probe_pkg::access_t write = mts_tb_probe_pkg::writes[i];
+    int which = probe_ram(write.probe);
+    string key = $sformatf("%0d %0d %0d", which, write.at, write.address);
+    if (which < 0) continue;
+    if (!slice.exists(key) || write.probe < slice[key]) slice[key] = write.probe;
+  end
+  foreach (slice[key]) begin
+    int which;
+    longint at;
+    int word;
+    string word_key;
+    void'($sscanf(key, "%d %d %d", which, at, word));
+    word_key = $sformatf("%0d %0d", slice[key], word);
+    if (seen.exists(word_key)) continue;
+    seen[word_key] = 1;
+    probe.push_back(slice[key]);
+    address.push_back(word);
+    ram.push_back(which);
+  end
+endtask
+
+// One macro word of a RAM chosen blind. An address already flipped in any macro of the RAM is
+// skipped, so two slices of one word are never flipped.
+bit blind_used[MacroRams][int];
+
+task automatic blind_flip(int ram, int address, int bit_index, output bit done);
+  int probes[$];
+  int probe;
+  int word;
+  foreach (mts_tb_probe_pkg::probe_path[index]) if (probe_ram(index) == ram) probes.push_back(index);
+  done = probes.size() != 0;
+  if (!done) return;
+  probe = probes[address%probes.size()];
+  word  = address % mts_tb_probe_pkg::probe_depth[probe];
+  while (blind_used[ram].exists(word)) word = (word + 1) % mts_tb_probe_pkg::probe_depth[probe];
+  blind_used[ram][word] = 1;
+  probe_flip(probe, word, bit_index % 8);
+endtask
+
 // Flip one bit of a site through the module bound into the switch core
 task automatic upset_flip(int site, int address, int bit_index, output bit done);
+  if (UpsetSite[site].ram >= 0 && UpsetSite[site].ram < MacroRams) begin
+    blind_flip(UpsetSite[site].ram, address, bit_index, done);
+    return;
+  end
   mts_tb_upset_pkg::site = site;
   mts_tb_upset_pkg::address = address;
   mts_tb_upset_pkg::bit_index = bit_index;
