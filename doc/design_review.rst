@@ -118,7 +118,10 @@ run on the committed design. A test marked planned does not exist yet.
      - Admission settles every other drop reason and the destination set before recovery, so only
        frames that will be admitted reach it.
      - make model runs the FRER message model (formal/murphi/frer_messages.m), and the frer unit
-       test runs FRER case 1 (pass). top_frer_quota is planned.
+       test runs FRER case 1 (pass). top_frer_quota (passes) holds path A at its quota with
+       frames behind a closed gate, so six copies are truncated with a good FCS, and every copy on
+       path B passes. Once the quota is free B's copies are discarded, and a copy with a bad FCS
+       on A leaves B's copy to pass.
    * - 11
      - Recovery at one frame per cycle needed two accesses per frame on a single-port table and a
        bypass loop of 2.0 to 2.3 ns against the 1.876 ns period, for far more rate than needed (0.11
@@ -128,7 +131,10 @@ run on the committed design. A test marked planned does not exist yet.
        in a 1R1W register file.
      - The FRER pipeline model (not finished, see finding 8). The frer unit test runs FRER case 3
        and back-to-back frames of one stream (passes). top_frer (passes) covers replication and
-       recovery of two paths but not a burst on every port, and top_frer_burst is planned.
+       recovery of two paths. top_frer_burst (passes) runs four streams on the four port pairs
+       at line rate, the two copies of each number ending within three core cycles of each
+       other, and checks every output and stream counter against the model. Which copy of a
+       pair is admitted first is free, so DROP_FRER is checked as the sum over the pair.
        Synthesis timing of ``mts_frer`` is not yet closed in make synth.
    * - 12
      - With L1 oper and L2 loaded and swapped, the admin bank read back L1, and re-arming with only

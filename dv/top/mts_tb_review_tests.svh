@@ -886,6 +886,241 @@ task automatic upsets_held_frames();
   end
 endtask
 
+// Stream table registers read back by the 802.1CB tests
+localparam logic [15:0] RegStreamSeq = 16'h030C;
+localparam logic [15:0] RegStreamPassed = 16'h0318;
+localparam int StreamRead = 2;
+localparam int StreamCounters = 5;
+localparam int StreamGenerated = 5;
+localparam string StreamCounterName[StreamCounters] = '{
+    "PASSED",
+    "DISCARDED",
+    "OUT_OF_ORDER",
+    "ROGUE",
+    "RESETS"
+};
+
+// A frame of a stream with an R-TAG after the C-tag, or after the source address when untagged
+function automatic mts_frame_spec make_rtag_frame(bit [47:0] destination, int length, int number,
+                                                  bit ctag, bit [7:0] fill);
+  mts_frame_spec spec = make_frame(destination, length - 6, 0, ctag, fill);
+  int at = ctag ? 16 : 12;
+  spec.data = spec.data[0:spec.data.size()-5];
+  spec.data.insert(at, 8'(number));
+  spec.data.insert(at, 8'(number >> 8));
+  spec.data.insert(at, 8'h00);
+  spec.data.insert(at, 8'h00);
+  spec.data.insert(at, 8'hC1);
+  spec.data.insert(at, 8'hF1);
+  append_fcs(spec.data);
+  return spec;
+endfunction
+
+// READ of one stream entry, its counters and generated number number against the model
+task automatic stream_check(int stream);
+  logic [31:0] status;
+  logic [31:0] value;
+  int waited = 0;
+  apb_driver.write(RegStreamIndex, stream);
+  apb_driver.write(RegStreamCommand, StreamRead);
+  do begin
+    apb_driver.read(RegStreamStatus, status);
+    if (++waited > 100) $fatal(1, "stream READ still busy after %0d reads", waited);
+  end while (status[0]);
+  if (status[1]) $error("stream %0d: READ found an uncorrectable error", stream);
+  for (int which = 0; which < StreamCounters; which++) begin
+    apb_driver.read(RegStreamPassed + 16'(4 * which), value);
+    if (value != 32'(mts_stream_counter(stream, which)))
+      $error(
+          "stream %0d %0s %0d, model %0d",
+          stream,
+          StreamCounterName[which],
+          value,
+          mts_stream_counter(
+              stream, which
+          )
+      );
+  end
+  apb_driver.read(RegStreamSeq, value);
+  if (value[15:0] != 16'(mts_stream_counter(stream, StreamGenerated)))
+    $error(
+        "stream %0d GEN_SEQ %0d, model %0d",
+        stream,
+        value[15:0],
+        mts_stream_counter(
+            stream, StreamGenerated
+        )
+    );
+endtask
+
+// Finding 10: path A (port 0) is starved by its quota, so its copy of each number number is
+// truncated with a good FCS, and the copy on path B (port 1) must pass recovery. Once the quota
+// is free again path A wins and B's copies are discarded, and a copy with a bad FCS on A never
+// shadows B either.
+localparam bit [47:0] QuotaStream = 48'h0A00_0000_0909;
+
+task automatic test_frer_quota();
+  learn_stations();
+  set_quotas(1024);
+  switch_config.stream_config(9, 0, 1, 0, 8, 0, 8'b1000_0000);
+  switch_config.stream_reset(9);
+  switch_config.fdb_insert(QuotaStream, 0, 8'b1000_0000, 1, 9);
+
+  // Two frames held for port 5 take 10 of port 0's 12 cells, so a 4-cell copy is truncated
+  switch_config.port_quota(0, 12);
+  hold_port_from_now(5, 100_000, 400_000);
+  send(0, make_frame(station(5), 320, 0, 0, 8'h50));
+  send(0, make_frame(station(5), 320, 0, 0, 8'h51));
+  for (int number = 0; number < 6; number++) begin
+    send(0, make_rtag_frame(QuotaStream, 256, number, number[0], 8'(number)));
+    send(1, make_rtag_frame(QuotaStream, 256, number, number[0], 8'(number)));
+  end
+  #(1us);
+  if (mts_counter(0, CountDropBase + DropQuota) != 6)
+    $error(
+        "model: %0d copies truncated by the quota, expected 6",
+        mts_counter(
+            0, CountDropBase + DropQuota
+        )
+    );
+  drain();
+
+  // Quota free again: A passes and B is the duplicate
+  for (int number = 6; number < 10; number++) begin
+    send(0, make_rtag_frame(QuotaStream, 256, number, 0, 8'(number)));
+    send(1, make_rtag_frame(QuotaStream, 256, number, 0, 8'(number)));
+  end
+
+  // A bad FCS on A, so B's copy passes
+  begin
+    mts_frame_spec spec = make_rtag_frame(QuotaStream, 300, 10, 0, 8'h0A);
+    spec.data[40] = spec.data[40] ^ 8'h10;
+    send(0, spec);
+    send(1, make_rtag_frame(QuotaStream, 300, 10, 0, 8'h0A));
+  end
+  drain();
+  stream_check(9);
+  if (scoreboard.out_sfd[7].size() != 11)
+    $error("%0d copies of the stream left port 7, expected 11", scoreboard.out_sfd[7].size());
+  check_cells_full();
+endtask
+
+// Finding 11: four streams, each carried by a pair of ports at line rate, so that the two copies
+// of every sequence number end within about two core cycles of each other on every port. Each
+// pair starts its frames on an edge of its upper port's receive clock, so the lower port's copy
+// ends first by the phase step of the testbench clocks plus their drift. The two copies of a
+// number are the same bytes, and exactly one of them must pass. Which one is admitted first is
+// free, because the time from the end of a frame to its admission may differ by port, so
+// DROP_FRER is checked as the sum over each pair. The numbers skip now and then, and one path or
+// the other is sometimes silent. Stream 13 uses the match algorithm.
+localparam int BurstRounds = 30;
+localparam realtime BurstGapMax = 1.876ns * 3;
+
+task automatic burst_pair(int stream, int round, bit [47:0] destination);
+  int lower = 2 * (stream - 10);
+  int upper = lower + 1;
+  int length = 64 + (round * 37 + stream * 11) % 160;
+  int number = round + round / 6;
+  bit lower_sends = round % 13 != 4;
+  bit upper_sends = round % 11 != 8;
+  mts_frame first = new();
+  mts_frame second = new();
+  first.data  = make_rtag_frame(destination, length, number, 0, 8'(stream)).data;
+  second.data = first.data;
+  @(posedge rx_clk[upper]);
+  fork
+    if (lower_sends) gmii_driver[lower].send(first);
+    if (upper_sends) gmii_driver[upper].send(second);
+  join
+  if (lower_sends && upper_sends && (second.end_time <= first.end_time ||
+                                     second.end_time - first.end_time > BurstGapMax))
+    $error(
+        "stream %0d round %0d: copies ended %0.3f ns apart, outside 0 to %0.3f ns",
+        stream,
+        round,
+        (second.end_time - first.end_time) / 1ns,
+        BurstGapMax / 1ns
+    );
+endtask
+
+// Every counter against the model, with DROP_FRER summed over the two ports of each pair
+task automatic check_counters_by_pair();
+  for (int port = 0; port < NumPorts; port++) begin
+    logic [31:0] value;
+    for (int reason = 0; reason < NumDropReasons; reason++) begin
+      logic [31:0] other;
+      longint expected;
+      if (reason == 0) begin
+        apb_driver.read(switch_config.counter_register(port, CounterTxFrames), value);
+        if (value != 32'(mts_counter(port, CountTxFrames)))
+          $error(
+              "port %0d TX_FRAMES %0d, model %0d", port, value, mts_counter(port, CountTxFrames)
+          );
+        continue;
+      end
+      apb_driver.read(switch_config.counter_register(port, CounterTxFrames + 16'(4 * reason)),
+                      value);
+      expected = mts_counter(port, CountDropBase + reason);
+      if (reason == DropFrer) begin
+        if (port[0]) continue;
+        apb_driver.read(switch_config.counter_register(port + 1, CounterTxFrames + 16'(4 * reason)),
+                        other);
+        value += other;
+        expected += mts_counter(port + 1, CountDropBase + reason);
+      end
+      if (value != 32'(expected))
+        $error(
+            "port %0d%0s drop reason %0d: %0d, model %0d",
+            port,
+            reason == DropFrer ? $sformatf(
+                " and %0d", port + 1
+            ) : "",
+            reason,
+            value,
+            expected
+        );
+    end
+    apb_driver.read(switch_config.counter_register(port, CounterRxFrames), value);
+    if (value != 32'(mts_counter(port, CountRxFrames)))
+      $error("port %0d RX_FRAMES %0d, model %0d", port, value, mts_counter(port, CountRxFrames));
+  end
+  switch_config.check_queue_drops();
+endtask
+
+task automatic test_frer_burst();
+  int status;
+  if (VARIANT != 0) $fatal(1, "frer_burst needs the bus variant");
+  learn_stations();
+  for (int stream = 10; stream < 14; stream++) begin
+    int egress = (2 * (stream - 10) + 2) % NumPorts;
+    switch_config.stream_config(stream, 0, 1, stream == 13, 8, 0, 1 << egress);
+    switch_config.stream_reset(stream);
+    switch_config.fdb_insert(48'h0A00_0000_1000 | 48'(stream), 0, 1 << egress, 1, stream);
+  end
+  for (int stream = 10; stream < 14; stream++) begin
+    automatic int index = stream;
+    fork
+      for (int round = 0; round < BurstRounds; round++)
+      burst_pair(index, round, 48'h0A00_0000_1000 | 48'(index));
+    join_none
+  end
+  wait fork;
+  drain();
+  for (int stream = 10; stream < 14; stream++) stream_check(stream);
+  check_cells_full();
+
+  // The run ends here, because the common end would compare DROP_FRER port by port
+  check_counters_by_pair();
+  mts_pcap_close_all();
+  status = $system($sformatf("python3 dv/top/pcap_check.py %0s", out_dir));
+  if (status != 0) $error("tshark check of the pcap files failed");
+  $display("%0s: %0d frames matched, %0d scoreboard errors", test_name, scoreboard.matched,
+           scoreboard.errors);
+  if (scoreboard.errors == 0 && status == 0) $display("TEST PASSED");
+  else $error("%0s failed", test_name);
+  $finish;
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
@@ -904,6 +1139,8 @@ task automatic run_review_test(string name, output bit found);
     "gcl_rearm": test_gcl_rearm();
     "gcl_past_base": test_gcl_past_base();
     "payload_smoke": test_payload_smoke();
+    "frer_quota": test_frer_quota();
+    "frer_burst": test_frer_burst();
     default: found = 0;
   endcase
 endtask
