@@ -101,7 +101,12 @@ run on the committed design. A test marked planned does not exist yet.
        model in the last run, which shared the machine with the formal proofs. The frer unit test
        runs FRER case 4 of dv/tests/cases/frer_recovery_cases.txt and frame writes around scrub
        reads, and kills mutant m20 (pass). The lookup unit test checks the FDB scrub correction
-       (passes). top_scrub_writes is planned.
+       (passes). top_scrub_writes (passes) flips an FDB way and a gate control list admin entry,
+       watches for the scrub read at the RAM macro pins, and writes the entry anew from six cycles
+       before the next scrub read to three cycles after it. In every trial the new entry reads
+       back, and in 9 of 10 FDB and 4 of 10 list trials the new write landed while the correction
+       was pending. It also flips a generating stream's entry again and again under traffic, and
+       every sequence number is handed out once, as the model predicts.
    * - 9
      - A 64-byte tagged frame stripped of its R-TAG left as a 58-byte runt, the fit check's L - 6
        underestimated its wire time by 6 bytes, and a 2,000-byte frame with an R-TAG inserted grew

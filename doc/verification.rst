@@ -173,6 +173,13 @@ queue's head is never read back from the ring. Note that the reads at the pins a
 design does, so for these two RAMs the test checks the counter against the reads, not the number
 of reads.
 
+top_scrub_writes uses the same probes for finding 8 of the design review. It flips an FDB way and
+a gate control list admin entry just after a scrub read, and aims a new write at the cycles around
+the next scrub read, so that some writes land while the correction is pending. The stream table
+lanes are held in flops, not macros, so their reads cannot be seen. There the stream's entry is
+flipped through the upset site under traffic, and the count is only checked to lie between the
+flips counted at once and twice the flips.
+
 Coverage
 --------
 

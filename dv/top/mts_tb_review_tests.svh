@@ -1121,6 +1121,364 @@ task automatic test_frer_burst();
   $finish;
 endtask
 
+// Words of one table written while logging, each at its lowest macro, in the order written
+task automatic logged_table_words(string name, output int probe[$], output int address[$]);
+  int slice[string];
+  longint first_at[string];
+  bit seen[string];
+  longint order[$];
+  string keys[$];
+  foreach (mts_tb_probe_pkg::writes[i]) begin
+    mts_tb_probe_pkg::access_t write = mts_tb_probe_pkg::writes[i];
+    string key = $sformatf("%0d %0d", write.at, write.address);
+    if (!mts_tb_probe_pkg::path_has(write.probe, name)) continue;
+    if (!slice.exists(key)) begin
+      keys.push_back(key);
+      slice[key] = write.probe;
+    end else if (write.probe < slice[key]) slice[key] = write.probe;
+  end
+  foreach (keys[i]) begin
+    longint at;
+    int word;
+    string word_key;
+    void'($sscanf(keys[i], "%d %d", at, word));
+    word_key = $sformatf("%0d %0d", slice[keys[i]], word);
+    if (seen.exists(word_key)) continue;
+    seen[word_key] = 1;
+    probe.push_back(slice[keys[i]]);
+    address.push_back(word);
+  end
+endtask
+
+// Reads of flipped words in the macros of one table
+function automatic int table_reads(string name);
+  int reads = 0;
+  foreach (mts_tb_probe_pkg::flipped_reads[probe])
+  if (mts_tb_probe_pkg::path_has(probe, name)) reads += mts_tb_probe_pkg::flipped_reads[probe];
+  return reads;
+endfunction
+
+// Wait for the next read of one word at its macro pins
+task automatic wait_read(int probe, int address, longint limit_cycles, output bit seen);
+  seen = 0;
+  mts_tb_probe_pkg::watch_probe = probe;
+  mts_tb_probe_pkg::watch_address = address;
+  fork
+    begin
+      fork
+        begin
+          @(mts_tb_probe_pkg::watch_hit);
+          seen = 1;
+        end
+        repeat (limit_cycles) @(posedge clk);
+      join_any
+      disable fork;
+    end
+  join
+  mts_tb_probe_pkg::watch_probe = -1;
+endtask
+
+function automatic int word_reads(int probe);
+  return mts_tb_probe_pkg::flipped_reads.exists(probe) ? mts_tb_probe_pkg::flipped_reads[probe] : 0;
+endfunction
+
+function automatic bit still_flipped(int probe, int address);
+  return mts_tb_probe_pkg::flipped.exists(probe) &&
+      mts_tb_probe_pkg::flipped[probe].exists(address);
+endfunction
+
+// Writes of one word in the log, to tell whether a scrub correction landed before the new write
+function automatic int logged_writes(int probe, int address);
+  int count = 0;
+  foreach (mts_tb_probe_pkg::writes[i])
+  if (mts_tb_probe_pkg::writes[i].probe == probe && mts_tb_probe_pkg::writes[i].address == address)
+    count++;
+  return count;
+endfunction
+
+// The scrubber reads a word once a pass, and a quiet table's pass has a fixed length. A write is
+// aimed at a cycle around the next scrub read of a flipped word, from a few cycles before it to
+// a few after, by its distance from the last read.
+localparam int ScrubFirstOffset = -6;
+
+task automatic scrub_period(int probe, int address, output longint period);
+  bit seen;
+  longint first;
+  wait_read(probe, address, ScrubWait, seen);
+  first = cycles;
+  wait_read(probe, address, ScrubWait, seen);
+  period = cycles - first;
+  if (!seen) $fatal(1, "scrub read of probe %0d word %0d not seen", probe, address);
+endtask
+
+// Flip the word just after a scrub read and return the cycle of the next one
+task automatic flip_after_read(int probe, int address, int bit_index, output longint next_read);
+  bit seen;
+  longint period;
+  scrub_period(probe, address, period);
+  next_read = cycles + period;
+  probe_flip(probe, address, bit_index);
+endtask
+
+task automatic wait_cycle(longint target);
+  while (cycles < target) @(posedge clk);
+endtask
+
+// Finding 8: a scrub read, a newer write, and the correction cancelled. A word of each table is
+// flipped, the test waits for the scrubber to read it at the macro pins, and then writes the word
+// anew after a delay swept over the cycles in which the correction is pending. The new entry must
+// read back, and every flip must count once for every read of it.
+localparam int ScrubOffsets = 10;
+localparam longint ScrubWait = 3 * 4096;
+localparam string ScrubFdbRam = "u_lookup.gen_way";
+localparam string ScrubStreamRam = "u_frer.gen_lane";
+localparam string ScrubGclRam = "u_gates.u_store.gen_copy[0]";
+localparam bit [47:0] ScrubKey = 48'h0A00_0000_2222;
+localparam int FdbRead = 3;
+
+task automatic scrub_fdb_races(output int cancelled);
+  int probe[$];
+  int address[$];
+  logic [31:0] status;
+  logic [31:0] value;
+  mts_tb_probe_pkg::writes.delete();
+  mts_tb_probe_pkg::logging = 1;
+  switch_config.fdb_insert(ScrubKey, 0, 8'h02);
+  mts_tb_probe_pkg::logging = 0;
+  logged_table_words(ScrubFdbRam, probe, address);
+  if (probe.size() == 0) $fatal(1, "the FDB insert wrote no word that the probes saw");
+  cancelled = 0;
+  for (int offset = 0; offset < ScrubOffsets; offset++) begin
+    int mask = 8'h04 << (offset % 6);
+    int waited = 0;
+    int reads_before = word_reads(probe[0]);
+    longint next_read;
+    apb_driver.write(RegFdbKeyLow, ScrubKey[31:0]);
+    apb_driver.write(RegFdbKeyHigh, {16'(0), ScrubKey[47:32]});
+    apb_driver.write(RegFdbData, mask);
+    mts_tb_probe_pkg::writes.delete();
+    mts_tb_probe_pkg::logging = 1;
+    flip_after_read(probe[0], address[0], offset % 8, next_read);
+    wait_cycle(next_read + ScrubFirstOffset + offset - 2);
+    apb_driver.write(RegFdbCommand, FdbInsert);
+    do begin
+      apb_driver.read(RegFdbStatus, status);
+      if (++waited > 100) $fatal(1, "FDB insert still busy after %0d reads", waited);
+    end while (status[FdbBusy]);
+    void'(mts_fdb_insert(longint'(ScrubKey), 0, mask, 0, 0));
+    repeat (100) @(posedge clk);
+    mts_tb_probe_pkg::logging = 0;
+    if (word_reads(probe[0]) != reads_before && logged_writes(probe[0], address[0]) == 1)
+      cancelled++;
+
+    // The entry read back after the correction would have landed
+    repeat (100) @(posedge clk);
+    apb_driver.write(RegFdbCommand, FdbRead);
+    do apb_driver.read(RegFdbStatus, status); while (status[FdbBusy]);
+    apb_driver.read(RegFdbData, value);
+    if (status[FdbNotFound] || value[7:0] != 8'(mask))
+      $error(
+          "FDB write %0d cycles after the scrub read: entry reads mask %02x, written %02x",
+          offset,
+          value[7:0],
+          mask
+      );
+    if (still_flipped(probe[0], address[0]))
+      $error(
+          "FDB word still holds its flip after the write %0d cycles after the scrub read", offset
+      );
+  end
+  send(0, make_frame(ScrubKey, 100, 0, 0, 8'h22));
+endtask
+
+task automatic scrub_gcl_races(output int cancelled, output int read_flips);
+  int probe[$];
+  int address[$];
+  int gates[$];
+  longint intervals[$];
+  for (int entry = 0; entry < 8; entry++) begin
+    gates.push_back(8'h11 * (entry + 1));
+    intervals.push_back(1000 + 64 * entry);
+  end
+  mts_tb_probe_pkg::writes.delete();
+  mts_tb_probe_pkg::logging = 1;
+  apb_driver.write(switch_config.gcl_register(2, GclAdminIndex), 0);
+  foreach (gates[entry]) begin
+    apb_driver.write(switch_config.gcl_register(2, GclAdminGates), gates[entry]);
+    apb_driver.write(switch_config.gcl_register(2, GclAdminInterval), intervals[entry][31:0]);
+  end
+  repeat (10) @(posedge clk);
+  mts_tb_probe_pkg::logging = 0;
+  logged_table_words(ScrubGclRam, probe, address);
+  if (probe.size() != gates.size())
+    $fatal(1, "%0d admin entries written, %0d words seen at the pins", gates.size(), probe.size());
+  cancelled  = 0;
+  read_flips = 0;
+  for (int offset = 0; offset < ScrubOffsets; offset++) begin
+    int entry = offset % gates.size();
+    longint next_read;
+    int reads_before;
+    gates[entry] = gates[entry] ^ 8'hA5;
+    intervals[entry] = intervals[entry] + 8;
+    apb_driver.write(switch_config.gcl_register(2, GclAdminIndex), entry);
+    apb_driver.write(switch_config.gcl_register(2, GclAdminGates), gates[entry]);
+    reads_before = word_reads(probe[entry]);
+    mts_tb_probe_pkg::writes.delete();
+    mts_tb_probe_pkg::logging = 1;
+    flip_after_read(probe[entry], address[entry], offset % 8, next_read);
+    wait_cycle(next_read + ScrubFirstOffset + offset - 2);
+    apb_driver.write(switch_config.gcl_register(2, GclAdminInterval), intervals[entry][31:0]);
+    repeat (100) @(posedge clk);
+    mts_tb_probe_pkg::logging = 0;
+    if (word_reads(probe[entry]) != reads_before) begin
+      read_flips++;
+      if (logged_writes(probe[entry], address[entry]) == 1) cancelled++;
+    end
+    if (still_flipped(probe[entry], address[entry]))
+      $error(
+          "admin entry %0d still holds its flip after the write %0d cycles after the scrub read",
+          entry,
+          offset
+      );
+  end
+  gcl_check_admin(2, gates, intervals, "after writes racing scrub corrections");
+endtask
+
+// Frames of one generating stream from four ports, spread a quarter frame apart so that their
+// order is known, while lane 0 of the stream's entry is flipped again and again. The stream
+// lanes are held in flops, not macros, so no pins show their reads. Each flip is made only once
+// the last one has been counted and its correction has had time to land, and always in the same
+// bit, so a flip that was never written back is undone rather than doubled. A stale correction
+// would hand a sequence number out twice.
+localparam int ScrubStream = 20;
+localparam int StreamSite = 6;
+
+task automatic stream_corrected(output logic [31:0] value);
+  apb_driver.read(RegEccCorrected + RegEccStride * 16'(StreamSite), value);
+endtask
+
+task automatic scrub_stream_races(output int flips, output int seen_flips,
+                                  output logic [31:0] start_count);
+  bit done;
+  bit found;
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  logic [31:0] status;
+  flips = 0;
+  seen_flips = 0;
+  for (int port = 0; port < 4; port++)
+    switch_config.fdb_insert(48'h0A00_0000_3000 | 48'(port), 0, 1 << (port + 4), 1, ScrubStream);
+  switch_config.stream_config(ScrubStream, 1, 0, 0, 0, 0, 8'hF0);
+  switch_config.stream_reset(ScrubStream);
+
+  // The flip lands in this stream's entry: a READ right count_after it counts at once
+  stream_corrected(count_before);
+  upset_flip(StreamSite, ScrubStream, 3, found);
+  if (!found) $fatal(1, "no hierarchical path to the stream table");
+  apb_driver.write(RegStreamIndex, ScrubStream);
+  apb_driver.write(RegStreamCommand, StreamRead);
+  do apb_driver.read(RegStreamStatus, status); while (status[0]);
+  stream_corrected(count_after);
+  if (count_after == count_before)
+    $error("a flip of stream %0d was not counted by its READ", ScrubStream);
+  repeat (ScrubWait) @(posedge clk);
+  stream_corrected(start_count);
+
+  fork
+    begin
+      for (int port = 0; port < 4; port++) begin
+        automatic int ingress = port;
+        fork
+          begin
+            #(ingress * 170ns);
+            for (int i = 0; i < 40; i++)
+            send(ingress, make_frame(
+                 48'h0A00_0000_3000 | 48'(ingress), 64 + (i % 3) * 8, 0, 0, 8'(i)));
+          end
+        join_none
+      end
+      wait fork;
+      done = 1;
+    end
+    while (!done) begin
+      int polls = 0;
+      stream_corrected(count_before);
+      upset_flip(StreamSite, ScrubStream, 3, found);
+      flips++;
+      do
+      stream_corrected(count_after);
+      while (count_after == count_before &&
+      ++polls
+      < 200 && !done);
+      if (count_after != count_before) seen_flips++;
+      repeat (300) @(posedge clk);
+    end
+  join
+  $display("stream %0d: lane 0 flipped %0d times under traffic, %0d of them counted at once",
+           ScrubStream, flips, seen_flips);
+endtask
+
+task automatic test_scrub_writes();
+  logic [31:0] start_fdb;
+  logic [31:0] start_stream;
+  logic [31:0] start_gcl;
+  logic [31:0] value;
+  int flips;
+  int seen_flips;
+  int fdb_cancelled;
+  int gcl_cancelled;
+  int gcl_read_flips;
+  learn_stations();
+  apb_driver.read(RegEccCorrected + RegEccStride * 16'd5, start_fdb);
+  apb_driver.read(RegTmrGcl, start_gcl);
+  mts_tb_probe_pkg::tracking = 1;
+  scrub_fdb_races(fdb_cancelled);
+  scrub_gcl_races(gcl_cancelled, gcl_read_flips);
+  $display("scrub corrections cancelled by a newer write: FDB %0d of %0d, gate list %0d of %0d",
+           fdb_cancelled, ScrubOffsets, gcl_cancelled, ScrubOffsets);
+  if (fdb_cancelled == 0 || gcl_cancelled == 0)
+    $error("no write landed while a scrub correction was pending, so the race was not tested");
+  apb_driver.read(RegEccCorrected + RegEccStride * 16'd6, start_stream);
+  scrub_stream_races(flips, seen_flips, start_stream);
+  drain();
+  repeat (ScrubWait) @(posedge clk);
+  repeat (100) @(posedge clk);
+
+  apb_driver.read(RegEccCorrected + RegEccStride * 16'd5, value);
+  $display("FDB: ECC_CORRECTED %0d, reads of flipped words %0d", value - start_fdb, table_reads(
+           ScrubFdbRam));
+  if (value - start_fdb != 32'(table_reads(ScrubFdbRam)))
+    $error(
+        "FDB ECC_CORRECTED %0d, reads of flipped words %0d",
+        value - start_fdb,
+        table_reads(
+            ScrubFdbRam
+        )
+    );
+  apb_driver.read(RegEccCorrected + RegEccStride * 16'd6, value);
+  $display("stream table: ECC_CORRECTED %0d for %0d flips under traffic", value - start_stream,
+           flips);
+  if (value - start_stream < 32'(seen_flips) || value - start_stream > 32'(2 * flips))
+    $error(
+        "stream ECC_CORRECTED %0d, expected %0d to %0d for %0d flips",
+        value - start_stream,
+        seen_flips,
+        2 * flips,
+        flips
+    );
+  apb_driver.read(RegTmrGcl, value);
+  $display("TMR_GCL %0d for %0d flips read before their new write", value - start_gcl,
+           gcl_read_flips);
+  if (value - start_gcl != 32'(gcl_read_flips))
+    $error("TMR_GCL %0d, flips read before their new write %0d", value - start_gcl, gcl_read_flips);
+  for (int ram = 0; ram <= 6; ram++) begin
+    apb_driver.read(RegEccUncorrected + RegEccStride * 16'(ram), value);
+    if (value != 0) $error("RAM %0d: ECC_UNCORRECTED %0d after single-bit flips", ram, value);
+  end
+  stream_check(ScrubStream);
+  check_cells_full();
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1141,6 +1499,7 @@ task automatic run_review_test(string name, output bit found);
     "payload_smoke": test_payload_smoke();
     "frer_quota": test_frer_quota();
     "frer_burst": test_frer_burst();
+    "scrub_writes": test_scrub_writes();
     default: found = 0;
   endcase
 endtask
