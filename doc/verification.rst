@@ -169,7 +169,9 @@ descriptor ring     12     7                               7
 ==================  =====  ==============================  ===============
 
 The frame info is read twice for every copy, and a descriptor that goes straight to an empty
-queue's head is never read back from the ring. Note that the reads at the pins are what the
+queue's head is never read back from the ring. A freed chain goes back to the free list with its
+links as they are, so the flipped links are read again when later frames take those cells. In
+the same run LINK ended at 280, twice the flips, matching the reads at the pins. Note that the reads at the pins are what the
 design does, so for these two RAMs the test checks the counter against the reads, not the number
 of reads.
 

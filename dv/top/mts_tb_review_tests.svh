@@ -1083,6 +1083,9 @@ task automatic check_counters_by_pair();
     apb_driver.read(switch_config.counter_register(port, CounterRxFrames), value);
     if (value != 32'(mts_counter(port, CountRxFrames)))
       $error("port %0d RX_FRAMES %0d, model %0d", port, value, mts_counter(port, CountRxFrames));
+    apb_driver.read(switch_config.counter_register(port, CounterRxBytesLow), value);
+    if (value != 32'(mts_counter(port, CountRxBytes)))
+      $error("port %0d RX_BYTES_LO %0d, model %0d", port, value, mts_counter(port, CountRxBytes));
   end
   switch_config.check_queue_drops();
 endtask
@@ -1160,15 +1163,15 @@ endfunction
 
 // Wait for the next read of one word at its macro pins
 task automatic wait_read(int probe, int address, longint limit_cycles, output bit seen);
-  seen = 0;
-  mts_tb_probe_pkg::watch_probe = probe;
+  bit hit = 0;
+  mts_tb_probe_pkg::watch_probe   = probe;
   mts_tb_probe_pkg::watch_address = address;
   fork
     begin
       fork
         begin
           @(mts_tb_probe_pkg::watch_hit);
-          seen = 1;
+          hit = 1;
         end
         repeat (limit_cycles) @(posedge clk);
       join_any
@@ -1176,6 +1179,7 @@ task automatic wait_read(int probe, int address, longint limit_cycles, output bi
     end
   join
   mts_tb_probe_pkg::watch_probe = -1;
+  seen = hit;
 endtask
 
 function automatic int word_reads(int probe);
