@@ -99,9 +99,15 @@ task automatic logged_words(output int probe[$], output int address[$], output i
   end
 endtask
 
-// One macro word of a RAM chosen blind. An address already flipped in any macro of the RAM is
-// skipped, so two slices of one word are never flipped.
+// One macro word of a RAM chosen blind. An address already flipped in any macro of the RAM, blind
+// or in a held frame and not yet rewritten, is skipped, so no word ever takes a second flip.
 bit blind_used[MacroRams][int];
+
+function automatic bit ram_word_flipped(int ram, int address);
+  foreach (mts_tb_probe_pkg::flipped[probe])
+  if (probe_ram(probe) == ram && mts_tb_probe_pkg::flipped[probe].exists(address)) return 1;
+  return 0;
+endfunction
 
 task automatic blind_flip(int ram, int address, int bit_index, output bit done);
   int probes[$];
@@ -112,7 +118,8 @@ task automatic blind_flip(int ram, int address, int bit_index, output bit done);
   if (!done) return;
   probe = probes[address%probes.size()];
   word  = address % mts_tb_probe_pkg::probe_depth[probe];
-  while (blind_used[ram].exists(word)) word = (word + 1) % mts_tb_probe_pkg::probe_depth[probe];
+  while (blind_used[ram].exists(word) || ram_word_flipped(ram, word))
+    word = (word + 1) % mts_tb_probe_pkg::probe_depth[probe];
   blind_used[ram][word] = 1;
   probe_flip(probe, word, bit_index % 8);
 endtask
