@@ -149,7 +149,7 @@ certain:
   and reads at its pins and flips one bit of one word. The macros of a RAM are found by the
   instance names that the upset sites use.
 
-The buffer-management RAMs are first flipped in twelve frames held behind closed gates on ports 5
+These five RAMs are first flipped in twelve frames held behind closed gates on ports 5
 and 6. The words that the frames wrote are taken from the pins, one bit of each is flipped, and
 the gates then open, so every flip is read when its copy leaves. A buffer word, a chain link and
 a reference count are read once for a unicast copy, so their count must equal the flips. The
@@ -169,11 +169,11 @@ descriptor ring     12     7                               7
 ==================  =====  ==============================  ===============
 
 The frame info is read twice for every copy, and a descriptor that goes straight to an empty
-queue's head is never read back from the ring. A freed chain goes back to the free list with its
-links as they are, so the flipped links are read again when later frames take those cells. In
-the same run LINK ended at 280, twice the flips, matching the reads at the pins. Note that the reads at the pins are what the
+queue's head is never read back from the ring. Note that the reads at the pins are what the
 design does, so for these two RAMs the test checks the counter against the reads, not the number
-of reads.
+of reads. A freed chain goes back to the free list with its links as they are, so the flipped
+links are read again when later frames take those cells. In the same run LINK ended at 280,
+twice the flips, matching the reads at the pins.
 
 top_scrub_writes uses the same probes for finding 8 of the design review. It flips an FDB way and
 a gate control list admin entry just after a scrub read, and aims a new write at the cycles around
