@@ -213,6 +213,7 @@ package mts_tb_pkg;
     bit error;
     int error_at = -1;
     bit ignore;
+    int start_lane;
 
     function int length();
       return data.size();
@@ -426,11 +427,22 @@ package mts_tb_pkg;
     endtask
   endclass
 
-  // XGMII drivers and monitors for the payload variant: 8 lanes, start in lane 0
+  // XGMII receive side of one port. A frame starts with /S/ in lane 0, or in lane 4 where lane4
+  // allows it or force_lane asks for it, after at least ifg_bytes idle bytes counted from the /T/.
   class mts_xgmii_driver;
     virtual mts_xgmii_if vif;
     int port;
     int pcap;
+    int ifg_bytes = 12;
+    bit lane4;
+    int force_lane = -1;
+    byte unsigned error_code;
+    bit cut_requested;
+    bit busy;
+    bit started;
+    int terminate_lane;
+    realtime terminate_time;
+    realtime period;
 
     function new(virtual mts_xgmii_if vif, int port, int pcap);
       this.vif  = vif;
@@ -446,44 +458,109 @@ package mts_tb_pkg;
       end
     endtask
 
-    // /S/ and preamble in one word, data words, /T/ then idle, /E/ at error_at if set
+    // Idle bytes ahead of lane 0 of the word driven at this edge, counted from the /T/
+    function int gap_bytes();
+      int words;
+      if (!started) return 1 << 20;
+      // A cast to int rounds to the nearest edge
+      words = int'(($realtime - terminate_time) / period);
+      return 8 - terminate_lane + 8 * (words - 1);
+    endfunction
+
+    // A control character at error_at replaces a data byte (/E/ unless error_code names another),
+    // and error_at at the frame's length replaces the /T/ with an idle, so the frame ends without
+    // a terminate
     task send(mts_frame frame);
       byte unsigned lanes[$];
       int control[$];
-      lanes   = '{8'hFB, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'hD5};
-      control = '{1, 0, 0, 0, 0, 0, 0, 0};
+      int lane = -1;
+      int cut_at = -1;
+      realtime first_edge;
+      busy = 1;
+      @(posedge vif.clk);
+      while (lane < 0) begin
+        int gap = gap_bytes();
+        if (force_lane != 4 && gap >= ifg_bytes) lane = 0;
+        else if ((lane4 || force_lane == 4) && gap + 4 >= ifg_bytes) lane = 4;
+        else begin
+          vif.data <= {8{8'h07}};
+          vif.control <= 8'hFF;
+          @(posedge vif.clk);
+        end
+      end
+      repeat (lane) begin
+        lanes.push_back(8'h07);
+        control.push_back(1);
+      end
+      lanes.push_back(8'hFB);
+      control.push_back(1);
+      repeat (6) begin
+        lanes.push_back(8'h55);
+        control.push_back(0);
+      end
+      lanes.push_back(8'hD5);
+      control.push_back(0);
       foreach (frame.data[i]) begin
         bit error = frame.error && i == frame.error_at;
-        lanes.push_back(error ? 8'hFE : frame.data[i]);
+        lanes.push_back(!error ? frame.data[i] : error_code != 0 ? error_code : 8'hFE);
         control.push_back(error);
       end
-      lanes.push_back(8'hFD);
+      terminate_lane = lanes.size() % 8;
+      lanes.push_back(frame.error && frame.error_at >= frame.data.size() ? 8'h07 : 8'hFD);
       control.push_back(1);
       while (lanes.size() % 8) begin
         lanes.push_back(8'h07);
         control.push_back(1);
       end
+
       for (int word = 0; word < lanes.size() / 8; word++) begin
-        @(posedge vif.clk);
-        if (word == 0) frame.sfd_time = $realtime;
-        for (int lane = 0; lane < 8; lane++) begin
-          vif.data[8*lane+:8] <= lanes[8*word+lane];
-          vif.control[lane]   <= control[8*word+lane][0];
+        if (word > 0) @(posedge vif.clk);
+        if (word == 0) begin
+          frame.sfd_time = $realtime;
+          first_edge = $realtime;
+        end
+        if (word == 1) period = $realtime - first_edge;
+        if (cut_requested && cut_at < 0) cut_at = 8 * word - lane - 8;
+        for (int index = 0; index < 8; index++) begin
+          vif.data[8*index+:8] <= lanes[8*word+index];
+          vif.control[index]   <= control[8*word+index][0];
         end
       end
+      terminate_time = $realtime;
+      started = 1;
+      frame.start_lane = lane;
       frame.end_time = $realtime;
       frame.port = port;
-      idle(2);
+      if (cut_at >= 0 || cut_requested) begin
+        frame.ignore  = 1;
+        cut_requested = 0;
+        if (cut_at > 0) mts_rx_cut(port, cut_at);
+      end
       for (int i = 0; i < frame.data.size(); i++) mts_pcap_byte(pcap, frame.data[i]);
       mts_pcap_frame(pcap, longint'(frame.sfd_time), expect_line(frame.data, 0));
+
+      // The line goes idle at the next edge unless another frame follows at once
+      busy = 0;
+      fork
+        begin
+          @(posedge vif.clk);
+          if (!busy) begin
+            vif.data <= {8{8'h07}};
+            vif.control <= 8'hFF;
+          end
+        end
+      join_none
     endtask
   endclass
 
+  // XGMII transmit side of one port: frames leaving the switch
   class mts_xgmii_monitor;
     virtual mts_xgmii_if vif;
     int port;
     int pcap;
     mailbox #(mts_frame) received = new();
+    int errors;
+    int min_gap = 1 << 30;
 
     function new(virtual mts_xgmii_if vif, int port, int pcap);
       this.vif  = vif;
@@ -491,10 +568,14 @@ package mts_tb_pkg;
       this.pcap = pcap;
     endfunction
 
+    // Every frame starts with /S/ in lane 0, six bytes 0x55 and the SFD, and at least 12 idle
+    // bytes, the /T/ among them, stand between two frames
     task run();
       mts_frame frame;
       bit active = 0;
-      int skip = 0;
+      int preamble = 0;
+      int idle_bytes = 0;
+      bit seen_end = 0;
       forever begin
         @(posedge vif.clk);
         for (int lane = 0; lane < 8; lane++) begin
@@ -502,22 +583,52 @@ package mts_tb_pkg;
           bit control = vif.control[lane];
           if (!active) begin
             if (control && value == 8'hFB) begin
+              if (lane != 0) begin
+                $error("port %0d transmit: /S/ in lane %0d", port, lane);
+                errors++;
+              end
+              if (seen_end && idle_bytes < 12) begin
+                $error("port %0d transmit: %0d idle bytes between frames", port, idle_bytes);
+                errors++;
+              end
+              if (seen_end && idle_bytes < min_gap) min_gap = idle_bytes;
               active = 1;
-              skip = 7;
+              preamble = 0;
               frame = new();
               frame.port = port;
               frame.sfd_time = $realtime;
+            end else if (control && value == 8'h07) idle_bytes++;
+            else begin
+              $error("port %0d transmit: %02x (control %0d) between frames", port, value, control);
+              errors++;
             end
-          end else if (skip > 0) begin
-            skip--;
+          end else if (control && value == 8'h07) begin
+            // Idles inside a frame: a transmit reset cut it, and the scoreboard judges the rest
+            active = 0;
+            seen_end = 0;
+            idle_bytes = 1;
+            frame.end_time = $realtime;
+            received.put(frame);
+          end else if (preamble < 7) begin
+            if (control || value != (preamble == 6 ? 8'hD5 : 8'h55)) begin
+              $error("port %0d transmit: %02x (control %0d) in preamble byte %0d", port, value,
+                     control, preamble + 1);
+              errors++;
+            end
+            preamble++;
           end else if (control) begin
             if (value == 8'hFE) frame.error = 1;
             if (value == 8'hFD || value == 8'hFE) begin
               active = 0;
+              seen_end = 1;
+              idle_bytes = 1;
               frame.end_time = $realtime;
               for (int i = 0; i < frame.data.size(); i++) mts_pcap_byte(pcap, frame.data[i]);
               mts_pcap_frame(pcap, longint'(frame.sfd_time), expect_line(frame.data, frame.error));
               received.put(frame);
+            end else begin
+              $error("port %0d transmit: control %02x inside a frame", port, value);
+              errors++;
             end
           end else begin
             frame.data.push_back(value);
@@ -831,6 +942,7 @@ package mts_tb_pkg;
     int ptp_port[$];
     int ptp_sequence_id[$];
     longint ptp_added[$];
+    realtime ptp_out_sfd[$];
     realtime ignore_before[MaxPorts];
     int ignored;
     bit link_is_down[MaxPorts];
@@ -910,6 +1022,7 @@ package mts_tb_pkg;
       ptp_sequence_id.push_back(
           {copy.data[copy.correction_offset+22], copy.data[copy.correction_offset+23]});
       ptp_added.push_back(seen_field - sent_field);
+      ptp_out_sfd.push_back(frame.sfd_time);
       if (added < residence - residence_tolerance / 1ns || added > residence + residence_tolerance / 1ns) begin
         $error("port %0d: correction added %0.3f ns, residence on the wire %0.3f ns", frame.port,
                added, residence);

@@ -551,7 +551,8 @@ task automatic test_inject();
   int buffer_flips = 0;
   logic [31:0] value;
   learn_stations();
-  background_traffic(30);
+  // Traffic must outlast the injections, which wait for RAM writes, at either port rate
+  background_traffic(VARIANT == 0 ? 30 : 300);
   for (int i = 0; i < 24; i++) begin
     int target = i % 3 == 2 ? 2 : i % 3;
     int port = i % NumPorts;

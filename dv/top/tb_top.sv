@@ -319,6 +319,8 @@ module tb_top;
 
   `include "mts_tb_review_tests.svh"
 
+  `include "mts_tb_payload_tests.svh"
+
   // The checkers run in a process of their own, so a test's wait fork never waits for them
   bit built;
   initial begin
@@ -337,6 +339,7 @@ module tb_top;
     reset_all();
     calibrate_ptp();
     run_review_test(test_name, found);
+    if (!found) run_payload_test(test_name, found);
     if (!found) run_test(test_name);
     finish();
   end
