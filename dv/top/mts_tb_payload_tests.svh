@@ -118,7 +118,8 @@ endtask
 // so every egress port gets three copies for each one it can send. Classes 0 to 6 stay under
 // their queue limits and every egress runs at line rate. Class 7 is held by its gate with a
 // queue limit of 4, so its drops do not depend on when copies leave, and each port sends its
-// class 7 frames in slots of its own, so their order of admission is known.
+// class 7 frames in slots of its own, so their order of admission is known. Broadcasts from idle
+// ports follow.
 localparam int BroadcastFrames = 160;
 localparam int BroadcastClass7Limit = 4;
 
@@ -160,6 +161,24 @@ task automatic test_payload_broadcast();
     longint dropped = mts_queue_drops(port, 7);
     if (dropped == 0) $error("port %0d: no class 7 copy dropped, the test lost its point", port);
   end
+
+  // From idle ports: every port broadcasts in the same cycle, then one port at a time, so the
+  // copies of one frame leave together and their releases meet
+  for (int round = 0; round < 16; round++) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      automatic int ingress = port;
+      fork
+        send(ingress, make_frame(48'hFFFF_FFFF_FFFF, 64 + round, 0, 0, 8'(16 * ingress + round)));
+      join_none
+    end
+    wait fork;
+    #(2us);
+  end
+  for (int i = 0; i < 32; i++) begin
+    send(i % NumPorts, make_frame(48'hFFFF_FFFF_FFFF, 64, 0, 0, 8'(200 + i)));
+    #(400ns);
+  end
+  drain();
   check_cells_full();
 endtask
 
@@ -842,8 +861,8 @@ task automatic flush_traffic(int frames);
     automatic int ingress = port;
     fork
       for (int i = 0; i < frames; i++)
-      send(ingress, make_frame(station(ingress ^ 1), 64 + (i * 131 + ingress * 53) % 1400, 0, 0,
-                               8'(i)));
+      send(ingress, make_frame(
+           station(ingress ^ 1), 64 + (i * 131 + ingress * 53) % 1400, 0, 0, 8'(i)));
     join_none
   end
 endtask
