@@ -55,8 +55,10 @@ run on the committed design. A test marked planned does not exist yet.
        transmit cycles, longer than ``TS_RETURN_MAX``, and that path is part of the egress latency.
      - The tx_editor unit test checks the correctionField of L2 and UDP messages on both variants,
        and the editor asserts that each correction is ready when its word leaves the path
-       (passes). top_ptp checks exact corrections on the bus variant (passes). top_payload_ptp at
-       10 Gb/s is planned.
+       (passes). top_ptp checks exact corrections on the bus variant (passes). top_payload_ptp
+       sends untagged L2 Sync messages back to back at 10 Gb/s, then L2 and UDP messages with and
+       without a C-tag, on two port pairs at once, and checks every correctionField exactly against
+       the timestamp FIFO entries and every stamp against the line (passes).
    * - 5
      - A unicast frame whose only queue was full got a reference count of 0 and no descriptor, and
        its cells and quota leaked. A count of 3 was overwritten to 2 after one copy had already
@@ -143,7 +145,9 @@ run on the committed design. A test marked planned does not exist yet.
      - low
      - The event carries the start lane, and a lane 4 start adds 3.2 ns.
      - The xgmii_rx unit test checks the start lane of both lanes, and the ptp_clock unit test the
-       3.2 ns correction (pass). top_payload_lanes is planned.
+       3.2 ns correction (pass). top_payload_lanes alternates lane 0 and lane 4 starts and compares
+       the mean receive stamp of each lane with the SFD's time on the line, where the missing
+       correction would show as 3.2 ns (passes).
    * - 14
      - With eight ports queued on the shared divider, about 1 us passed before the result, by which
        time the computed change time could be in the past.

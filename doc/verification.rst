@@ -224,3 +224,110 @@ The unit tests egress, frer, gmii_rx, ingress, ram, tx_editor, xgmii_rx and xgmi
 top-level tests top_upsets and top_flush, fail under Verilator, and none of them is a known
 failure. Their counts are kept. The runs took 17 minutes on a shared eight-core machine with
 the builds already done, and the builds took up to 24 minutes more there.
+
+Payload variant
+---------------
+
+The top-level testbench builds ``mts_switch_payload`` when its parameter ``VARIANT`` is 1, with
+the same scoreboard, C model and tshark check as the bus variant. Every test of
+dv/top/tests.list whose name starts with top_payload runs with ``-GVARIANT=1``. Most bus tests run
+there as they are. A bus test that names ports 4 to 7 or relies on 1 Gb/s timing has a payload
+version in dv/top/mts_tb_payload_tests.svh (``+test=payload_NAME``), with its ports moved into 0
+to 3 and its times and frame counts scaled for 10 Gb/s. No bus test is left out, since the GMII
+receive error has its XGMII counterpart, the /E/ character.
+
+XGMII stimulus and checks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receive driver starts each frame with /S/ in lane 0, or in lane 4 where a test allows it,
+after at least 12 idle bytes counted from the /T/. The line-rate tests start every frame in lane 0,
+which is also the rate of the transmit MAC, so a port pair runs at the same rate in and out. The
+broadcast, lane and PTP tests take a lane 4 start wherever it comes first, so the receive side
+runs at the full 10 Gb/s. A test can also put another control character in place of a data byte
+or of the /T/.
+
+The monitor on every transmit port checks that each frame starts with /S/ in lane 0, followed by
+six 0x55 bytes and the SFD, and that at least 12 idle bytes, the /T/ among them, stand between two
+frames. Idles inside a frame end it as cut, which the scoreboard accepts only at a transmit reset.
+
+Tests of the payload variant alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================  ==============================================================================
+Test                      What it checks
+========================  ==============================================================================
+top_payload_broadcast     160 broadcast frames of 64 bytes from every port at once, with lane 4 starts.
+                          Every egress port gets three copies for each one it can send. Classes 0 to 6
+                          stay under their queue limits and must leave back to back. Class 7 is held by
+                          its gate with a queue limit of 4, and each port sends its class 7 frames in
+                          slots of its own, so the model predicts every class 7 drop exactly. Then
+                          broadcasts from idle ports, all four in one cycle and one at a time, so that
+                          the releases of one frame's copies meet.
+top_payload_lanes         PTP frames that start in lane 0 and in lane 4 alternately, with the receive
+                          stamp checked against the SFD's time on the line (below), then frames of 64
+                          to 600 bytes at line rate with lane 4 starts.
+top_payload_ptp           Bursts of four PTP event messages back to back on two port pairs at once,
+                          first untagged L2 Sync, whose correctionField comes earliest, then L2 and UDP
+                          with and without a C-tag, with non-zero latency registers. Every
+                          correctionField must equal the difference of its two timestamp FIFO entries,
+                          and every stamp must match the SFD's time on the line within the spread of
+                          the clock crossing.
+top_payload_xgmii_errors  An idle character in place of a data byte, and a frame that ends in idles
+                          without a /T/, both received as receive errors.
+top_payload_length_edges  Frames of 60 to 65 and of 1,999 to 2,009 bytes, each followed by a good frame,
+                          from lane 0 and from lane 4.
+top_payload_link_error    A double-bit error taken by a LINK word while the switch is idle. The read
+                          that finds it must count and start a flush, after which every port forwards.
+========================  ==============================================================================
+
+Timestamps against the line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A receive stamp is taken in the core cycle in which the synchronized start-of-frame event arrives,
+so its distance from the SFD on the line moves by up to a port cycle and a core cycle from frame to
+frame. A single frame therefore cannot show a 3.2 ns error. top_payload_lanes sends 24 frames, half
+of them with a lane 4 start, and compares the mean of the stamp minus the SFD time of each lane.
+A missing or doubled lane 4 correction moves the lane 4 mean by 3.2 ns, and the test allows 1.6 ns.
+The SFD time is that of the driver's word edge plus one lane time per byte, and the PTP time of the
+simulation time comes from one snapshot, so both lanes share any constant error. In the last run
+the lane 0 mean was 25.13 ns and the lane 4 mean 24.68 ns, all frames between 24.25 and 25.99 ns.
+
+top_payload_ptp checks exactness another way: the correction added to each copy must equal its
+transmit residence stamp minus its receive residence stamp, as read from the FIFOs, to the last of
+the 16 fraction bits. It also bounds the spread of each stamp against the line.
+
+Results
+~~~~~~~
+
+Each line-rate test sends about 30 us of frames from every port to its partner port. Throughput is
+the wire time of the copies sent, from the third copy on, over the time they took, where the wire
+time of a copy is its XGMII bytes from /S/ to the next lane 0 start (the spec's W, a multiple of 8).
+Latency runs from the SFD in to the SFD out. With random sizes the egress waits for each copy to be
+received whole, so its figure against the ideal store-and-forward schedule is the one that counts.
+
+=======================  ==========  ==================  ======================================
+Frames                   Throughput  Latency mean / max  Target
+=======================  ==========  ==================  ======================================
+64 bytes                 0.9996      340 / 350 ns        ``make test-top_payload_line_rate_64``
+512 bytes                0.9999      695 / 700 ns        ``make test-top_payload_line_rate_512``
+1,518 bytes              1.0000      1,499 / 1,502 ns    ``make test-top_payload_line_rate_1518``
+2,000 bytes              0.9999      1,886 / 1,891 ns    ``make test-top_payload_line_rate_2000``
+random sizes, 8 classes  0.9857      1,591 / 2,340 ns    ``make test-top_payload_line_rate``
+=======================  ==========  ==================  ======================================
+
+Throughput is given as a share of the XGMII line rate with lane 0 starts. With random sizes it is
+1.0000 of the ideal store-and-forward schedule.
+
+With 64-byte frames the latency of each port grew by 8 to 22 ns over 430 copies, of which the
+clock offsets between the ports explain about 3 ns.
+
+top_payload_broadcast sent the copies of classes 0 to 6 at 0.9999 to 1.0000 of the line rate on
+every egress port, 26 class 7 copies were dropped at each port as the model predicted, and the
+free cell count came back to 1,024.
+
+One payload test fails and is on the known-failures list. In top_payload_xgmii_errors, a frame
+with an idle character in place of a data byte is dropped as a receive error, but RX_BYTES adds
+only the bytes before that character, where the same frame with /E/ adds its whole length. The
+testbench found no minimum gap between received frames in the spec. Its driver always leaves 12
+idle bytes, and a 2,001-byte frame followed by a frame after only 7 idle bytes lost that frame in
+an earlier run of the driver. The payload tests were not yet run in ``make coverage``.
