@@ -276,6 +276,8 @@ top_payload_xgmii_errors  An idle character in place of a data byte, and a frame
                           without a /T/, both received as receive errors.
 top_payload_length_edges  Frames of 60 to 65 and of 1,999 to 2,009 bytes, each followed by a good frame,
                           from lane 0 and from lane 4.
+top_payload_odd_lanes     Frames whose /S/ stands in lane 1, 2, 3, 5, 6 or 7, which must be ignored, each
+                          followed by a good frame that must be received.
 top_payload_link_error    A double-bit error taken by a LINK word while the switch is idle. The read
                           that finds it must count and start a flush, after which every port forwards.
 ========================  ==============================================================================

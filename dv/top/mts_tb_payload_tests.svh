@@ -987,6 +987,23 @@ task automatic test_payload_length_edges();
   check_cells_full();
 endtask
 
+// A /S/ in a lane other than 0 and 4 is ignored until the line is idle, and the frame after it is
+// received
+task automatic test_payload_odd_lanes();
+  payload_only("payload_odd_lanes");
+  learn_stations();
+  for (int i = 0; i < 12; i++) begin
+    int lane = i % 4 + (i % 8 >= 4 ? 4 : 0);
+    if (lane % 4 == 0) lane++;
+    xgmii_driver[1].force_lane = lane;
+    send(1, make_frame(station(3), 64 + 111 * i, 0, 0, 8'(i)), 0, -1, 1);
+    xgmii_driver[1].force_lane = -1;
+    send(1, make_frame(station(3), 64 + 50 * i, 0, 0, 8'(64 + i)));
+  end
+  drain();
+  check_cells_full();
+endtask
+
 task automatic run_payload_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1010,6 +1027,7 @@ task automatic run_payload_test(string name, output bit found);
     "payload_full_queues_release": test_payload_full_queues_release();
     "payload_gcl_rearm": test_payload_gcl_rearm();
     "payload_flush": test_payload_flush();
+    "payload_odd_lanes": test_payload_odd_lanes();
     "payload_length_edges": test_payload_length_edges();
     "payload_link_error": test_payload_link_error();
     default: found = 0;

@@ -428,7 +428,8 @@ package mts_tb_pkg;
   endclass
 
   // XGMII receive side of one port. A frame starts with /S/ in lane 0, or in lane 4 where lane4
-  // allows it or force_lane asks for it, after at least ifg_bytes idle bytes counted from the /T/.
+  // allows it, or in the lane that force_lane names, after at least ifg_bytes idle bytes counted
+  // from the /T/.
   class mts_xgmii_driver;
     virtual mts_xgmii_if vif;
     int port;
@@ -480,9 +481,11 @@ package mts_tb_pkg;
       @(posedge vif.clk);
       while (lane < 0) begin
         int gap = gap_bytes();
-        if (force_lane != 4 && gap >= ifg_bytes) lane = 0;
+        if (force_lane > 0 && force_lane != 4) begin
+          if (gap + force_lane >= ifg_bytes) lane = force_lane;
+        end else if (force_lane != 4 && gap >= ifg_bytes) lane = 0;
         else if ((lane4 || force_lane == 4) && gap + 4 >= ifg_bytes) lane = 4;
-        else begin
+        if (lane < 0) begin
           vif.data <= {8{8'h07}};
           vif.control <= 8'hFF;
           @(posedge vif.clk);
