@@ -263,6 +263,10 @@ top_payload_broadcast     160 broadcast frames of 64 bytes from every port at on
                           slots of its own, so the model predicts every class 7 drop exactly. Then
                           broadcasts from idle ports, all four in one cycle and one at a time, so that
                           the releases of one frame's copies meet.
+top_payload_broadcast_    160 broadcast frames of 64 bytes from every port held behind closed gates on
+burst                     every port, then released at once, so the four egress ports drain the same
+                          frames side by side and the releases of each frame's copies come close
+                          together. Every queue level is known while nothing leaves.
 top_payload_lanes         PTP frames that start in lane 0 and in lane 4 alternately, with the receive
                           stamp checked against the SFD's time on the line (below), then frames of 64
                           to 600 bytes at line rate with lane 4 starts.
@@ -325,7 +329,8 @@ clock offsets between the ports explain about 3 ns.
 
 top_payload_broadcast sent the copies of classes 0 to 6 at 0.9999 to 1.0000 of the line rate on
 every egress port, 26 class 7 copies were dropped at each port as the model predicted, and the
-free cell count came back to 1,024.
+free cell count came back to 1,024. top_payload_broadcast_burst drained 420 copies of classes 0 to
+6 on every port at 0.9999 to 1.0000 of the line rate.
 
 One payload test fails and is on the known-failures list. In top_payload_xgmii_errors, a frame
 with an idle character in place of a data byte is dropped as a receive error, but RX_BYTES adds

@@ -1004,11 +1004,39 @@ task automatic test_payload_odd_lanes();
   check_cells_full();
 endtask
 
+// Broadcasts held behind closed gates on every port, then released at once. Nothing leaves while
+// the frames arrive, so every queue level is known and the four egress ports then drain the same
+// frames side by side, and the releases of each frame's three copies come close together.
+localparam int BurstFrames = 160;
+
+task automatic test_payload_broadcast_burst();
+  payload_only("payload_broadcast_burst");
+  learn_stations();
+  hold_ports(4'b1111, 20_000);
+  for (int port = 0; port < NumPorts; port++) begin
+    automatic int ingress = port;
+    xgmii_driver[ingress].lane4 = 1;
+    fork
+      begin
+        #(XgmiiLane * 22 * ingress);
+        for (int i = 0; i < BurstFrames; i++)
+        send(ingress, make_frame(48'hFFFF_FFFF_FFFF, 64, i % 8, 1, 8'(i)));
+      end
+    join_none
+  end
+  wait fork;
+  for (int port = 0; port < NumPorts; port++) xgmii_driver[port].lane4 = 0;
+  drain();
+  payload_busy_report("test-top_payload_broadcast_burst");
+  check_cells_full();
+endtask
+
 task automatic run_payload_test(string name, output bit found);
   found = 1;
   case (name)
     "payload_line_rate": test_payload_line_rate();
     "payload_broadcast": test_payload_broadcast();
+    "payload_broadcast_burst": test_payload_broadcast_burst();
     "payload_lanes": test_payload_lanes();
     "payload_ptp": test_payload_ptp();
     "payload_xgmii_errors": test_payload_xgmii_errors();
