@@ -253,38 +253,38 @@ frames. Idles inside a frame end it as cut, which the scoreboard accepts only at
 Tests of the payload variant alone
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-========================  ==============================================================================
-Test                      What it checks
-========================  ==============================================================================
-top_payload_broadcast     160 broadcast frames of 64 bytes from every port at once, with lane 4 starts.
-                          Every egress port gets three copies for each one it can send. Classes 0 to 6
-                          stay under their queue limits and must leave back to back. Class 7 is held by
-                          its gate with a queue limit of 4, and each port sends its class 7 frames in
-                          slots of its own, so the model predicts every class 7 drop exactly. Then
-                          broadcasts from idle ports, all four in one cycle and one at a time, so that
-                          the releases of one frame's copies meet.
-top_payload_broadcast_    160 broadcast frames of 64 bytes from every port held behind closed gates on
-burst                     every port, then released at once, so the four egress ports drain the same
-                          frames side by side and the releases of each frame's copies come close
-                          together. Every queue level is known while nothing leaves.
-top_payload_lanes         PTP frames that start in lane 0 and in lane 4 alternately, with the receive
-                          stamp checked against the SFD's time on the line (below), then frames of 64
-                          to 600 bytes at line rate with lane 4 starts.
-top_payload_ptp           Bursts of four PTP event messages back to back on two port pairs at once,
-                          first untagged L2 Sync, whose correctionField comes earliest, then L2 and UDP
-                          with and without a C-tag, with non-zero latency registers. Every
-                          correctionField must equal the difference of its two timestamp FIFO entries,
-                          and every stamp must match the SFD's time on the line within the spread of
-                          the clock crossing.
-top_payload_xgmii_errors  An idle character in place of a data byte, and a frame that ends in idles
-                          without a /T/, both received as receive errors.
-top_payload_length_edges  Frames of 60 to 65 and of 1,999 to 2,009 bytes, each followed by a good frame,
-                          from lane 0 and from lane 4.
-top_payload_odd_lanes     Frames whose /S/ stands in lane 1, 2, 3, 5, 6 or 7, which must be ignored, each
-                          followed by a good frame that must be received.
-top_payload_link_error    A double-bit error taken by a LINK word while the switch is idle. The read
-                          that finds it must count and start a flush, after which every port forwards.
-========================  ==============================================================================
+============================  ==============================================================================
+Test                          What it checks
+============================  ==============================================================================
+top_payload_broadcast         160 broadcast frames of 64 bytes from every port at once, with lane 4 starts.
+                              Every egress port gets three copies for each one it can send. Classes 0 to 6
+                              stay under their queue limits and must leave back to back. Class 7 is held by
+                              its gate with a queue limit of 4, and each port sends its class 7 frames in
+                              slots of its own, so the model predicts every class 7 drop exactly. Then
+                              broadcasts from idle ports, all four in one cycle and one at a time, so that
+                              the releases of one frame's copies meet.
+top_payload_broadcast_burst   160 broadcast frames of 64 bytes from every port held behind closed gates on
+                              every port, then released at once, so the four egress ports drain the same
+                              frames side by side and the releases of each frame's copies come close
+                              together. Every queue level is known while nothing leaves.
+top_payload_lanes             PTP frames that start in lane 0 and in lane 4 alternately, with the receive
+                              stamp checked against the SFD's time on the line (below), then frames of 64
+                              to 600 bytes at line rate with lane 4 starts.
+top_payload_ptp               Bursts of four PTP event messages back to back on two port pairs at once,
+                              first untagged L2 Sync, whose correctionField comes earliest, then L2 and UDP
+                              with and without a C-tag, with non-zero latency registers. Every
+                              correctionField must equal the difference of its two timestamp FIFO entries,
+                              and every stamp must match the SFD's time on the line within the spread of
+                              the clock crossing.
+top_payload_xgmii_errors      An idle character in place of a data byte, and a frame that ends in idles
+                              without a /T/, both received as receive errors.
+top_payload_length_edges      Frames of 60 to 65 and of 1,999 to 2,009 bytes, each followed by a good frame,
+                              from lane 0 and from lane 4.
+top_payload_odd_lanes         Frames whose /S/ stands in lane 1, 2, 3, 5, 6 or 7, which must be ignored, each
+                              followed by a good frame that must be received.
+top_payload_link_error        A double-bit error taken by a LINK word while the switch is idle. The read
+                              that finds it must count and start a flush, after which every port forwards.
+============================  ==============================================================================
 
 Timestamps against the line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
