@@ -335,6 +335,7 @@ free cell count came back to 1,024. top_payload_broadcast_burst drained 420 copi
 One payload test fails and is on the known-failures list. In top_payload_xgmii_errors, a frame
 with an idle character in place of a data byte is dropped as a receive error, but RX_BYTES adds
 only the bytes before that character, where the same frame with /E/ adds its whole length. The
-testbench found no minimum gap between received frames in the spec. Its driver always leaves 12
-idle bytes, and a 2,001-byte frame followed by a frame after only 7 idle bytes lost that frame in
-an earlier run of the driver. The payload tests were not yet run in ``make coverage``.
+spec gives no minimum gap between received frames, and the driver always leaves 12 idle bytes.
+A probe run of top_payload_length_edges with gaps down to 5 bytes lost 4 of the frames that
+followed oversize frames, while with 8 bytes or more every frame was received. The payload tests
+were not yet run in ``make coverage``.
