@@ -1,7 +1,8 @@
 # Synthesis of one top at the slow corner
 #
 # Settings come from the environment (tools.mk sets them): SYNTH_TOP,
-# SYNTH_SOURCES (files, -F lists, -y folders and +incdir+ folders),
+# SYNTH_SOURCES (files, -F lists, -y folders, +incdir+ folders and -G
+# NAME=VALUE parameters of the top),
 # SYNTH_LIBS (cells first, macros last), SYNTH_SDC, SYNTH_DONT_USE,
 # SYNTH_THREADS and SYNTH_OUT, and optionally SYNTH_STAGES.
 
@@ -14,6 +15,7 @@ proc expand_words {words base} {
   set files {}
   set library_dirs {}
   set include_dirs {}
+  set parameters {}
   for {set index 0} {$index < [llength $words]} {incr index} {
     set word [lindex $words $index]
     if {$word eq "-F" || $word eq "-f"} {
@@ -23,10 +25,14 @@ proc expand_words {words base} {
       set text [regsub -all -line {//.*$|#.*$} [read $handle] ""]
       close $handle
       set list_base [expr {$word eq "-F" ? [file dirname $list_file] : $base}]
-      lassign [expand_words $text $list_base] more_files more_libraries more_includes
+      lassign [expand_words $text $list_base] more_files more_libraries more_includes more_parameters
       lappend files {*}$more_files
       lappend library_dirs {*}$more_libraries
       lappend include_dirs {*}$more_includes
+      lappend parameters {*}$more_parameters
+    } elseif {$word eq "-G"} {
+      incr index
+      lappend parameters [lindex $words $index]
     } elseif {$word eq "-y"} {
       incr index
       lappend library_dirs [file join $base [lindex $words $index]]
@@ -39,10 +45,10 @@ proc expand_words {words base} {
       lappend files [file join $base $word]
     }
   }
-  return [list $files $library_dirs $include_dirs]
+  return [list $files $library_dirs $include_dirs $parameters]
 }
 
-lassign [expand_words $::env(SYNTH_SOURCES) .] files library_dirs include_dirs
+lassign [expand_words $::env(SYNTH_SOURCES) .] files library_dirs include_dirs parameters
 
 # Libraries
 # The first Liberty file sets the time unit, so the cells (ps) come before
@@ -61,6 +67,7 @@ set_design_rules -same_polarity
 set options [list -top $top]
 foreach dir $include_dirs { lappend options -include $dir }
 foreach dir $library_dirs { lappend options -library_dir $dir }
+foreach parameter $parameters { lappend options -parameter $parameter }
 read_rtl {*}$options {*}$files
 link_design $top
 read_sdc $::env(SYNTH_SDC)

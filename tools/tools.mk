@@ -48,8 +48,9 @@ pnr_flow = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONF
 equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) '$(5)' $(6)
 EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(foreach macro,$(1),$(ASAP7_LIB_DIR)/$(macro).lib)
 
-# Gate-level run from X: file list, netlist, top, seed, extra options.
+# Gate-level run from X: file list, netlist, top, seed, extra options, C sources.
 # The cell models' specify blocks are left out, so the run is zero delay.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-gate_sim_run = poppy sim -F $(1) $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify --top $(3) --seed $(4) $(5)
+gate_sim_run = poppy sim -F $(1) $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify $(6) $(if $(strip $(6)),-sv_lib $(ZLIB_LIB)) \
+  --top $(3) --seed $(4) $(5)
