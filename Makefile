@@ -256,27 +256,37 @@ synth:
 
 # Layout
 #
-# make pnr takes each unit of PNR_UNITS, synthesized alone at its default
-# (bus variant) parameters with the core constraints, through the stock
-# OpenROAD flow with pnr/config.mk, times the extracted layout at the slow
-# and fast corners (pnr/report.tcl) and proves the routed netlist equal to
-# its RTL. A unit passes with every net routed, no router DRC violation, no
-# negative setup or hold slack at either corner and a proved equivalence.
-# Every unit runs even when another misses, and the table of all of them
-# goes to BUILD/pnr/summary.txt.
+# make pnr takes each unit of PNR_UNITS, synthesized alone with the core
+# constraints, through the stock OpenROAD flow with pnr/config.mk, times the
+# extracted layout at the slow and fast corners (pnr/report.tcl) and proves
+# the routed netlist equal to its RTL. A unit passes with every net routed,
+# no router DRC violation, no negative setup or hold slack at either corner
+# and a proved equivalence. Every unit runs even when another misses, and
+# the table of all of them goes to BUILD/pnr/summary.txt.
+#
+# A plain unit name runs at the unit's default parameters, which are the
+# bus variant's. A name ending in .payload runs the unit at the payload
+# variant's parameters from pnr/payload.mk, for the units whose parameters
+# differ between the variants.
 #
 # make gatesim runs the routed cell manager in its unit testbench, from
 # unknown register values with the ASAP7 cell models, and checks that every
-# control output is known from the first edge after each reset.
-PNR_UNITS ?= mts_buffer mts_cell_mgr mts_queue_mgr mts_egress mts_ptp_clock mts_frer \
-  mts_lookup mts_gate_ctrl mts_ingress mts_csr
+# control output is known from the first edge after each reset. It also runs
+# the synthesized netlist of each full top (see below).
+include pnr/payload.mk
+
+PNR_BUS_UNITS := mts_buffer mts_cell_mgr mts_queue_mgr mts_egress mts_ptp_clock mts_frer \
+  mts_lookup mts_gate_ctrl mts_ingress mts_csr mts_admission mts_port mts_gcl_store mts_gate_divider
+PNR_UNITS ?= $(PNR_BUS_UNITS) $(PNR_PAYLOAD_UNITS)
 PNR_DIR = $(BUILD)/pnr
 GATE_UNIT := mts_cell_mgr
-pnr_netlist = $(PNR_DIR)/$(1)/synth/$(1).v
-pnr_sources = $(PACKAGES:rtl/%=$(PNR_DIR)/$(1)/rtl/%) $(PNR_DIR)/$(1)/rtl/$(1).sv +incdir+$(PNR_DIR)/$(1)/rtl \
-  -y $(PNR_DIR)/$(1)/rtl +libext+.sv
-pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/$(1)/base
-pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+pnr_module = $(basename $(1))
+pnr_parameters = $(foreach parameter,$(PNR_PARAMETERS.$(1)),-G $(parameter))
+pnr_netlist = $(PNR_DIR)/$(1)/synth/$(call pnr_module,$(1)).v
+pnr_sources = $(PACKAGES:rtl/%=$(PNR_DIR)/$(1)/rtl/%) $(PNR_DIR)/$(1)/rtl/$(call pnr_module,$(1)).sv \
+  +incdir+$(PNR_DIR)/$(1)/rtl -y $(PNR_DIR)/$(1)/rtl +libext+.sv $(call pnr_parameters,$(1))
+pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/$(call pnr_module,$(1))/base
+pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(call pnr_module,$(1))/base
 pnr_macros = $(sort $(shell grep -ohE '\bfake(ram7?|regfile)_[0-9]+x[0-9]+\b' $(call pnr_netlist,$(1)) 2> /dev/null))
 
 pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.txt) $(PNR_DIR)/gatesim.result
@@ -294,10 +304,10 @@ $(PNR_DIR)/%/layout.txt: FORCE
 	@echo "layout $*"
 	@start=$$(date +%s); \
 	if { SYNTH_STAGES=$(abspath $(PNR_DIR)/$*/stages) \
-	    $(call synth_run,$(PNR_DIR)/$*/synth,$*,$(call pnr_sources,$*),$(SYNTH_MACROS),$(SDC)) > $(PNR_DIR)/$*/synth.log 2>&1; \
+	    $(call synth_run,$(PNR_DIR)/$*/synth,$(call pnr_module,$*),$(call pnr_sources,$*),$(SYNTH_MACROS),$(SDC)) > $(PNR_DIR)/$*/synth.log 2>&1; \
 	    $(call record_passed,$(PNR_DIR)/$*/synth/run.json,$$?) 2> /dev/null; } \
-	  && $(call pnr_flow,$(PNR_DIR)/$*/flow,$*,$(call pnr_netlist,$*),finish) > $(PNR_DIR)/$*/flow.log 2>&1 \
-	  && $(call pnr_flow,$(PNR_DIR)/$*/flow,$*,$(call pnr_netlist,$*),run RUN_SCRIPT=$(abspath pnr/report.tcl) \
+	  && $(call pnr_flow,$(PNR_DIR)/$*/flow,$(call pnr_module,$*),$(call pnr_netlist,$*),finish) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  && $(call pnr_flow,$(PNR_DIR)/$*/flow,$(call pnr_module,$*),$(call pnr_netlist,$*),run RUN_SCRIPT=$(abspath pnr/report.tcl) \
 	    RUN_LOG_NAME_STEM=signoff) > $(PNR_DIR)/$*/report.log 2>&1; then \
 	  cp $(call pnr_reports,$*)/signoff.txt $@.part; \
 	else \
@@ -310,7 +320,7 @@ $(PNR_DIR)/%/layout.txt: FORCE
 $(PNR_DIR)/%/equiv.txt: $(PNR_DIR)/%/layout.txt
 	@start=$$(date +%s); \
 	if test -f $(call pnr_results,$*)/6_final.v \
-	  && $(call equiv_run,$(PNR_DIR)/$*/equiv,$*,$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/stages,$(call EQUIV_LIBS,$(call pnr_macros,$*)),$(call pnr_sources,$*)) \
+	  && $(call equiv_run,$(PNR_DIR)/$*/equiv,$(call pnr_module,$*),$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/stages,$(call EQUIV_LIBS,$(call pnr_macros,$*)),$(call pnr_sources,$*)) \
 	    > $(PNR_DIR)/$*/equiv.log 2>&1; then \
 	  result=pass; \
 	else \
@@ -318,8 +328,10 @@ $(PNR_DIR)/%/equiv.txt: $(PNR_DIR)/%/layout.txt
 	fi; \
 	printf 'equivalence %s\nequivalence_seconds %s\n' $$result $$(( $$(date +%s) - start )) > $@
 
-gatesim: $(PNR_DIR)/gatesim.result
-	@test "$$(cat $<)" = pass
+gatesim: $(PNR_DIR)/gatesim.result $(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result)
+	@for result in $^; do \
+	  grep -qx pass $$result || { echo "FAIL gatesim $$result: $$(cat $$result)"; failed=1; }; \
+	done; test -z "$$failed"
 
 $(PNR_DIR)/gatesim.result: $(PNR_DIR)/$(GATE_UNIT)/layout.txt
 	@rm -f $@
@@ -329,6 +341,22 @@ $(PNR_DIR)/gatesim.result: $(PNR_DIR)/$(GATE_UNIT)/layout.txt
 	@test -f $@ || scripts/run_test.sh gatesim $(PNR_DIR) $(call gate_sim_run,dv/gate/files.f,$(PNR_DIR)/gatesim_netlist.v,tb_$(GATE_UNIT:mts_%=%),$(SEED),+out_dir=$(PNR_DIR)/gatesim)
 	@if grep -qx pass $@ && ! grep -qE '^gate check: control outputs known for [1-9]' $(PNR_DIR)/gatesim.log; then \
 	  echo "fail (no reset check)" > $@; echo "FAIL gatesim, control outputs not checked"; \
+	fi
+
+# The synthesized netlist of each full top runs the top's smoke test from
+# unknown register values, with the checks of the RTL run and the control
+# outputs checked known after every reset. make synth TOP=MODULE runs first
+# when its netlist is missing.
+GATE_DIR = $(BUILD)/gatesim
+gate_top_test = $(if $(filter mts_switch_payload,$(1)),top_payload_smoke,top_smoke)
+
+$(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result): $(GATE_DIR)/%.result: FORCE
+	@mkdir -p $(@D)
+	@test -f $(BUILD)/synth/$*/$*.v || $(MAKE) --no-print-directory synth TOP=$* > $(@D)/$*.synth.log 2>&1 \
+	  || { echo "fail (synthesis)" > $@; echo "FAIL gatesim $*, synthesis failed, see $(@D)/$*.synth.log"; }
+	@test -f $@ || scripts/run_test.sh $* $(@D) $(call gate_sim_run,dv/gate/top.f,$(BUILD)/synth/$*/$*.v,tb_top,$(SEED),+out_dir=$(@D)/$* $(call top_args,$(call gate_top_test,$*)),$(wildcard dv/top/*.c dv/model/*.c))
+	@if grep -qx pass $@ && ! grep -qE '^control outputs known for [1-9]' $(@D)/$*.log; then \
+	  echo "fail (no reset check)" > $@; echo "FAIL gatesim $*, control outputs not checked"; \
 	fi
 
 FORCE:

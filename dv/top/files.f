@@ -3,6 +3,7 @@
 -F ../macros/macros.f
 +incdir+.
 mts_tb_upset_sites.sv
+mts_tb_known.sv
 mts_tb_if.sv
 mts_tb_pkg.sv
 tb_top.sv

@@ -128,8 +128,27 @@ module tb_top;
     );
   end
 
-  // Upset sites inside the core, in either variant
+  // Upset sites inside the core, in either variant. A netlist has no core module to bind to.
+`ifndef MTS_NETLIST
   bind mts_switch_core mts_tb_upset_sites u_upset_sites ();
+`endif
+
+  mts_tb_known #(
+      .NUM_PORTS(NumPorts),
+      .XGMII(VARIANT != 0)
+  ) u_known (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tx_clk(tx_clk),
+      .tx_rst_n(tx_rst_n),
+      .pready(apb.pready),
+      .pslverr(apb.pslverr),
+      .irq(irq),
+      .gate_state(gate_state),
+      .gmii_tx_en(gmii_tx_en),
+      .gmii_tx_er(gmii_tx_er),
+      .xgmii_txc(xgmii_txc)
+  );
 
   `include "mts_tb_upsets.svh"
 
@@ -306,6 +325,7 @@ module tb_top;
     switch_config.check_counters();
     switch_config.check_queue_drops();
     mts_pcap_close_all();
+    u_known.report();
     status = $system($sformatf("python3 dv/top/pcap_check.py %0s", out_dir));
     if (status != 0) $error("tshark check of the pcap files failed");
     $display("%0s: %0d frames matched, %0d PTP corrections checked, %0d scoreboard errors",

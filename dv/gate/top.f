@@ -1,0 +1,8 @@
++define+MTS_NETLIST
++incdir+../top
+-F ../macros/macros.f
+../top/mts_tb_upset_sites.sv
+../top/mts_tb_known.sv
+../top/mts_tb_if.sv
+../top/mts_tb_pkg.sv
+../top/tb_top.sv
