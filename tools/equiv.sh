@@ -5,7 +5,8 @@
 #
 # gatesyn writes the RTL reference, and eqcheck runs in FOLDER with its
 # inputs one folder below, because it refuses inputs in its working folder.
-# Only exit 0 with a report that says pass counts.
+# Only exit 0 with a report that says pass counts. EQUIV_CONSTANTS may hold
+# NAME=VALUE words for inputs that stay fixed during the whole proof.
 set -u
 
 folder=$1
@@ -63,6 +64,9 @@ joined_libraries=$(IFS=,; echo "${library_list[*]}")
   if [ -n "$reset_map" ]; then
     echo "reset: {$reset_map}"
     echo "reset_cycles: 2"
+  fi
+  if [ -n "${EQUIV_CONSTANTS:-}" ]; then
+    echo "constants: {$(echo $EQUIV_CONSTANTS | sed 's/=/: /g; s/ \([^ :]*:\)/, \1/g')}"
   fi
   if [ "$(echo "$clocks" | wc -w)" -gt 1 ]; then
     echo "control_rule: off"
