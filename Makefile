@@ -266,18 +266,21 @@ synth:
 #
 # A plain unit name runs at the unit's default parameters, which are the
 # bus variant's. A name ending in .payload runs the unit at the payload
-# variant's parameters from pnr/payload.mk, for the units whose parameters
-# differ between the variants.
+# variant's parameters from pnr/units.mk, for the units whose parameters
+# differ between the variants. A unit named there with equivalence parts is
+# proved one part at a time, each with its listed inputs held, and passes
+# when every part passes.
 #
 # make gatesim runs the routed cell manager in its unit testbench, from
 # unknown register values with the ASAP7 cell models, and checks that every
 # control output is known from the first edge after each reset. It also runs
 # the synthesized netlist of each full top (see below).
-include pnr/payload.mk
+include pnr/units.mk
 
 PNR_BUS_UNITS := mts_buffer mts_cell_mgr mts_queue_mgr mts_egress mts_ptp_clock mts_frer \
   mts_lookup mts_gate_ctrl mts_ingress mts_csr mts_admission mts_port mts_gcl_store mts_gate_divider
 PNR_UNITS ?= $(PNR_BUS_UNITS) $(PNR_PAYLOAD_UNITS)
+PNR_TMR_UNITS := mts_gate_ctrl mts_ptp_clock
 PNR_DIR = $(BUILD)/pnr
 GATE_UNIT := mts_cell_mgr
 pnr_module = $(basename $(1))
@@ -287,13 +290,25 @@ pnr_sources = $(PACKAGES:rtl/%=$(PNR_DIR)/$(1)/rtl/%) $(PNR_DIR)/$(1)/rtl/$(call
   +incdir+$(PNR_DIR)/$(1)/rtl -y $(PNR_DIR)/$(1)/rtl +libext+.sv $(call pnr_parameters,$(1))
 pnr_reports = $(PNR_DIR)/$(1)/flow/reports/asap7/$(call pnr_module,$(1))/base
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(call pnr_module,$(1))/base
+pnr_equiv_parts = $(or $(PNR_EQUIV_PARTS.$(call pnr_module,$(1))),whole)
 pnr_macros = $(sort $(shell grep -ohE '\bfake(ram7?|regfile)_[0-9]+x[0-9]+\b' $(call pnr_netlist,$(1)) 2> /dev/null))
 
-pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.txt) $(PNR_DIR)/gatesim.result
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.txt) $(PNR_DIR)/gatesim.result \
+  $(foreach unit,$(filter $(addsuffix %,$(PNR_TMR_UNITS)),$(PNR_UNITS)),$(PNR_DIR)/$(unit)/tmr.txt)
 	@scripts/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
 
+# The TMR copies of the units that hold them (PNR_TMR_UNITS) are counted again
+# in the routed netlist, where the flow could have merged what synthesis kept
+# apart.
+$(PNR_DIR)/%/tmr.txt: $(PNR_DIR)/%/layout.txt
+	@scripts/tmr_copies.py $(call pnr_netlist,$*) $(call pnr_module,$*) required $(TMR_MODULES) \
+	  --routed $(call pnr_results,$*)/6_final.v > $@.part 2>&1; \
+	status=$$?; cat $@.part; \
+	if [ $$status -eq 0 ] && grep -q '^routed ' $@.part; then mv $@.part $@; \
+	else echo "FAIL routed TMR copies of $*"; rm -f $@.part; exit 1; fi
+
 # The figures of each step stay for the table
-.PRECIOUS: $(PNR_DIR)/%/layout.txt $(PNR_DIR)/%/equiv.txt
+.PRECIOUS: $(PNR_DIR)/%/layout.txt $(PNR_DIR)/%/equiv.txt $(PNR_DIR)/%/tmr.txt
 
 # Synthesis and the equivalence reference read one copy of rtl/, so an
 # edit made while the layout runs cannot set them apart.
@@ -318,14 +333,16 @@ $(PNR_DIR)/%/layout.txt: FORCE
 	mv $@.part $@
 
 $(PNR_DIR)/%/equiv.txt: $(PNR_DIR)/%/layout.txt
-	@start=$$(date +%s); \
-	if test -f $(call pnr_results,$*)/6_final.v \
-	  && $(call equiv_run,$(PNR_DIR)/$*/equiv,$(call pnr_module,$*),$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/stages,$(call EQUIV_LIBS,$(call pnr_macros,$*)),$(call pnr_sources,$*)) \
-	    > $(PNR_DIR)/$*/equiv.log 2>&1; then \
-	  result=pass; \
-	else \
-	  result=fail; echo "FAIL equivalence $*, see $(PNR_DIR)/$*/equiv.log"; \
-	fi; \
+	@start=$$(date +%s); result=pass; \
+	for part in $(call pnr_equiv_parts,$*); do \
+	  name=$${part%%:*}; \
+	  if ! { test -f $(call pnr_results,$*)/6_final.v \
+	    && EQUIV_CONSTANTS="$$(echo $$part | cut -s -d: -f2 | tr , ' ')" \
+	      $(call equiv_run,$(PNR_DIR)/$*/equiv-$$name,$(call pnr_module,$*),$(call pnr_results,$*)/6_final.v,$(PNR_DIR)/$*/stages,$(call EQUIV_LIBS,$(call pnr_macros,$*)),$(call pnr_sources,$*)) \
+	      > $(PNR_DIR)/$*/equiv-$$name.log 2>&1; }; then \
+	    result=fail; echo "FAIL equivalence $* ($$name), see $(PNR_DIR)/$*/equiv-$$name.log"; \
+	  fi; \
+	done; \
 	printf 'equivalence %s\nequivalence_seconds %s\n' $$result $$(( $$(date +%s) - start )) > $@
 
 gatesim: $(PNR_DIR)/gatesim.result $(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result)

@@ -1,5 +1,11 @@
 #!/usr/bin/env python3
-"""Count the register copies under the TMR copy modules of a netlist."""
+"""Count the register copies under the TMR copy modules of a netlist.
+
+  tmr_copies.py NETLIST TOP required|optional FAMILY... [--routed FLAT_NETLIST]
+
+With --routed, the copies found in the hierarchical NETLIST are counted again
+in the flat routed netlist of the same top, by the instance path of each copy.
+"""
 
 import re
 import sys
@@ -51,9 +57,51 @@ def register_count(modules, module, cache):
     return cache[module]
 
 
+def instance_paths(modules, module, parent):
+    """Yield (path, module, parent path) of every module instance under module."""
+    for cell, name in modules.get(module, []):
+        if cell in modules:
+            path = (parent + "." if parent else "") + name.lstrip("\\")
+            yield path, cell, parent
+            yield from instance_paths(modules, cell, path)
+
+
+def routed_registers(path):
+    """Return the instance names of the registers of a flat netlist."""
+    names = []
+    for match in re.finditer(r"^\s*(\S+)\s+(\\\S+|[\w$.\[\]]+)\s*\(", open(path).read(), re.M):
+        if REGISTER_CELL.match(match.group(1)):
+            names.append(match.group(2).lstrip("\\"))
+    return names
+
+
+def routed_check(modules, top, families, routed):
+    """Count each copy's registers in the flat routed netlist by its instance path."""
+    registers = routed_registers(routed)
+    failed = False
+    for family in families:
+        groups = defaultdict(list)
+        for path, cell, parent in instance_paths(modules, top, ""):
+            if cell == family or cell.startswith((family + "__", family + "$")):
+                prefix = path + "."
+                groups[parent or top].append(sum(name.startswith(prefix) for name in registers))
+        for parent, counts in sorted(groups.items()):
+            good = len(counts) % 3 == 0 and min(counts) > 0 and len(set(counts)) == 1
+            print(f"routed {family} under {parent}: {len(counts)} copies, registers per copy "
+                  f"{sorted(set(counts))}{'' if good else ', FAIL'}")
+            failed |= not good
+    return failed
+
+
 def main():
-    netlist, top, required = sys.argv[1], sys.argv[2], sys.argv[3] == "required"
-    families = sys.argv[4:]
+    arguments = sys.argv[1:]
+    routed = None
+    if "--routed" in arguments:
+        position = arguments.index("--routed")
+        routed = arguments[position + 1]
+        del arguments[position:position + 2]
+    netlist, top, required = arguments[0], arguments[1], arguments[2] == "required"
+    families = arguments[3:]
     modules = read_netlist(netlist)
     used = instantiated_modules(top, Path(__file__).resolve().parent.parent / "rtl")
     cache = {}
@@ -81,6 +129,8 @@ def main():
                   f"{'' if good else ', FAIL'}")
             failed |= not good
 
+    if routed:
+        failed |= routed_check(modules, top, families, routed)
     sys.exit(1 if failed else 0)
 
 
