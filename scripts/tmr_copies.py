@@ -83,8 +83,9 @@ def routed_check(modules, top, families, routed):
         groups = defaultdict(list)
         for path, cell, parent in instance_paths(modules, top, ""):
             if cell == family or cell.startswith((family + "__", family + "$")):
-                prefix = path + "."
-                groups[parent or top].append(sum(name.startswith(prefix) for name in registers))
+                # The router flattens a kept module with / after its instance name
+                prefixes = (path + ".", path + "/")
+                groups[parent or top].append(sum(name.startswith(prefixes) for name in registers))
         for parent, counts in sorted(groups.items()):
             good = len(counts) % 3 == 0 and min(counts) > 0 and len(set(counts)) == 1
             print(f"routed {family} under {parent}: {len(counts)} copies, registers per copy "
