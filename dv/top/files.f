@@ -4,6 +4,7 @@
 +incdir+.
 mts_tb_upset_sites.sv
 mts_tb_ram_probe.sv
+mts_tb_known.sv
 mts_tb_if.sv
 mts_tb_pkg.sv
 tb_top.sv
