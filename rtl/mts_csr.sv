@@ -2,7 +2,8 @@
 // error injection, around the counter bank, the table access engines and the read path. Address,
 // direction and write data are registered in the setup phase, so every decision in the access
 // phase comes from flops. Writes complete in their first access cycle unless their group holds
-// them. Reads complete after ApbReadWait wait states, with any read side effect in that cycle.
+// them. Reads complete after ApbReadWait wait states. A timestamp pop happens in the cycle in
+// which the read starts, and the other read side effects in the cycle in which it completes.
 module mts_csr
   import mts_pkg::*;
   import mts_lookup_pkg::*;
@@ -376,7 +377,7 @@ module mts_csr
       add_frac_reg <= '0;
       flush_cmd    <= 1'b0;
     end else begin
-      flush_cmd <= wr_en && global_hit && offset == RegCmd && wdata[0];
+      flush_cmd <= wr_en && global_hit && offset == RegCmd && wdata[0] && core_ready;
       if (wr_en && global_hit) begin
         unique case (offset)
           RegCtrl: scrub_enable <= wdata[0];
@@ -582,6 +583,7 @@ module mts_csr
   // ---------------------------------------------------------------------------------------------
   // Read path
 
+  // FLUSH_BUSY takes in the command pulse, because the cell manager shows the flush a cycle later
   mts_csr_read #(
       .NUM_PORTS  (NUM_PORTS),
       .BUF_LANES  (BUF_LANES),
@@ -602,7 +604,7 @@ module mts_csr
       .queue_drop_data  (queue_drop_data),
       .global_count_data(global_count_data),
       .core_ready       (core_ready),
-      .flush_active     (flush_active),
+      .flush_active     (flush_active || flush_cmd),
       .free_cells       (free_cells),
       .scrub_enable     (scrub_enable),
       .int_status       (int_status),
@@ -683,8 +685,8 @@ module mts_csr
   else $error("table access completed during the init sequence");
 
   a_ts_pop_sampled :
-  assert property (@(posedge clk) disable iff (!rst_n) ts_pop |-> ts_count != '0)
-  else $error("timestamp FIFO popped while empty");
+  assert property (@(posedge clk) disable iff (!rst_n) ts_pop |-> ts_count != '0 && rd_start)
+  else $error("timestamp FIFO popped while empty or outside a read start");
 `endif
 
 endmodule

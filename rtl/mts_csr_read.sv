@@ -107,19 +107,13 @@ module mts_csr_read
   assign ts_offset = ts_rel[4:0];
 
   // ---------------------------------------------------------------------------------------------
-  // Timestamp FIFOs: the head of the addressed FIFO is sampled, and only an entry that was
-  // sampled is popped, so a push between the sample and the pop is never lost
+  // Timestamp FIFOs
 
-  logic ts_sampled;
-
+  // TS_RES_NS pops in the start cycle, the cycle whose head the read returns. The place is then
+  // free for a push in that cycle or later, and an empty FIFO pops nothing.
   assign ts_sel_port = ts_rel[8:6];
   assign ts_sel_tx = ts_rel[5];
-  assign ts_pop = rd_done && ts_hit && ts_offset == RegTsResNs && ts_sampled;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ts_sampled <= 1'b0;
-    else if (rd_start) ts_sampled <= ts_hit && ts_count != '0;
-  end
+  assign ts_pop = rd_start && ts_hit && ts_offset == RegTsResNs && ts_count != '0;
 
   // ---------------------------------------------------------------------------------------------
   // Select within each group

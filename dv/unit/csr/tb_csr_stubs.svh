@@ -47,15 +47,18 @@ ts_item_t ts_fifo[2*Ports][$];
 logic ts_push_req[2*Ports];
 ts_item_t ts_push_item[2*Ports];
 int ts_pops = 0;
+longint ts_pop_cycle = -1;
 
-// Size and oldest entry of every FIFO, kept in plain arrays for the combinational read
+// Size and oldest entry of every FIFO, kept in plain arrays for the combinational read. They
+// change after the clock edge, as flops would, because a pop comes in the cycle whose head the
+// register block samples.
 int ts_size[2*Ports];
 ts_item_t ts_front[2*Ports];
 
 task automatic ts_refresh();
   for (int index = 0; index < 2 * Ports; index++) begin
-    ts_size[index]  = ts_fifo[index].size();
-    ts_front[index] = ts_fifo[index].size() != 0 ? ts_fifo[index][0] : '0;
+    ts_size[index]  <= ts_fifo[index].size();
+    ts_front[index] <= ts_fifo[index].size() != 0 ? ts_fifo[index][0] : '0;
   end
 endtask
 
@@ -84,6 +87,7 @@ always @(posedge clk or negedge rst_n) begin
     if (ts_pop) begin
       void'(ts_fifo[2*int'(ts_sel_port)+int'(ts_sel_tx)].pop_front());
       ts_pops++;
+      ts_pop_cycle = cyc;
     end
     for (int port = 0; port < Ports; port++) begin
       ts_overflow_rx[port] <= 1'b0;
@@ -241,10 +245,14 @@ always @(posedge clk or negedge rst_n) begin
   end
 end
 
-// List store: the admin bank of every port, and a refusal the testbench can turn on
+// List store: the admin bank of every port, and a refusal the testbench can turn on. With
+// store_read_timed set, a read answers as the three-copy store does, in the fifth cycle after
+// its grant.
 logic [NumTc-1:0] admin_gates_model[Ports][GclDepth];
 logic [31:0] admin_interval_model[Ports][GclDepth];
 bit store_refuse = 0;
+bit store_read_timed = 0;
+longint gcl_grant_cycle = -1;
 int gcl_commands = 0;
 int gcl_delay = 0;
 bit gcl_taken = 0;
@@ -273,7 +281,8 @@ always @(posedge clk or negedge rst_n) begin
     end else if (gcl_cmd_valid && gcl_cmd_ready) begin
       gcl_last  = gcl_cmd;
       gcl_taken = 1;
-      gcl_delay = $urandom_range(1, 6);
+      gcl_delay = store_read_timed && !gcl_cmd.write ? 4 : $urandom_range(1, 6);
+      gcl_grant_cycle = cyc;
       gcl_commands++;
     end
     gcl_cmd_ready <= !gcl_taken && !(gcl_cmd_valid && gcl_cmd_ready) && $urandom_range(0, 1) != 0;

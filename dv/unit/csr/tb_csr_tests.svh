@@ -551,6 +551,39 @@ task automatic test_port_config();
   join
   apb.write(16'h018, 32'h0);
   repeat (3) @(negedge clk) check(!flush_cmd, "flush without FLUSH bit");
+
+  // FLUSH_BUSY from the cycle after the CMD.FLUSH write, with the cell manager raising the flush
+  // a cycle after the command pulse
+  fork
+    begin
+      @(negedge clk iff flush_cmd === 1'b1);
+      @(posedge clk);
+      flush_active <= 1'b1;
+    end
+  join_none
+  apb.write(16'h018, 32'h1);
+  @(negedge clk);
+  check(flush_cmd === 1'b1, "CMD.FLUSH pulse not in the cycle after the write");
+  apb.expect_read(16'h0014, 32'h3, "STATUS right after CMD.FLUSH");
+  flush_active <= 1'b0;
+  @(posedge clk);
+
+  // A CMD.FLUSH before INIT_DONE does nothing
+  core_ready <= 1'b0;
+  fork
+    apb.write(16'h018, 32'h1);
+    begin
+      int pulses = 0;
+      repeat (8) begin
+        @(negedge clk);
+        if (flush_cmd) pulses++;
+      end
+      check(pulses == 0, "CMD.FLUSH acted during the init sequence");
+    end
+  join
+  apb.expect_read(16'h0014, 32'h0, "STATUS after CMD.FLUSH during init");
+  core_ready <= 1'b1;
+  @(posedge clk);
   @(posedge clk);
   apb.read(16'h018, data);
   check(data === 0, "CMD reads zero");
@@ -868,6 +901,69 @@ task automatic test_ts_fifo();
   check(ts_pops == pops + 2, "late entry popped");
   apb.expect_read(16'h0670, items[2].res[47:16], "late entry kept");
 
+  // A push in the start cycle of a TS_RES_NS read, one cycle later or in its pready cycle. The
+  // read pops in its start cycle, so an empty FIFO keeps the new entry and a full one takes it
+  // into the freed place without an overflow.
+  for (int full = 0; full < 2; full++) begin
+    for (int delay = 0; delay < 3; delay++) begin
+      int expected_size;
+      pops = ts_pops;
+      if (full) for (int index = 0; index < 4; index++) push_ts(11, items[index%2]);
+      fork
+        apb.read(16'h0670, data);
+        begin
+          repeat (delay + 1) @(posedge clk);
+          ts_push_req[11]  <= 1'b1;
+          ts_push_item[11] <= items[2];
+          @(posedge clk);
+          ts_push_req[11] <= 1'b0;
+        end
+      join
+      expected_size = full ? 4 : 1;
+      check(data === (full ? items[0].res[47:16] : 32'h0), $sformatf(
+            "read %0d of a %s FIFO with a push %0d cycles after its start returned %08x",
+            delay, full ? "full" : "empty", delay, data));
+      check(ts_pops == pops + full, $sformatf("%0d pops of a %s FIFO", ts_pops - pops,
+                                              full ? "full" : "empty"));
+      if (full) begin
+        check(ts_pop_cycle == apb.first_access, $sformatf(
+              "pop in cycle %0d, read started in %0d", ts_pop_cycle, apb.first_access));
+      end
+      check(ts_fifo[11].size() == expected_size, $sformatf(
+            "%s FIFO holds %0d entries after a read and a push %0d cycles after its start",
+            full ? "full" : "empty", ts_fifo[11].size(), delay));
+      apb.read(16'h028, data);
+      check(data[13] === 1'b0, $sformatf(
+            "push %0d cycles into a read of a %s FIFO overflowed", delay, full ? "full" : "empty"));
+      for (int index = 1; index < expected_size; index++) begin
+        apb.expect_read(16'h0670, items[index%2].res[47:16], "older entry after the push");
+      end
+      apb.expect_read(16'h0670, items[2].res[47:16], "pushed entry kept");
+      apb.expect_read(16'h0660, 32'h0, "FIFO drained");
+    end
+  end
+
+  // Two pushes during one read of a full FIFO: the first takes the freed place, the second
+  // finds the FIFO full again
+  for (int index = 0; index < 4; index++) push_ts(11, items[index%2]);
+  fork
+    apb.read(16'h0670, data);
+    begin
+      @(posedge clk);
+      ts_push_req[11]  <= 1'b1;
+      ts_push_item[11] <= items[2];
+      repeat (2) @(posedge clk);
+      ts_push_req[11] <= 1'b0;
+    end
+  join
+  check(data === items[0].res[47:16], "read of a full FIFO with two pushes");
+  repeat (2) @(posedge clk);
+  apb.read(16'h028, data);
+  check(data[13] === 1'b1, "second push into a refilled FIFO did not overflow");
+  apb.write(16'h028, 32'h2000);
+  ts_fifo[11].delete();
+  ts_refresh();
+
   // Receive FIFO of port 0 is separate
   push_ts(0, items[1]);
   apb.expect_read(16'h0670, 32'h0, "transmit FIFO of port 5 empty");
@@ -1062,6 +1158,20 @@ task automatic test_gcl();
   apb.write(base + 16'h2C, 32'd3000);
   apb.expect_read(base + 16'h24, 32'd0, "ADMIN_INDEX wraps");
   check(admin_interval_model[2][63] == 3000, "admin entry 63");
+
+  // With the store answering as the three copies do, an admin read completes 8 cycles after
+  // its grant, whatever the wait for the grant
+  store_read_timed = 1;
+  for (int trial = 0; trial < 8; trial++) begin
+    longint done;
+    apb.write(base + 16'h24, 32'd5 + 32'(trial % 2));
+    apb.read(base + (trial % 2 == 0 ? 16'h28 : 16'h2C), data);
+    done = apb.first_access + apb.waits;
+    check(data === (trial % 2 == 0 ? 32'h3C : 32'd2000), $sformatf("timed admin read %0d", trial));
+    check(done == gcl_grant_cycle + 8, $sformatf(
+          "admin read granted in cycle %0d completed in %0d", gcl_grant_cycle, done));
+  end
+  store_read_timed = 0;
 
   // Parameters
   apb.write(base + 16'h10, 32'h1111_2222);
