@@ -98,8 +98,21 @@ access waits (PTP commands, and the FDB, stream table and gate control list grou
 returns the values that the registers hold in the cycle in which it starts, and completes
 ``APB_READ_WAIT`` cycles after that cycle. It starts in its first access cycle, or, if the access
 waits (a table read during the init sequence, for example), in the first cycle in which the reason
-for the wait is gone. A side effect of a read (a FIFO pop, a high word capture) happens in the
-cycle in which ``pready`` is high.
+for the wait is gone. A read of TS_RES_NS pops its FIFO in the cycle in which the read starts, and
+the high word capture of a RX_BYTES_LO read happens in the cycle in which ``pready`` is high.
+
+During the init sequence after a core reset, every access to 0x0200 to 0x03FF (the FDB and stream
+table blocks, unlisted offsets included) and to the gate control list registers of the ports below
+``NUM_PORTS`` waits with ``pready`` low until INIT_DONE is set, reads and writes alike. Every other
+register answers as usual from the first cycle after the release of ``rst_n``, PTP_CMD with its own
+wait included. A CMD.FLUSH write before INIT_DONE completes and does nothing.
+
+A command write sets its busy bit from the cycle after the write completes until the command has
+finished, so a read that follows the write never sees the command as done before it has started.
+This holds for FLUSH_BUSY after a CMD.FLUSH write with FLUSH set, for FDB_STATUS.BUSY after an
+FDB_CMD write with OP 1 to 5 and for STREAM_STATUS.BUSY after a STREAM_CMD write with OP 1 to 3. A
+CMD.FLUSH written while a flush runs starts no second flush, and FLUSH_BUSY then clears with the
+running one.
 
 Addresses that are not listed, fields that are not listed and the registers of ports at or above
 ``NUM_PORTS`` read as zero and ignore writes, without an error. ``pslverr`` is raised only for the
@@ -373,6 +386,10 @@ Offset  Register   Bits   Field         Access  Reset  Meaning
                                                        the entry
 ======  =========  =====  ============  ======  =====  =================================================
 
+A read of TS_RES_NS pops the FIFO in the cycle in which the read starts if VALID is set in that
+cycle, so it removes exactly the entry that it returns. A read of an empty FIFO pops nothing. The
+place freed by the pop takes a push in that cycle or any later one.
+
 Port configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -468,6 +485,28 @@ Offset  Register         Bits   Field          Access  Reset  Meaning
 ADMIN_INDEX steps to the next entry and wraps from 63 to 0. A write to ADMIN_INTERVAL stores the
 gate states last written to ADMIN_GATES with the written interval into all three copies of the
 admin entry.
+
+ADMIN_GATES reads and ADMIN_INTERVAL reads and writes go to the list store. Once such an access no
+longer waits for INIT_DONE or COPY_BUSY, the register block asks the store for the entry in the
+next cycle, and the access waits for the store's grant. The store's arbiter serves, in this order,
+a TMR write-back, the gate engines' fetches (round robin), the copy-back of a swapped list, register
+accesses and the scrubber. It also holds a register access while a copy-back of the same port runs
+or waits, including one that began after the access. A read then returns the voted word of the
+entry, starts 6 cycles after the grant and completes ``APB_READ_WAIT`` cycles later, so ``pready``
+is high ``GCL_ACCESS_LATENCY`` cycles after the grant. An ADMIN_INTERVAL write completes 2 cycles
+after its grant. With a free store, a read completes 9 cycles after its first access cycle and a
+write 3 cycles after it.
+
+The wait for the grant is at most ``GCL_GRANT_MAX`` cycles while every engine follows its schedule,
+no copy-back of the addressed port runs or waits, and at most one upset is being corrected. We get
+that figure from the arbiter's order. An engine asks for one fetch per entry that it enters, and an
+entry lasts at least ``MIN_INTERVAL`` (20 cycles at an increment of 3.2 ns). A copy-back takes at
+most two of every five cycles, and each upset read adds one write-back. Over a wait of L cycles the
+other sources then take at most 1 + 8 x (1 + floor((L - 1) / 20)) + 2 x ceil(L / 5) cycles, which is
+less than L for every L over 43. The precompute of a ConfigChange never meets an admin access,
+because the ConfigChange write completes only after it. Within ``RESYNC_CYCLES`` of a time step the
+engines search for their place with a fetch every few cycles, so a grant can then come as late as
+``RESYNC_CYCLES`` + ``GCL_GRANT_MAX`` cycles after the step.
 
 Port counters
 ~~~~~~~~~~~~~
@@ -1043,21 +1082,26 @@ A release and a flush                                   Releases that completed 
                                                         stand, and every later one, including one in
                                                         flight, is suppressed. FREE_CELLS reads 1,024
                                                         after the flush.
-A read of TS_RES_NS and a push into the same FIFO       The read returns the oldest entry and pops it,
-                                                        then the push takes the freed place, so a full
-                                                        FIFO does not overflow. An empty FIFO reads zero
-                                                        and keeps the pushed entry.
+A read of TS_RES_NS and a push into the same FIFO in    The read returns the oldest entry and pops it
+any cycle from the start of the read to its ``pready``  in its start cycle, and the push takes the freed
+cycle                                                   place, so a full FIFO does not overflow. A
+                                                        second push in that time finds the FIFO full
+                                                        again and overflows. An empty FIFO reads zero,
+                                                        pops nothing and keeps the pushed entry.
 A counter read and its increment                        The read returns the value before the increment,
                                                         and the increment is kept. A read of RX_BYTES_LO
                                                         captures the high word of the same value.
 A W1C clear and a new event of the same bit             The bit stays set.
 Admin writes during a pending change                    Refused with ``pslverr`` (Config change).
 Admin accesses during COPY_BUSY                         They wait until the copy-back is done.
+An admin list access and gate engine fetches            The fetches are served first, and the access
+                                                        completes a fixed time after its grant
+                                                        (Gate control list registers).
 CONFIG_CANCEL in the cycle of the swap                  The swap wins, and the cancel has no effect.
 A time step during a gate cycle                         Every gate closes until its engine has found its
                                                         place (Time steps).
 A time step while a frame is queued                     The correction is unchanged.
-A table access during the init sequence                 It waits until INIT_DONE.
+A table access during the init sequence                 It waits until INIT_DONE (Registers).
 A stream READ while frames of the stream are recovered  The counters and state are those after every
                                                         frame recovered before the read, and before
                                                         every later one.
@@ -1112,6 +1156,13 @@ unless the table says otherwise.
 Name                    Value                       Meaning
 ======================  ==========================  ====================================================
 ``APB_READ_WAIT``       2 cycles                    wait states of every register read
+``GCL_ACCESS_LATENCY``  8 cycles                    from the list store's grant of an ADMIN_GATES or
+                                                    ADMIN_INTERVAL read to its ``pready``
+``GCL_GRANT_MAX``       43 cycles                   at most, from the cycle after the first access
+                                                    cycle of an admin list access (or after its wait
+                                                    for INIT_DONE or COPY_BUSY) to the store's grant,
+                                                    under the conditions in Gate control list
+                                                    registers
 ``INIT_CYCLES``         2,304 cycles                at most, from the release of ``rst_n`` to
                                                     STATUS.INIT_DONE
 ``PTP_CMD_LATENCY``     4 cycles                    from the first access cycle of a PTP_CMD write to
