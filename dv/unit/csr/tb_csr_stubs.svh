@@ -279,7 +279,7 @@ always @(posedge clk or negedge rst_n) begin
         gcl_taken = 0;
       end
     end else if (gcl_cmd_valid && gcl_cmd_ready) begin
-      gcl_last  = gcl_cmd;
+      gcl_last = gcl_cmd;
       gcl_taken = 1;
       gcl_delay = store_read_timed && !gcl_cmd.write ? 4 : $urandom_range(1, 6);
       gcl_grant_cycle = cyc;

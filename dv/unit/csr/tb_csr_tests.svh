@@ -921,17 +921,23 @@ task automatic test_ts_fifo();
       join
       expected_size = full ? 4 : 1;
       check(data === (full ? items[0].res[47:16] : 32'h0), $sformatf(
-            "read %0d of a %s FIFO with a push %0d cycles after its start returned %08x",
-            delay, full ? "full" : "empty", delay, data));
-      check(ts_pops == pops + full, $sformatf("%0d pops of a %s FIFO", ts_pops - pops,
-                                              full ? "full" : "empty"));
+            "read of a %s FIFO with a push %0d cycles after its start returned %08x",
+            full ? "full" : "empty",
+            delay,
+            data
+            ));
+      check(ts_pops == pops + full, $sformatf(
+            "%0d pops of a %s FIFO", ts_pops - pops, full ? "full" : "empty"));
       if (full) begin
         check(ts_pop_cycle == apb.first_access, $sformatf(
               "pop in cycle %0d, read started in %0d", ts_pop_cycle, apb.first_access));
       end
       check(ts_fifo[11].size() == expected_size, $sformatf(
-            "%s FIFO holds %0d entries after a read and a push %0d cycles after its start",
-            full ? "full" : "empty", ts_fifo[11].size(), delay));
+            "%s FIFO holds %0d entries after a push %0d cycles into a read",
+            full ? "full" : "empty",
+            ts_fifo[11].size(),
+            delay
+            ));
       apb.read(16'h028, data);
       check(data[13] === 1'b0, $sformatf(
             "push %0d cycles into a read of a %s FIFO overflowed", delay, full ? "full" : "empty"));
