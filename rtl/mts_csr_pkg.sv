@@ -17,6 +17,9 @@ package mts_csr_pkg;
   // Cycles from the first access cycle of a PTP_CMD write to the cycle it acts on
   localparam int unsigned PtpCmdLatency = 4;
 
+  // From the list store's grant of an admin read to its pready
+  localparam int unsigned GclAccessLatency = 8;
+
   // Blocks, by address
   localparam logic [15:0] BaseGlobal = 16'h0000;
   localparam logic [15:0] BasePtp = 16'h0100;

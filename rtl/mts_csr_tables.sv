@@ -655,6 +655,12 @@ module mts_csr_tables
   assert property (@(posedge clk) disable iff (!rst_n) gcl_rsp_valid |-> gcl_state == GclAnswer)
   else $error("GCL answer without a command");
 
+  // The store answers a read a fixed time after its grant, and the read starts at the answer
+  a_gcl_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gcl_cmd_valid && gcl_cmd_ready && !gcl_cmd.write |-> ##GclAccessLatency rd_done)
+  else $error("admin list read did not complete a fixed time after its grant");
+
   a_commands_wait_init :
   assert property (@(posedge clk) disable iff (!rst_n)
       !core_ready |-> !(fdb_start || stream_start || gcl_begin))

@@ -245,13 +245,11 @@ always @(posedge clk or negedge rst_n) begin
   end
 end
 
-// List store: the admin bank of every port, and a refusal the testbench can turn on. With
-// store_read_timed set, a read answers as the three-copy store does, in the fifth cycle after
-// its grant.
+// List store: the admin bank of every port, and a refusal the testbench can turn on. A read
+// answers as the three-copy store does, in the fifth cycle after its grant.
 logic [NumTc-1:0] admin_gates_model[Ports][GclDepth];
 logic [31:0] admin_interval_model[Ports][GclDepth];
 bit store_refuse = 0;
-bit store_read_timed = 0;
 longint gcl_grant_cycle = -1;
 int gcl_commands = 0;
 int gcl_delay = 0;
@@ -281,7 +279,7 @@ always @(posedge clk or negedge rst_n) begin
     end else if (gcl_cmd_valid && gcl_cmd_ready) begin
       gcl_last = gcl_cmd;
       gcl_taken = 1;
-      gcl_delay = store_read_timed && !gcl_cmd.write ? 4 : $urandom_range(1, 6);
+      gcl_delay = gcl_cmd.write ? $urandom_range(1, 6) : 4;
       gcl_grant_cycle = cyc;
       gcl_commands++;
     end

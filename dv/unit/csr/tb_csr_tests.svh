@@ -19,7 +19,19 @@ typedef struct {
 } reg_entry_t;
 
 reg_entry_t reg_table[$];
-logic [15:0] init_probe[$] = '{16'h214, 16'h200, 16'h330, 16'h304, 16'h2108, 16'h2110};
+logic [15:0] init_probe[$] = '{
+    16'h214,
+    16'h200,
+    16'h330,
+    16'h304,
+    16'h2108,
+    16'h2110,
+    16'h2FC,
+    16'h3F0,
+    16'h2700,
+    16'h2734
+};
+logic [15:0] init_free[$] = '{16'h100, 16'h510, 16'h1000, 16'h1738, 16'h3000, 16'h4000, 16'h2800};
 int irq_sources[$] = '{0, 1, 2, 3, 5, 6, 7, 10};
 logic [31:0] fdb_nops[$] = '{32'd0, 32'd6, 32'd7, 32'h8};
 logic [15:0] refused_offsets[$] = '{16'h10, 16'h14, 16'h18, 16'h1C, 16'h20, 16'h28, 16'h2C};
@@ -420,6 +432,11 @@ task automatic test_init();
   apb.write(16'h024, 32'h1);
   check(apb.waits == 0, "register write waited during init");
   apb.write(16'h024, 32'h0);
+  foreach (init_free[index]) begin
+    apb.read(init_free[index], data);
+    check(apb.waits == 2, $sformatf(
+          "read of %04x took %0d wait states during init", init_free[index], apb.waits));
+  end
   foreach (init_probe[index]) begin
     fork
       begin
@@ -1165,9 +1182,7 @@ task automatic test_gcl();
   apb.expect_read(base + 16'h24, 32'd0, "ADMIN_INDEX wraps");
   check(admin_interval_model[2][63] == 3000, "admin entry 63");
 
-  // With the store answering as the three copies do, an admin read completes 8 cycles after
-  // its grant, whatever the wait for the grant
-  store_read_timed = 1;
+  // An admin read completes 8 cycles after its grant, whatever the wait for the grant
   for (int trial = 0; trial < 8; trial++) begin
     longint done;
     apb.write(base + 16'h24, 32'd5 + 32'(trial % 2));
@@ -1177,7 +1192,6 @@ task automatic test_gcl();
     check(done == gcl_grant_cycle + 8, $sformatf(
           "admin read granted in cycle %0d completed in %0d", gcl_grant_cycle, done));
   end
-  store_read_timed = 0;
 
   // Parameters
   apb.write(base + 16'h10, 32'h1111_2222);
