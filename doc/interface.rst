@@ -500,13 +500,14 @@ write 3 cycles after it.
 The wait for the grant is at most ``GCL_GRANT_MAX`` cycles while every engine follows its schedule,
 no copy-back of the addressed port runs or waits, and at most one upset is being corrected. We get
 that figure from the arbiter's order. An engine asks for one fetch per entry that it enters, and an
-entry lasts at least ``MIN_INTERVAL`` (20 cycles at an increment of 3.2 ns). A copy-back takes at
-most two of every five cycles, and each upset read adds one write-back. Over a wait of L cycles the
-other sources then take at most 1 + 8 x (1 + floor((L - 1) / 20)) + 2 x ceil(L / 5) cycles, which is
-less than L for every L over 43. The precompute of a ConfigChange never meets an admin access,
-because the ConfigChange write completes only after it. Within ``RESYNC_CYCLES`` of a time step the
-engines search for their place with a fetch every few cycles, so a grant can then come as late as
-``RESYNC_CYCLES`` + ``GCL_GRANT_MAX`` cycles after the step.
+entry that fetches lasts at least ``MIN_INTERVAL`` (20 cycles at an increment of 3.2 ns), because a
+cut entry is the last of its cycle and fetches nothing. A copy-back takes at most two of every five
+cycles, and each upset read adds one write-back. Over a wait of L cycles the other sources then take
+at most 1 + 8 x (1 + floor((L - 1) / 20)) + 2 x ceil(L / 5) cycles, which is less than L for every L
+over 43. The precompute of a ConfigChange never meets an admin access, because the ConfigChange
+write completes only after it. Within ``RESYNC_CYCLES`` of a time step the engines search for their
+place with a fetch every few cycles, so a grant can then come as late as ``RESYNC_CYCLES`` +
+``GCL_GRANT_MAX`` cycles after the step.
 
 Port counters
 ~~~~~~~~~~~~~
