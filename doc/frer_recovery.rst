@@ -129,14 +129,27 @@ Model sizes and limits
 model              size                                              states      run time
 =================  ================================================  ==========  ========
 frer_messages.m    modulo 16, H = 4, 3 numbers in flight, 1 rogue    7,713,064   34 s
-frer_pipeline.m    2 streams, modulo 4, H = 2, latency 3             5,987,485   163 s
+frer_pipeline.m    2 streams, modulo 4, H = 2, latency 3             433,140     37 s
 =================  ================================================  ==========  ========
 
-Run times are on 8 threads. The message model keeps sequence numbers relative to the talker's
-next number, which loses no wrap case because recovery uses only differences. With 4 numbers in
-flight it did not finish within 5 minutes, so reordering beyond 3 consecutive numbers is left
-out. It runs the vector and match algorithms as separate start states, not together. The
-pipeline model treats the reset timeout as an input of each frame instead of a stored time,
-keeps only the passed counter (modulo 2) beside the recovery state, allows one upset at a time
-and runs no double-bit error. Admission drops are left out of it because a dropped frame never
-reaches the FRER.
+Run times are from ``make model`` on 8 threads. The message model keeps sequence numbers
+relative to the talker's next number, which loses no wrap case because recovery uses only
+differences. With 4 numbers in flight it did not finish within 5 minutes, so reordering beyond 3
+consecutive numbers is left out. It runs the vector and match algorithms as separate start
+states, not together.
+
+The pipeline model checks how entries move through the read-modify-write loop, not the recovery
+rules, which are the message model's job. With everything below in it, it took 5,987,485 states
+and more than 5 minutes on a loaded machine, so it was cut down to what the loop needs:
+
+* It holds only the recovery state in an entry. The stream counters are left out, since every
+  pass already changes RecovSeqNum, SequenceHistory or TakeAny, so a lost update still shows.
+* It runs no reset timeout. A reset is one more entry update to the loop, and the message model
+  checks the rule itself.
+* Software writes, scrub reads and upsets go to stream 0 only, one upset at a time, and no
+  double-bit error is run. Frames go to both streams, so a write can still meet a scrub read of
+  its own address, and a bypass can still be taken for the wrong stream.
+* Admission drops are left out because a dropped frame never reaches the FRER.
+
+The cut model still fails as in cases 3 and 4 when the bypass or the watch is set back to the
+rejected choice.

@@ -20,14 +20,11 @@ type
   history_index_t : 0..HISTORY_LENGTH-1;
   stage_t : 0..READ_LATENCY-1;
   spacing_t : 0..ISSUE_INTERVAL+1;
-  count_t : 0..1;
 
   entry_t : record
     recov_seq_num : seq_t;
     sequence_history : array [history_index_t] of boolean;
     take_any : boolean;
-    -- frames passed, modulo 2, enough to see a lost or doubled update
-    passed : count_t;
   end;
 
   op_kind_t : enum { OP_FRAME, OP_CONFIG, OP_SCRUB };
@@ -36,7 +33,6 @@ type
     kind : op_kind_t;
     stream : stream_t;
     seq : seq_t;
-    expired : boolean;
     back_to_back : boolean;
     data : entry_t;
     data_upset : boolean;
@@ -82,21 +78,15 @@ begin
   entry.recov_seq_num := SEQ_SPACE - 1;
   for k : history_index_t do entry.sequence_history[k] := false; end;
   entry.take_any := true;
-  entry.passed := 0;
 end;
 
--- vector recovery of one frame, as one atomic step
-function recover(var entry : entry_t; seq : seq_t; expired : boolean) : boolean;
+-- vector recovery of one frame, as one atomic step; the reset timeout is left to the
+-- message model, since a reset is one more entry update to the pipeline
+function recover(var entry : entry_t; seq : seq_t) : boolean;
 var
   delta : delta_t;
   pass : boolean;
 begin
-  if expired & !entry.take_any then
-    entry.recov_seq_num := SEQ_SPACE - 1;
-    for k : history_index_t do entry.sequence_history[k] := false; end;
-    entry.take_any := true;
-  end;
-
   delta := signed_delta(seq, entry.recov_seq_num);
   if entry.take_any then
     entry.take_any := false;
@@ -120,10 +110,6 @@ begin
     entry.sequence_history[0] := true;
     entry.recov_seq_num := seq;
     pass := true;
-  end;
-
-  if pass then
-    entry.passed := 1 - entry.passed;
   end;
   return pass;
 end;
@@ -155,16 +141,18 @@ end;
 
 -- One core cycle. The environment picks what the admission issues (a frame,
 -- a table write from software, or nothing), whether the scrubber reads, and
--- where an upset lands.
+-- where an upset lands. Software writes, scrub reads and upsets go to stream 0
+-- only, and frames to both streams, so every write can still meet a scrub of
+-- its own address and a bypass can still be taken by the wrong stream.
 ruleset issue : enum { NONE, FRAME, CONFIG }; stream : stream_t; seq : seq_t;
-        expired : boolean; scrub : boolean; upset : boolean do
+        scrub : boolean; upset : boolean do
   rule "cycle"
     (issue = NONE | since_issue >= ISSUE_INTERVAL)
-    & (issue = FRAME | (seq = 0 & !expired))
-    & (!expired | stream = 0)
-    & (!scrub | (issue = NONE & isundefined(watch.stream)))
-    & (issue != NONE | scrub | (stream = 0 & seq = 0 & !expired))
-    & (!upset | (issue = NONE & !scrub & forall t : stream_t do !table_upset[t] end))
+    & (issue = FRAME | seq = 0)
+    & (issue != CONFIG | stream = 0)
+    & (!scrub | (issue = NONE & stream = 0 & isundefined(watch.stream)))
+    & (issue != NONE | scrub | (stream = 0 & seq = 0))
+    & (!upset | (issue = NONE & !scrub & stream = 0 & !table_upset[0]))
   ==>
   var
     op : op_t;
@@ -194,8 +182,8 @@ ruleset issue : enum { NONE, FRAME, CONFIG }; stream : stream_t; seq : seq_t;
         end;
         -- the reference takes each op whole, in the same order
         if op.kind = OP_FRAME then
-          pass := recover(state, op.seq, op.expired);
-          assert pass = recover(reference[op.stream], op.seq, op.expired)
+          pass := recover(state, op.seq);
+          assert pass = recover(reference[op.stream], op.seq)
             "decision differs from one frame at a time";
         else
           configure(state);
@@ -240,10 +228,8 @@ ruleset issue : enum { NONE, FRAME, CONFIG }; stream : stream_t; seq : seq_t;
       undefine op.data_upset;
       if issue = FRAME then
         op.seq := seq;
-        op.expired := expired;
       else
         undefine op.seq;
-        undefine op.expired;
       end;
       read_pipe[0] := op;
       since_issue := 1;
