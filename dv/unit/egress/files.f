@@ -3,3 +3,4 @@
 ../../../rtl/mts_egress_reader.sv
 ../../../rtl/mts_egress.sv
 tb_egress.sv
+../../bind/mts_egress_select_sva.sv

@@ -8,3 +8,4 @@
 ../../../rtl/mts_ecc_ram_sp.sv
 ../../../rtl/mts_lookup.sv
 tb_lookup.sv
+../../bind/mts_lookup_sva.sv

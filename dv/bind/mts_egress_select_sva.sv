@@ -1,0 +1,151 @@
+// Transmission selection checks: every copy sent fit before its class's close at the cycle of
+// its check, against a backlog kept here from the rule, and no higher class that fit and stayed
+// ready was passed over
+module mts_egress_select_sva
+  import mts_pkg::*;
+#(
+    parameter logic        [31:0] BYTE_TIME_Q16 = ByteTimeGmiiQ16,
+    parameter int unsigned        WIRE_ALIGN    = 1
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      head_valid         [NumTc],
+    input descriptor_t               head_desc          [NumTc],
+    input logic                      gate_open          [NumTc],
+    input logic        [TimeNsW-1:0] close_ns           [NumTc],
+    input logic        [TimeNsW-1:0] now_ns,
+    input logic        [       63:0] cfg_increment,
+    input logic        [       15:0] cfg_guard_ns,
+    input logic        [       15:0] cfg_path_latency_ns,
+    input logic                      enable,
+    input logic                      commit,
+    input logic        [    TcW-1:0] commit_tc,
+    input descriptor_t               commit_desc,
+    input logic                      commit_discard
+);
+
+  localparam int unsigned Latency = 7;
+  localparam int unsigned SumW = TimeNsW + 18;
+
+  // Wire time in 2^-16 ns: max(L', 64) + 20 bytes, L' = L + 6 inserted, L - 6 stripped
+  function automatic logic [47:0] wire_time(input descriptor_t desc);
+    logic [15:0] bytes;
+    bytes = 16'(desc.length);
+    if (desc.rtag_action == RtagInsert) bytes = bytes + 16'd6;
+    else if (desc.rtag_action == RtagStrip) bytes = bytes - 16'd6;
+    if (bytes < 16'd64) bytes = 16'd64;
+    bytes = bytes + 16'd20;
+    bytes = (bytes + 16'(WIRE_ALIGN - 1)) / 16'(WIRE_ALIGN) * 16'(WIRE_ALIGN);
+    return 48'(bytes) * 48'(BYTE_TIME_Q16);
+  endfunction
+
+  // Backlog from the rule: down by the truncated increment each cycle, never below the floor,
+  // up by the wire time in the cycle of a commit, saturating just under 65,536 ns. A discarded
+  // copy never reaches the wire and adds nothing.
+  logic [32:0] backlog;
+  logic [32:0] backlog_down;
+  logic [47:0] backlog_up;
+  logic [32:0] floor_q16;
+
+  assign floor_q16 = {1'b0, cfg_path_latency_ns, 16'h0000};
+  assign backlog_down = backlog - 33'(cfg_increment[47:16]);
+  assign backlog_up = 48'(backlog) + wire_time(commit_desc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) backlog <= '0;
+    else if (commit && !commit_discard)
+      backlog <= backlog_up > 48'hFFFF_FFFF ? 33'hFFFF_FFFF : 33'(backlog_up);
+    else if (backlog_down[32] || backlog_down < floor_q16) backlog <= floor_q16;
+    else backlog <= backlog_down;
+  end
+
+  // Fit of every class in this cycle
+  logic [NumTc-1:0] fit_now;
+
+  always_comb begin
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      logic [SumW-1:0] need;
+      need = {2'b00, now_ns, 16'h0000} + SumW'(backlog) + SumW'(wire_time(head_desc[tc])) +
+          SumW'({cfg_guard_ns, 16'h0000});
+      fit_now[tc] = head_valid[tc] && gate_open[tc] &&
+          (&close_ns[tc] || need <= {2'b00, close_ns[tc], 16'h0000});
+    end
+  end
+
+  // Fit and heads of the last Latency cycles, and how long each class has stayed ready
+  logic [Latency-1:0][NumTc-1:0] fit_past;
+  descriptor_t [Latency-1:0][NumTc-1:0] head_past;
+  descriptor_t [NumTc-1:0] head_now;
+  logic [Latency:0] known;
+  logic [NumTc-1:0][3:0] ready_run;
+  logic enable_last;
+
+  always_comb for (int tc = 0; tc < int'(NumTc); tc++) head_now[tc] = head_desc[tc];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known <= '0;
+      ready_run <= '0;
+    end else begin
+      known <= {known[Latency-1:0], 1'b1};
+      for (int tc = 0; tc < int'(NumTc); tc++) begin
+        if (!(head_valid[tc] && gate_open[tc])) ready_run[tc] <= '0;
+        else if (ready_run[tc] != 4'hF) ready_run[tc] <= ready_run[tc] + 4'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fit_past <= {fit_past[Latency-2:0], fit_now};
+    head_past <= {head_past[Latency-2:0], head_now};
+    enable_last <= enable;
+  end
+
+  // The backlog reaches its floor one cycle after the reset, so the checks of the first cycle
+  // are left out
+  logic sent;
+  logic higher_passed;
+
+  assign sent = commit && !commit_discard && known[Latency];
+
+  always_comb begin
+    higher_passed = 1'b0;
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      if (TcW'(tc) > commit_tc && fit_past[Latency-1][tc] && ready_run[tc] >= 4'(Latency))
+        higher_passed = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sent |-> fit_past[Latency-1][commit_tc] &&
+                   commit_desc == head_past[Latency-1][commit_tc])
+  else $error("class %0d sent without fitting before its close at its check", $sampled(commit_tc));
+
+  assert property (@(posedge clk) disable iff (!rst_n) sent |-> !higher_passed)
+  else $error("class %0d sent over a higher class that fit", $sampled(commit_tc));
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> enable_last)
+  else $error("commit while the selection was not enabled");
+
+endmodule
+
+bind mts_egress_select mts_egress_select_sva #(
+    .BYTE_TIME_Q16(BYTE_TIME_Q16),
+    .WIRE_ALIGN   (WIRE_ALIGN)
+) u_egress_select_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .head_valid         (head_valid),
+    .head_desc          (head_desc),
+    .gate_open          (gate_open),
+    .close_ns           (close_ns),
+    .now_ns             (now_ns),
+    .cfg_increment      (cfg_increment),
+    .cfg_guard_ns       (cfg_guard_ns),
+    .cfg_path_latency_ns(cfg_path_latency_ns),
+    .enable             (enable),
+    .commit             (commit),
+    .commit_tc          (commit_tc),
+    .commit_desc        (commit_desc),
+    .commit_discard     (commit_discard)
+);
