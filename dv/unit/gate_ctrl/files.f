@@ -10,3 +10,4 @@
 ../../../rtl/mts_gate_engine.sv
 ../../../rtl/mts_gate_ctrl.sv
 tb_gate_ctrl.sv
+../../bind/mts_gate_ctrl_sva.sv
