@@ -5,8 +5,8 @@ Formal proofs
 -------------
 
 SymbiYosys proves a few properties at small sizes where simulation is weakest: ordering,
-exclusive ownership, nothing lost or duplicated, and the error correction and voting that
-protect the state. ``make formal`` runs every proof in formal/ and fails on any failed,
+exclusive ownership, nothing lost or duplicated, fixed latencies, the transmission fit rule, and
+the error correction and voting that protect the state. ``make formal`` runs every proof in formal/ and fails on any failed,
 undecided or timed-out task. A proof can be run alone as ``make formal-NAME``.
 
 Each proof has its own folder formal/NAME/ with one .sby file and a harness module
@@ -28,7 +28,7 @@ The proofs use the RTL as it is, with these exceptions.
 - Yosys has no ``$onehot``. The formal runs read a copy of rtl/ in which the decoder's
   ``$onehot(syndrome)`` is spelled ``$countones(syndrome) == 1``, which the language defines as the
   same.
-- The queue manager, cell manager and FRER proofs inject no upsets, and read the RAM wrappers
+- The queue manager, cell manager, FRER and lookup proofs inject no upsets, and read the RAM wrappers
   with formal/hsiao/hsiao_ideal.sv in place of the Hsiao encoder and decoder: check bits of zero and
   a decoder that passes the data through unflagged. The hsiao proof shows that the real pair gives
   the same result on every error-free word, and the parity trees would otherwise dominate the
@@ -42,6 +42,23 @@ The proofs use the RTL as it is, with these exceptions.
   The ring stores descriptors and never looks into them, so this loses no generality. Traffic is
   limited to the tracked descriptor's queue and one neighbour, which still contend for the ring
   port and the refill choice, because the solver time grows steeply with every busy queue.
+- The lookup proof reads a package copy of 2 sets and a 12-bit key (8 address and 4 VID bits)
+  at two ports, so the init walk takes 2 cycles. Its FDB commands name only the tracked key, so
+  the table never holds another key and every other request must miss. The latency is proved
+  without the answers, by induction, and the answers in a bounded run.
+- The admission proof runs no flush. It reads a package copy in which cell numbers, lengths,
+  sequence numbers and residence stamps are 4 bits wide, and holds at zero the record fields
+  that the unit only copies into the frame info. The tracked record is named by its head cell,
+  which no other record holds while it is in flight, and its event by its place in the order of
+  events.
+- The egress proof checks ``mts_egress_select``, the part of ``mts_egress`` that chooses, at
+  two classes (a package copy). The configuration is fixed at the unit test's values (increment
+  0x1_E041_8937 in units of 2^-32 ns, guard 100 ns, floor 512 ns), the time stays below 2^16 ns
+  and every close time below 2^17 ns unless it is infinite (all ones). At full width, with a
+  free configuration or with four classes, the solver did not get past the first commit within
+  a few minutes. The backlog is kept in the harness from the rule in doc/interface.rst, and a
+  discarded copy adds nothing to it, since it never reaches the wire. A hold-off that is raised
+  within two cycles of a reset is held for three cycles (see below).
 
 Bounded proofs start at reset and count depth in clock cycles, or in steps of the global clock
 for the CDC FIFO, whose two clocks run free. Most of each depth goes into the unit's RAM init, so
@@ -55,10 +72,15 @@ Proof      Event covered                                                      Re
 queue_mgr  The tagged descriptor leaves behind one that was queued before it  step 43
 cell_mgr   The frame holding the tracked cell is released to zero             step 27
 frer       The slow table answers the last operation                          step 84
+lookup     The tracked key hits after its insert has completed                step 19
+admission  The tracked record is admitted with two copies                     step 10
+egress     A second copy is sent after the first one grew the backlog         step 20
 =========  =================================================================  ==========
 
 The queue manager depth is short because the solver time grows steeply after about ten cycles
-of traffic. The longer unit tests, with the same rules bound in, carry the rest.
+of traffic. The lookup, admission and egress depths are set in the same way, one or two cycles
+past their cover event, because each further cycle made the solver time grow by half or more. The longer
+unit tests, with the same rules bound in, carry the rest.
 
 Proofs
 ~~~~~~
@@ -116,13 +138,66 @@ Proofs
      - 85 cycles (21 after the table init)
      - pass
      - 347 s
+   * - lookup (2 ports, 2 sets)
+     - Every granted request is answered exactly six cycles later, for its own port, and nothing
+       else is answered, so answers keep the order of grants. The answer for the tracked key is
+       that of its entry before or after the FDB commands running meanwhile, a miss gives the
+       port's default mask, and the ingress port is never in the mask. No command completes that
+       was not taken.
+     - smtbmc bitwuzla
+     - latency by induction (depth 8), answers 21 cycles (18 after the init walk)
+     - pass
+     - 427 s
+   * - admission (3 ports)
+     - The tracked record reserves every port of its mask but its own in the next cycle, and is
+       settled exactly once: one event, in the order records were taken, with the drop reason
+       of the first step of the admission table that applies, and a free of its cells if it was
+       dropped. An admitted record writes its reference count once, equal to the reserved
+       copies, before its first enqueue, and enqueues each of them once. No event comes without
+       a record, and none is owed once the unit reports idle.
+     - smtbmc bitwuzla
+     - 13 cycles
+     - pass
+     - 180 s
+   * - egress (2 classes)
+     - A copy that is sent fit before its class's close at the cycle of its check, seven cycles
+       (``SELECT_LATENCY``) before, with the backlog of the rule, and is the head seen there. No
+       higher class that fit at that check and stayed open with a head until the choice was
+       passed over. Nothing is committed while the selection is not enabled.
+     - smtbmc bitwuzla
+     - 21 cycles (two commits)
+     - pass
+     - 143 s
 
 The simulation checks in dv/bind/ are bound into the unit tests hsiao, tmr, queue_mgr, cell_mgr,
-cdc_fifo and frer. There they watch every queue, cell and stream of the unit tests' traffic,
-where the proofs track one of each.
+cdc_fifo, frer, lookup, admission, egress and gate_ctrl. There they watch every queue, cell,
+stream, request and commit of the unit tests' traffic at full size, where the proofs track one
+of each. The lookup check tracks the first key inserted and takes an insert that reports a full
+set as changing nothing, and stops checking that key after an uncorrectable error until the
+next CLEAR. The admission check follows one record at a time and leaves out the outcome of a
+record that meets a flush, whose event it still expects once.
 
-Run times are for one proof at a time on two cores, shared by the tasks of a proof. The whole
-``make formal`` takes about thirteen minutes.
+The lookup latency of six cycles is the unit's own figure, not one of the port latencies in
+doc/interface.rst, and the proof holds the unit to it.
+
+Run times are for one proof at a time on two cores, shared by the tasks of a proof. The lookup,
+admission and egress times were measured on the eight-core machine while it was shared with
+other jobs, at a load average of about 70, so they are upper figures. The whole ``make formal``
+took about thirteen minutes before these three proofs were added and has not been run since.
+
+The gate engine has no proof yet. Its progress after a time step (RESYNC cleared within
+``RESYNC_CYCLES`` and the gates following the list) needs a config change, a swap, the fetches
+and the divider before the step itself, far past the depth that the other proofs reach at the
+engine's size, and it was not written. The unit test carries part of the rule as concurrent
+checks at the ports of ``mts_gate_ctrl``: RESYNC clears within 1,280 cycles of every time step,
+and every gate is closed while RESYNC has been set for three cycles. Its testbench also checks the
+gates and close times against its own schedule model.
+
+The egress proof first failed at the first commit. A hold-off that ends within two cycles of a
+reset reloads the hold counter with 7, below the 9 cycles that a reset sets, so the first fit
+check can use the backlog of 0 that it holds before it settles to the floor. In the switch the
+hold-off follows the core's ready signal, which stays low through the init walks, so this cannot
+happen there. The proof's environment holds such a hold-off for three cycles.
 
 The cdc_fifo proof first failed at step 50. A write reset of two write cycles ended while the
 read side was still settling on an earlier request, the write side took the old acknowledge as the
