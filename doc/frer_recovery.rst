@@ -128,11 +128,12 @@ Model sizes and limits
 =================  ================================================  ==========  ========
 model              size                                              states      run time
 =================  ================================================  ==========  ========
-frer_messages.m    modulo 16, H = 4, 3 numbers in flight, 1 rogue    7,713,064   34 s
-frer_pipeline.m    2 streams, modulo 4, H = 2, latency 3             433,140     37 s
+frer_messages.m    modulo 16, H = 4, 3 numbers in flight, 1 rogue    7,713,064   288 s
+frer_pipeline.m    2 streams, modulo 4, H = 2, latency 3             433,140     29 s
 =================  ================================================  ==========  ========
 
-Run times are from ``make model`` on 8 threads. The message model keeps sequence numbers
+Run times are from one ``make model`` run on 8 threads of a machine shared with other jobs, at a
+load average of about 45. On the machine alone the message model took 34 s. The message model keeps sequence numbers
 relative to the talker's next number, which loses no wrap case because recovery uses only
 differences. With 4 numbers in flight it did not finish within 5 minutes, so reordering beyond 3
 consecutive numbers is left out. It runs the vector and match algorithms as separate start
