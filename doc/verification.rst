@@ -51,12 +51,13 @@ The proofs use the RTL as it is, with these exceptions.
   that the unit only copies into the frame info. The tracked record is named by its head cell,
   which no other record holds while it is in flight, and its event by its place in the order of
   events.
-- The egress proof checks ``mts_egress_select``, the part of ``mts_egress`` that chooses, at
-  two classes (a package copy). The configuration is fixed at the unit test's values (increment
+- The egress proof checks ``mts_egress_select``, the part of ``mts_egress`` that chooses,
+  through two commits at two classes and through the first commit at four (package copies).
+  The configuration is fixed at the unit test's values (increment
   0x1_E041_8937 in units of 2^-32 ns, guard 100 ns, floor 512 ns), the time stays below 2^16 ns
-  and every close time below 2^17 ns unless it is infinite (all ones). At full width, with a
-  free configuration or with four classes, the solver did not get past the first commit within
-  a few minutes. The backlog is kept in the harness from the rule in doc/interface.rst, and a
+  and every close time below 2^17 ns unless it is infinite (all ones). At full width or with a
+  free configuration, the solver did not get past the first commit within a few minutes, and
+  four classes through two commits took too long as well. The backlog is kept in the harness from the rule in doc/interface.rst, and a
   discarded copy adds nothing to it, since it never reaches the wire. A hold-off that is raised
   within two cycles of a reset is held for three cycles (see below).
 
@@ -147,7 +148,7 @@ Proofs
      - smtbmc bitwuzla
      - latency by induction (depth 8), answers 21 cycles (18 after the init walk)
      - pass
-     - 427 s
+     - 395 s
    * - admission (3 ports)
      - The tracked record reserves every port of its mask but its own in the next cycle, and is
        settled exactly once: one event, in the order records were taken, with the drop reason
@@ -158,16 +159,16 @@ Proofs
      - smtbmc bitwuzla
      - 13 cycles
      - pass
-     - 180 s
-   * - egress (2 classes)
+     - 221 s
+   * - egress (2 classes, and 4 to the first commit)
      - A copy that is sent fit before its class's close at the cycle of its check, seven cycles
        (``SELECT_LATENCY``) before, with the backlog of the rule, and is the head seen there. No
        higher class that fit at that check and stayed open with a head until the choice was
        passed over. Nothing is committed while the selection is not enabled.
      - smtbmc bitwuzla
-     - 21 cycles (two commits)
+     - 21 cycles (two commits) at 2 classes, 14 cycles (one commit) at 4
      - pass
-     - 143 s
+     - 300 s
 
 The simulation checks in dv/bind/ are bound into the unit tests hsiao, tmr, queue_mgr, cell_mgr,
 cdc_fifo, frer, lookup, admission, egress and gate_ctrl. There they watch every queue, cell,
@@ -181,9 +182,11 @@ The lookup latency of six cycles is the unit's own figure, not one of the port l
 doc/interface.rst, and the proof holds the unit to it.
 
 Run times are for one proof at a time on two cores, shared by the tasks of a proof. The lookup,
-admission and egress times were measured on the eight-core machine while it was shared with
-other jobs, at a load average of about 70, so they are upper figures. The whole ``make formal``
-took about thirteen minutes before these three proofs were added and has not been run since.
+admission and egress times are from ``make -j3 formal`` on the eight-core machine while it was
+shared with other jobs, at a load average of about 50, so they are upper figures. The whole
+``make formal`` took about thirteen minutes before these three proofs were added. In that loaded
+run the cdc_fifo and frer proofs were cut at ``FORMAL_TIMEOUT`` (600 s) and failed, and the
+other proofs passed (hsiao 130 s, tmr 4 s, queue_mgr 335 s, cell_mgr 299 s).
 
 The gate engine has no proof yet. Its progress after a time step (RESYNC cleared within
 ``RESYNC_CYCLES`` and the gates following the list) needs a config change, a swap, the fetches

@@ -1,22 +1,27 @@
-# Transmission selection at two classes: the fit rule and strict priority at every commit,
-# bounded from reset
+# Transmission selection: the fit rule and strict priority at every commit, bounded from reset,
+# through two commits at two classes and through the first commit at four
 [tasks]
 bmc
 cover
+four
 
 [options]
 bmc: mode bmc
 bmc: depth 21
 cover: mode cover
 cover: depth 21
+four: mode bmc
+four: depth 14
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 # The selection is written in NumTc and TcW alone, so we read it with a package copy of two
-# classes, which cuts the fit pipelines to a quarter.
-!sed -e 's/NumTc = 8;/NumTc = 2;/' -e 's/TcW = 3;/TcW = 1;/' mts_pkg.sv > mts_pkg_small.sv
+# classes, which cuts the fit pipelines to a quarter. The task four runs four classes up to the
+# first commit, which still takes every priority choice among them.
+~four: !sed -e 's/NumTc = 8;/NumTc = 2;/' -e 's/TcW = 3;/TcW = 1;/' mts_pkg.sv > mts_pkg_small.sv
+four: !sed -e 's/NumTc = 8;/NumTc = 4;/' -e 's/TcW = 3;/TcW = 2;/' mts_pkg.sv > mts_pkg_small.sv
 read_slang -D SYNTHESIS --top egress_props mts_pkg_small.sv mts_egress_select.sv egress_props.sv
 prep -top egress_props
 
