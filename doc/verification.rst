@@ -186,7 +186,8 @@ admission and egress times are from ``make -j3 formal`` on the eight-core machin
 shared with other jobs, at a load average of about 50, so they are upper figures. The whole
 ``make formal`` took about thirteen minutes before these three proofs were added. In that loaded
 run the cdc_fifo and frer proofs were cut at ``FORMAL_TIMEOUT`` (600 s) and failed, and the
-other proofs passed (hsiao 130 s, tmr 4 s, queue_mgr 335 s, cell_mgr 299 s).
+other proofs passed (hsiao 130 s, tmr 4 s, queue_mgr 335 s, cell_mgr 299 s). Run again as a
+pair on the same loaded machine, cdc_fifo passed in 411 s and frer in 513 s.
 
 The gate engine has no proof yet. Its progress after a time step (RESYNC cleared within
 ``RESYNC_CYCLES`` and the gates following the list) needs a config change, a swap, the fetches
