@@ -48,9 +48,9 @@ The proofs use the RTL as it is, with these exceptions.
   without the answers, by induction, and the answers in a bounded run.
 - The admission proof runs no flush. It reads a package copy in which cell numbers, lengths,
   sequence numbers and residence stamps are 4 bits wide, and holds at zero the record fields
-  that the unit only copies into the frame info. The tracked record is named by its head cell,
-  which no other record holds while it is in flight, and its event by its place in the order of
-  events.
+  that the unit only copies into the frame info. The tracked record is named by its head cell
+  and its sequence number, which no other record holds while it is in flight, its event by its
+  place in the order of events, and its FRER answer by its place in the order of answers.
 - The egress proof checks ``mts_egress_select``, the part of ``mts_egress`` that chooses,
   through two commits at two classes and through the first commit at four (package copies).
   The configuration is fixed at the unit test's values (increment
@@ -150,16 +150,17 @@ Proofs
      - pass
      - 395 s
    * - admission (3 ports)
-     - The tracked record reserves every port of its mask but its own in the next cycle, and is
-       settled exactly once: one event, in the order records were taken, with the drop reason
-       of the first step of the admission table that applies, and a free of its cells if it was
-       dropped. An admitted record writes its reference count once, equal to the reserved
+     - The tracked record reserves every port of its mask but its own in the next cycle, asks
+       FRER once with its own stream, port and R-TAG when it has a stream and a destination, and
+       is settled exactly once: one event, in the order records were taken, with the drop reason
+       of the first step of the admission table that applies (a FRER drop only when the answer to
+       its own request was a discard), and a free of its cells if it was dropped. An admitted record writes its reference count once, equal to the reserved
        copies, before its first enqueue, and enqueues each of them once. No event comes without
        a record, and none is owed once the unit reports idle.
      - smtbmc bitwuzla
      - 13 cycles
      - pass
-     - 221 s
+     - 221 s (92 s alone)
    * - egress (2 classes, and 4 to the first commit)
      - A copy that is sent fit before its class's close at the cycle of its check, seven cycles
        (``SELECT_LATENCY``) before, with the backlog of the rule, and is the head seen there. No
@@ -176,7 +177,8 @@ stream, request and commit of the unit tests' traffic at full size, where the pr
 of each. The lookup check tracks the first key inserted and takes an insert that reports a full
 set as changing nothing, and stops checking that key after an uncorrectable error until the
 next CLEAR. The admission check follows one record at a time and leaves out the outcome of a
-record that meets a flush, whose event it still expects once.
+record that meets a flush, whose event it still expects once. Unlike the proof, it accepts a FRER
+drop for any record that asked FRER, without matching the answer to the record.
 
 The lookup latency of six cycles is the unit's own figure, not one of the port latencies in
 doc/interface.rst, and the proof holds the unit to it.

@@ -217,14 +217,15 @@ module admission_props
   end
 
   // Environment: reset first, no flush, every record names its own port and is held until
-  // taken, the tracked record is taken at most once and no other record holds its head cell,
-  // and FRER answers only what it was asked. The fields that the unit only passes on to the
+  // taken, the tracked record is taken at most once and no other record holds its head cell
+  // or its sequence number, and FRER answers only what it was asked, in order. The fields that the unit only passes on to the
   // frame info are held at zero, because they steer nothing and cost solver time.
   always_comb begin
     assume (reset_seen ? rst_n : !rst_n);
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
       assume (rec_in[port].port == PortW'(port));
-      assume (rec_in[port].ctag == 1'b0 && rec_in[port].seq == '0 &&
+      assume (rec_in[port].head == tag.head || rec_in[port].seq != tag.seq);
+      assume (rec_in[port].ctag == 1'b0 &&
               rec_in[port].ptp_kind == PtpNone && rec_in[port].corr_offset == '0 &&
               rec_in[port].ptp_msg_type == '0 && rec_in[port].ptp_seq_id == '0 &&
               rec_in[port].res_stamp == '0);
@@ -237,6 +238,40 @@ module admission_props
     assume (taken_count - event_count != '1);
   end
 
+  // The tracked record's FRER request, named by its sequence number, and its answer, named by
+  // its place among the answers
+  logic tag_asked;
+  logic tag_answered;
+  logic tag_discard;
+  logic [CountW-1:0] answers_ahead;
+  logic tag_ask;
+  logic ask_ok;
+
+  assign tag_ask = tag_state == TagTaken && frer_asked && frer_req.seq == tag.seq;
+  assign ask_ok = !tag_ask || (!tag_asked && frer_req.stream == tag.stream &&
+      frer_req.port == tag.port && frer_req.rtag_present == tag.rtag_present);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_asked <= 1'b0;
+      tag_answered <= 1'b0;
+      tag_discard <= 1'b0;
+      answers_ahead <= '0;
+    end else begin
+      if (tag_ask) begin
+        tag_asked <= 1'b1;
+        answers_ahead <= frer_open - CountW'(frer_rsp_valid);
+      end else if (tag_asked && !tag_answered && frer_rsp_valid) begin
+        if (answers_ahead == '0) begin
+          tag_answered <= 1'b1;
+          tag_discard  <= frer_rsp.discard;
+        end else begin
+          answers_ahead <= answers_ahead - 1'b1;
+        end
+      end
+    end
+  end
+
   // Expected outcome, from the steps of the admission table
   drop_reason_e expected_drop;
   logic need_frer;
@@ -246,7 +281,8 @@ module admission_props
   always_comb begin
     if (tag.drop != DropNone) expected_drop = tag.drop;
     else if (grant == '0) expected_drop = DropNoDest;
-    else expected_drop = evt.drop == DropFrer && need_frer ? DropFrer : DropNone;
+    else if (need_frer && tag_discard) expected_drop = DropFrer;
+    else expected_drop = DropNone;
   end
 
   logic checking;
@@ -281,7 +317,8 @@ module admission_props
       free_port == tag.port);
 
   // One event, with the drop reason of its step, or admitted with every copy enqueued
-  assign event_ok = !tag_event || (tag_age == 2'd3 && evt.port == tag.port &&
+  assign event_ok = !tag_event || (tag_age == 2'd3 && tag_asked == need_frer &&
+      tag_answered == need_frer && evt.port == tag.port &&
       evt.length == tag.length && evt_tc == tag.tc && evt.drop == expected_drop &&
       evt_refused == (ask & ~grant));
   assign copies_ok = !tag_event || (evt.drop == DropNone ?
@@ -296,6 +333,7 @@ module admission_props
       (!idle || taken_count == event_count + CountW'(evt_valid));
 
   assert property (@(posedge clk) !checking || reserve_ok);
+  assert property (@(posedge clk) !checking || ask_ok);
   assert property (@(posedge clk) !checking || admit_ok);
   assert property (@(posedge clk) !checking || enq_ok);
   assert property (@(posedge clk) !checking || free_ok);
