@@ -160,7 +160,7 @@ Proofs
      - smtbmc bitwuzla
      - 13 cycles
      - pass
-     - 221 s (92 s alone)
+     - 92 s
    * - egress (2 classes, and 4 to the first commit)
      - A copy that is sent fit before its class's close at the cycle of its check, seven cycles
        (``SELECT_LATENCY``) before, with the backlog of the rule, and is the head seen there. No
@@ -183,9 +183,10 @@ drop for any record that asked FRER, without matching the answer to the record.
 The lookup latency of six cycles is the unit's own figure, not one of the port latencies in
 doc/interface.rst, and the proof holds the unit to it.
 
-Run times are for one proof at a time on two cores, shared by the tasks of a proof. The lookup,
-admission and egress times are from ``make -j3 formal`` on the eight-core machine while it was
-shared with other jobs, at a load average of about 50, so they are upper figures. The whole
+Run times are for one proof at a time on two cores, shared by the tasks of a proof. The lookup
+and egress times are from ``make -j3 formal`` on the eight-core machine while it was shared with
+other jobs, at a load average of about 50, so they are upper figures. The admission proof took
+221 s in that run and 92 s alone at a load average of about 30 once its FRER match was added. The whole
 ``make formal`` took about thirteen minutes before these three proofs were added. In that loaded
 run the cdc_fifo and frer proofs were cut at ``FORMAL_TIMEOUT`` (600 s) and failed, and the
 other proofs passed (hsiao 130 s, tmr 4 s, queue_mgr 335 s, cell_mgr 299 s). Run again as a
