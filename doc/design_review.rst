@@ -97,8 +97,8 @@ run on the committed design. A test marked planned does not exist yet.
      - medium
      - Each table has one write owner. Scrub corrections go through it and are cancelled when the
        word was written after the scrub read. A double-bit error is never written back.
-     - The FRER pipeline model (formal/murphi/frer_pipeline.m) ran past the time limit of make
-       model in the last run, which shared the machine with the formal proofs. The frer unit test
+     - The FRER pipeline model (formal/murphi/frer_pipeline.m) in make model (pass, 433,140
+       states), which fails when the watch starts after the scrub read. The frer unit test
        runs FRER case 4 of dv/tests/cases/frer_recovery_cases.txt and frame writes around scrub
        reads, and kills mutant m20 (pass). The lookup unit test checks the FDB scrub correction
        (passes). top_scrub_writes is planned.
