@@ -112,7 +112,6 @@ module mts_gmii_rx
   // Word to write this cycle
   logic     emit;
   rx_word_t emit_word;
-  logic     out_free;
   logic     overflow;
 
   always_comb begin
@@ -145,63 +144,40 @@ module mts_gmii_rx
   end
 
 
-  // Two-word output queue, because a frame's last word can follow a full word by one cycle
-  rx_word_t [1:0] queue_word;
-  logic [1:0] queue_count;
-  logic push;
-  rx_word_t push_word;
-  logic push_tail;
-  logic push_abort;
+  // Output queue
+  rx_word_t tail_word;
+  logic     push_tail;
+  logic     push_abort;
 
-  assign out_free   = queue_count != 2'd2 || fifo_ready;
-  assign overflow   = emit && !out_free;
-  assign push_tail  = !emit && tail_pending && out_free;
-  assign push_abort = !emit && !tail_pending && abort_pending && out_free;
-
-  always_comb begin
-    push = link_up && (push_tail || push_abort || (emit && out_free));
-    push_word = emit_word;
-    if (push_tail) begin
-      push_word = '{
+  assign tail_word = '{
           first: 1'b0,
           last: 1'b1,
           status: tail_error ? MacRxError : MacOversize,
           bytes_m1: 3'd0,
           data: {56'd0, tail_byte}
       };
-    end else if (push_abort) begin
-      push_word = '{
-          first: abort_first,
-          last: 1'b1,
-          status: MacAborted,
-          bytes_m1: 3'd0,
-          data: 64'd0
-      };
-    end
-  end
 
-  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
-    if (!rx_rst_n) begin
-      queue_count <= '0;
-    end else if (!link_up) begin
-      queue_count <= '0;
-    end else begin
-      queue_count <= queue_count + 2'(push) - 2'(fifo_valid && fifo_ready);
-    end
-  end
-
-  always_ff @(posedge rx_clk) begin
-    if (fifo_valid && fifo_ready) begin
-      queue_word[0] <= queue_count == 2'd2 ? queue_word[1] : push_word;
-      if (push) queue_word[1] <= push_word;
-    end else if (push) begin
-      if (queue_count == 2'd0) queue_word[0] <= push_word;
-      else queue_word[1] <= push_word;
-    end
-  end
-
-  assign fifo_valid = queue_count != 2'd0;
-  assign fifo_word  = queue_word[0];
+  mts_rx_queue u_queue (
+      .rx_clk       (rx_clk),
+      .rx_rst_n     (rx_rst_n),
+      .link_up      (link_up),
+      .emit         (emit),
+      .emit_word    (emit_word),
+      .tail_pending (tail_pending),
+      .tail_word    (tail_word),
+      .abort_pending(abort_pending),
+      .abort_first  (abort_first),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // A new frame never waits for the queue here, so its room flag stays open.
+      .out_free     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .overflow     (overflow),
+      .push_tail    (push_tail),
+      .push_abort   (push_abort),
+      .fifo_valid   (fifo_valid),
+      .fifo_ready   (fifo_ready),
+      .fifo_word    (fifo_word)
+  );
 
   // Frame state machine
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin

@@ -39,6 +39,7 @@ mts_queue_mgr.sv
 mts_ram_1r1w.sv
 mts_ram_sp.sv
 mts_reset_sync.sv
+mts_rx_queue.sv
 mts_switch_core.sv
 mts_switch_top.sv
 mts_sync.sv

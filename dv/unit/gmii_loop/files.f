@@ -3,4 +3,5 @@
 ../../../rtl/mts_crc32.sv
 ../../../rtl/mts_gmii_tx.sv
 ../../../rtl/mts_gmii_rx.sv
+../../../rtl/mts_rx_queue.sv
 tb_gmii_loop.sv

@@ -1,0 +1,101 @@
+// Two-word output queue of a receive MAC
+//
+// A frame's last word can follow a full word by one cycle, so the MAC writes into two words of
+// its own ahead of the receive FIFO. A word that finds both taken is an overflow, which the MAC
+// turns into an abort. A held tail word (an oversize cut byte or a spilled last word) and then a
+// held abort go in whenever the MAC has no word of its own to write.
+module mts_rx_queue
+  import mts_pkg::*;
+(
+    input logic rx_clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions' disable iff reads the reset as well, never a flop.
+    input logic rx_rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic link_up,
+
+    // Words from the MAC
+    input  logic     emit,
+    input  rx_word_t emit_word,
+    input  logic     tail_pending,
+    input  rx_word_t tail_word,
+    input  logic     abort_pending,
+    input  logic     abort_first,
+    output logic     out_free,
+    output logic     overflow,
+    output logic     push_tail,
+    output logic     push_abort,
+
+    output logic     fifo_valid,
+    input  logic     fifo_ready,
+    output rx_word_t fifo_word
+);
+
+  rx_word_t [1:0] queue_word;
+  logic     [1:0] queue_count;
+  logic           push;
+  rx_word_t       push_word;
+
+  assign out_free   = queue_count != 2'd2 || fifo_ready;
+  assign overflow   = emit && !out_free;
+  assign push_tail  = !emit && tail_pending && out_free;
+  assign push_abort = !emit && !tail_pending && abort_pending && out_free;
+
+  always_comb begin
+    push = link_up && (push_tail || push_abort || (emit && out_free));
+    push_word = emit_word;
+    if (push_tail) begin
+      push_word = tail_word;
+    end else if (push_abort) begin
+      push_word = '{
+          first: abort_first,
+          last: 1'b1,
+          status: MacAborted,
+          bytes_m1: 3'd0,
+          data: 64'd0
+      };
+    end
+  end
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      queue_count <= '0;
+    end else if (!link_up) begin
+      queue_count <= '0;
+    end else begin
+      queue_count <= queue_count + 2'(push) - 2'(fifo_valid && fifo_ready);
+    end
+  end
+
+  always_ff @(posedge rx_clk) begin
+    if (fifo_valid && fifo_ready) begin
+      queue_word[0] <= queue_count == 2'd2 ? queue_word[1] : push_word;
+      if (push) queue_word[1] <= push_word;
+    end else if (push) begin
+      if (queue_count == 2'd0) queue_word[0] <= push_word;
+      else queue_word[1] <= push_word;
+    end
+  end
+
+  assign fifo_valid = queue_count != 2'd0;
+  assign fifo_word  = queue_word[0];
+
+`ifndef SYNTHESIS
+  // Every word written finds room
+  property p_push_room;
+    @(posedge rx_clk) disable iff (!rx_rst_n || !link_up)
+      push |-> queue_count != 2'd2 || (fifo_valid && fifo_ready);
+  endproperty
+
+  property p_count_bound;
+    @(posedge rx_clk) disable iff (!rx_rst_n) queue_count <= 2'd2;
+  endproperty
+
+  a_push_room :
+  assert property (p_push_room);
+  a_count_bound :
+  assert property (p_count_bound);
+`endif
+
+endmodule
