@@ -21,45 +21,17 @@ module mts_ram_1r1w #(
 
   // Macro list
   localparam int NumMacros = 3;
-
-  function automatic int macro_depth(input int kind);
-    case (kind)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int macro_width(input int kind);
-    case (kind)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Every macro is charged 4,096 bits on top of its own for periphery, halo and pins,
-  // so a RAM is not scattered over many small macros to save a few percent.
-  localparam int MacroOverhead = 4096;
-
-  function automatic int tiling_cost(input int kind);
-    int rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-    int columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-    return rows * columns * (macro_depth(kind) * macro_width(kind) + MacroOverhead);
-  endfunction
-
-  function automatic int best_macro();
-    int best = 0;
-    for (int kind = 1; kind < NumMacros; kind++) begin
-      if (tiling_cost(kind) < tiling_cost(best)) best = kind;
-    end
-    return best;
-  endfunction
+  localparam mts_ram_pkg::macro_table_t Macros = '{
+      0: '{128, 64},
+      1: '{64, 64},
+      2: '{32, 46},
+      default: '0
+  };
 
   localparam bit UseFlops = WIDTH * DEPTH <= 4096;
-  localparam int Kind = best_macro();
-  localparam int MacroDepth = macro_depth(Kind);
-  localparam int MacroWidth = macro_width(Kind);
+  localparam int Kind = mts_ram_pkg::best_macro(DEPTH, WIDTH, NumMacros, Macros);
+  localparam int MacroDepth = Macros[Kind].depth;
+  localparam int MacroWidth = Macros[Kind].width;
   localparam int MacroAddrW = $clog2(MacroDepth);
   localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;

@@ -20,57 +20,22 @@ module mts_ram_sp #(
 
   // Macro list
   localparam int NumMacros = 9;
-
-  function automatic int macro_depth(input int kind);
-    case (kind)
-      0: return 2048;
-      1: return 256;
-      2: return 256;
-      3: return 128;
-      4: return 64;
-      5: return 256;
-      6: return 64;
-      7: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int macro_width(input int kind);
-    case (kind)
-      0: return 39;
-      1: return 32;
-      2: return 34;
-      3: return 64;
-      4: return 256;
-      5: return 256;
-      6: return 21;
-      7: return 25;
-      default: return 28;
-    endcase
-  endfunction
-
-  // Every macro is charged 4,096 bits on top of its own for periphery, halo and pins,
-  // so a RAM is not scattered over hundreds of small macros to save a few percent.
-  localparam int MacroOverhead = 4096;
-
-  function automatic int tiling_cost(input int kind);
-    int rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-    int columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-    return rows * columns * (macro_depth(kind) * macro_width(kind) + MacroOverhead);
-  endfunction
-
-  function automatic int best_macro();
-    int best = 0;
-    for (int kind = 1; kind < NumMacros; kind++) begin
-      if (tiling_cost(kind) < tiling_cost(best)) best = kind;
-    end
-    return best;
-  endfunction
+  localparam mts_ram_pkg::macro_table_t Macros = '{
+      0: '{2048, 39},
+      1: '{256, 32},
+      2: '{256, 34},
+      3: '{128, 64},
+      4: '{64, 256},
+      5: '{256, 256},
+      6: '{64, 21},
+      7: '{64, 25},
+      8: '{64, 28}
+  };
 
   localparam bit UseFlops = WIDTH * DEPTH <= 4096;
-  localparam int Kind = best_macro();
-  localparam int MacroDepth = macro_depth(Kind);
-  localparam int MacroWidth = macro_width(Kind);
+  localparam int Kind = mts_ram_pkg::best_macro(DEPTH, WIDTH, NumMacros, Macros);
+  localparam int MacroDepth = Macros[Kind].depth;
+  localparam int MacroWidth = Macros[Kind].width;
   localparam int MacroAddrW = $clog2(MacroDepth);
   localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;

@@ -5,6 +5,7 @@ mts_lookup_pkg.sv
 mts_gcl_pkg.sv
 mts_ptp_pkg.sv
 mts_csr_pkg.sv
+mts_ram_pkg.sv
 mts_admission.sv
 mts_buffer.sv
 mts_cdc_event.sv

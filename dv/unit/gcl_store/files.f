@@ -3,6 +3,7 @@
 ../../../rtl/mts_pkg.sv
 ../../../rtl/mts_gcl_pkg.sv
 ../../../rtl/mts_tmr_vote.sv
+../../../rtl/mts_ram_pkg.sv
 ../../../rtl/mts_ram_sp.sv
 ../../../rtl/mts_gcl_store.sv
 tb_gcl_store.sv

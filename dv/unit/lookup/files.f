@@ -4,6 +4,7 @@
 ../../../rtl/mts_lookup_pkg.sv
 ../../../rtl/mts_hsiao_enc.sv
 ../../../rtl/mts_hsiao_dec.sv
+../../../rtl/mts_ram_pkg.sv
 ../../../rtl/mts_ram_sp.sv
 ../../../rtl/mts_ecc_ram_sp.sv
 ../../../rtl/mts_lookup.sv
