@@ -11,10 +11,7 @@ module mts_ecc_ram_1r1w #(
     localparam int ADDR_W  = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic               clk,
-    // The assertions' disable iff counts as a synchronous use of the reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic               rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic               rd_req,
     input  logic [ ADDR_W-1:0] rd_addr,
     input  logic               wr_req,
@@ -33,31 +30,8 @@ module mts_ecc_ram_1r1w #(
 
   localparam int CodeW = DATA_W + CHECK_W;
 
-  logic [CHECK_W-1:0] check;
-  logic [CHECK_W-1:0] flip_mask;
-  logic               inject;
-  logic [  CodeW-1:0] stored;
-  logic [ DATA_W-1:0] corrected;
-  logic [CHECK_W-1:0] read_syndrome;
-  logic               single;
-  logic               double;
-  logic [        1:0] read_q;
-
-  // Encode and inject
-  mts_hsiao_enc #(
-      .DATA_W(DATA_W)
-  ) u_enc (
-      .data (wdata),
-      .check(check)
-  );
-
-  assign inject = inj_req && !inj_done && wr_req;
-  assign flip_mask = inject ? CHECK_W'(inj_double ? 2'b11 : 2'b01) : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) inj_done <= 1'b0;
-    else inj_done <= inject;
-  end
+  logic [CodeW-1:0] code;
+  logic [CodeW-1:0] stored;
 
   // A read of the address being written returns the old word
   mts_ram_1r1w #(
@@ -71,51 +45,35 @@ module mts_ecc_ram_1r1w #(
       .rdata  (stored),
       .wr_req (wr_req),
       .wr_addr(wr_addr),
-      .wdata  ({check ^ flip_mask, wdata})
+      .wdata  (code)
   );
 
-  // Decode and register
-  mts_hsiao_dec #(
+  mts_ecc_codec #(
       .DATA_W(DATA_W)
-  ) u_dec (
-      .data     (stored[DATA_W-1:0]),
-      .check    (stored[CodeW-1:DATA_W]),
-      .corrected(corrected),
-      .single   (single),
-      .double   (double),
-      .syndrome (read_syndrome)
+  ) u_codec (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (wr_req),
+      .wdata     (wdata),
+      .code      (code),
+      .inj_req   (inj_req),
+      .inj_double(inj_double),
+      .inj_done  (inj_done),
+      .read      (rd_req),
+      .stored    (stored),
+      .rvalid    (rvalid),
+      .rdata     (rdata),
+      .ecc_single(ecc_single),
+      .ecc_double(ecc_double),
+      .raw_data  (raw_data),
+      .syndrome  (syndrome)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_q <= '0;
-      rvalid <= 1'b0;
-      ecc_single <= 1'b0;
-      ecc_double <= 1'b0;
-    end else begin
-      read_q <= {read_q[0], rd_req};
-      rvalid <= read_q[1];
-      ecc_single <= read_q[1] && single;
-      ecc_double <= read_q[1] && double;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_q[1]) begin
-      rdata <= corrected;
-      raw_data <= stored[DATA_W-1:0];
-      syndrome <= read_syndrome;
-    end
-  end
 
 `ifndef SYNTHESIS
   // Testbench bit flip in the stored codeword, check bits above the data
   task automatic flip_bit(input int word, input int bit_index);
     u_ram.flip_bit(word, bit_index);
   endtask
-
-  assert property (@(posedge clk) disable iff (!rst_n) inj_done |-> $past(wr_req && inj_req));
-  assert property (@(posedge clk) disable iff (!rst_n) inj_req && !inj_done && !inject |=> inj_req);
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ mts_crc32.sv
 mts_csr.sv
 mts_csr_counters.sv
 mts_csr_tables.sv
+mts_ecc_codec.sv
 mts_ecc_ram_1r1w.sv
 mts_ecc_ram_sp.sv
 mts_egress.sv

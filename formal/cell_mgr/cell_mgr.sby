@@ -17,7 +17,7 @@ smtbmc bitwuzla
 # The package fixes 1,024 cells. The unit is written in NumCells and CellW alone, so we read
 # it with a package copy of 16 cells of 4 bits, which keeps the init walk and the RAMs small.
 !sed -e 's/NumCells = 1024;/NumCells = 16;/' -e 's/CellW = 10;/CellW = 4;/' mts_pkg.sv > mts_pkg_16.sv
-read_slang -D SYNTHESIS --top cell_mgr_props mts_pkg_16.sv hsiao_ideal.sv mts_ram_pkg.sv mts_ram_sp.sv mts_ecc_ram_sp.sv mts_cell_mgr.sv cell_mgr_props.sv
+read_slang -D SYNTHESIS --top cell_mgr_props mts_pkg_16.sv hsiao_ideal.sv mts_ram_pkg.sv mts_ram_sp.sv mts_ecc_codec.sv mts_ecc_ram_sp.sv mts_cell_mgr.sv cell_mgr_props.sv
 prep -top cell_mgr_props
 
 [files]
@@ -25,6 +25,7 @@ prep -top cell_mgr_props
 ../hsiao/hsiao_ideal.sv
 ../../rtl/mts_ram_pkg.sv
 ../../rtl/mts_ram_sp.sv
+../../rtl/mts_ecc_codec.sv
 ../../rtl/mts_ecc_ram_sp.sv
 ../../rtl/mts_cell_mgr.sv
 cell_mgr_props.sv

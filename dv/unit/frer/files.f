@@ -6,6 +6,7 @@
 ../../../rtl/mts_hsiao_dec.sv
 ../../../rtl/mts_ram_pkg.sv
 ../../../rtl/mts_ram_1r1w.sv
+../../../rtl/mts_ecc_codec.sv
 ../../../rtl/mts_ecc_ram_1r1w.sv
 ../../../rtl/mts_frer.sv
 tb_frer.sv
