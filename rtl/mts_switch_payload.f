@@ -6,6 +6,7 @@ mts_gcl_pkg.sv
 mts_ptp_pkg.sv
 mts_csr_pkg.sv
 mts_ram_pkg.sv
+mts_tx_editor_pkg.sv
 mts_admission.sv
 mts_buffer.sv
 mts_cdc_event.sv
@@ -52,6 +53,7 @@ mts_tmr_vote.sv
 mts_ts_capture.sv
 mts_ts_fifo.sv
 mts_tx_editor.sv
+mts_tx_editor_reader.sv
 mts_xgmii_rx.sv
 mts_xgmii_tx.sv
 mts_switch_payload.sv

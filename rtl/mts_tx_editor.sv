@@ -1,15 +1,15 @@
 // Transmit frame editor, both variants on 64-bit words
 //
-// The reader takes each frame's two metadata words and its stored words from the transmit FIFO,
-// re-checks the stored FCS over the unmodified bytes, and repacks the bytes with the R-TAG inserted
-// or stripped, the stored FCS dropped and zero padding up to 60 bytes into the edit buffer. A frame
-// is committed into a fixed-delay path of PATH_CYCLES cycles once enough of it is buffered that the
-// path can never run dry, and words enter that path at exactly the pace at which the MAC pulls
-// them. While a word crosses the path the egress stamp comes back, and the correctionField sum, the
-// UDP checksum clear and the abort of a frame that failed its re-check are applied as it leaves.
+// The reader (mts_tx_editor_reader) re-checks each frame's stored FCS and repacks its bytes with
+// the R-TAG edit and the padding into the edit buffer. A frame is committed into a fixed-delay
+// path of PATH_CYCLES cycles once enough of it is buffered that the path can never run dry, and
+// words enter that path at exactly the pace at which the MAC pulls them. While a word crosses the
+// path the egress stamp comes back, and the correctionField sum, the UDP checksum clear and the
+// abort of a frame that failed its re-check are applied as it leaves.
 module mts_tx_editor
   import mts_pkg::*;
   import mts_mac_pkg::*;
+  import mts_tx_editor_pkg::*;
 #(
     // 0: GMII, a word every 8 cycles; 1: XGMII, a word every cycle
     parameter bit          XGMII            = 1'b0,
@@ -73,28 +73,6 @@ module mts_tx_editor
   end
 
   localparam int unsigned CtxCount = 4;
-  localparam int unsigned WordW = 8;
-  localparam logic [LenW-1:0] MinBytes = LenW'(MinFrameBytes);
-
-  // Frame info from the reader to the commit
-  typedef struct packed {
-    logic [WordW-1:0] words;
-    logic [LenW-1:0] wire_cycles;
-    ptp_kind_e ptp_kind;
-    logic [WordW-1:0] corr_word;
-    logic [2:0] corr_lane;
-    logic [WordW-1:0] udp_word;
-    logic [2:0] udp_lane;
-    logic [ResStampW-1:0] ingress;
-  } frame_info_t;
-
-  // Edited word on its way to the MAC
-  typedef struct packed {
-    logic first;
-    logic last;
-    logic [2:0] bytes_m1;
-    logic [63:0] data;
-  } edit_word_t;
 
   typedef struct packed {
     edit_word_t word;
@@ -104,379 +82,44 @@ module mts_tx_editor
   } path_word_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Reader and re-check
+  // Reader, re-check and edit buffer
 
-  typedef enum logic [1:0] {
-    ReadMeta0,
-    ReadMeta1,
-    ReadData,
-    ReadSkip
-  } read_state_e;
-
-  read_state_e read_state;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The PTP message fields reach the time base through the egress, so the editor skips them.
-  tx_meta_t meta;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [WordW-1:0] stored_index;
-  logic [WordW-1:0] stored_words;
-  logic [LenW-1:0] edited_bytes;
-  logic [LenW-1:0] rtag_position;
-  logic frame_bad;
-  logic [31:0] crc;
-
-  logic info_push;
-  frame_info_t info_in;
-  logic info_pop;
-  frame_info_t info_head;
   logic [1:0] info_count;
-
-  logic result_push;
-  logic result_bad;
-  logic result_pop;
-  logic result_head;
-  logic [2:0] result_count;
-
-  // Composer
-  logic [127:0] acc;
-  logic [4:0] acc_count;
-  logic comp_first;
-  logic comp_stored_done;
-  logic comp_complete;
-  logic [LenW-1:0] comp_total;
-  logic [LenW-1:0] comp_appended;
-
-  // Edit buffer
-  edit_word_t [EditDepth-1:0] edit_word;
+  edit_info_t info_head;
+  logic info_pop;
+  logic reading_data;
+  logic [WordW-1:0] stored_left;
   logic [$clog2(EditDepth):0] edit_count;
-  logic edit_push;
-  edit_word_t edit_in;
+  edit_word_t edit_head;
+  logic edit_tail_last;
   logic edit_pop;
+  logic [2:0] result_count;
+  logic result_head;
+  logic result_pop;
 
-  // Derived values of the first metadata word
-  logic [LenW-1:0] meta_edited;
-  logic [LenW-1:0] meta_padded;
-  logic [LenW-1:0] meta_out_bytes;
-  logic [6:0] meta_corr;
-
-  always_comb begin
-    unique case (meta.rtag_action)
-      RtagInsert: begin
-        meta_edited = meta.length + LenW'(RtagBytes);
-        meta_corr   = {1'b0, meta.corr_offset} + 7'd6;
-      end
-      RtagStrip: begin
-        meta_edited = meta.length - LenW'(RtagBytes);
-        meta_corr   = {1'b0, meta.corr_offset} - 7'd6;
-      end
-      default: begin
-        meta_edited = meta.length;
-        meta_corr   = {1'b0, meta.corr_offset};
-      end
-    endcase
-    meta_padded = meta_edited < MinBytes ? MinBytes : meta_edited;
-    meta_out_bytes = meta_padded - 11'd4;
-  end
-
-  // Chunk of one stored word: head lanes, the R-TAG, tail lanes up to the stored FCS
-  logic [3:0] chunk_limit;
-  logic [3:0] chunk_head;
-  logic [3:0] chunk_tail;
-  logic chunk_tag;
-  logic [111:0] chunk;
-  logic [3:0] chunk_count;
-  logic [LenW-1:0] word_base;
-  logic [47:0] rtag_bytes;
-
-  function automatic logic [3:0] clamp8(input logic [LenW:0] value);
-    if (value[LenW]) return 4'd0;
-    if (value[LenW-1:0] > 11'd8) return 4'd8;
-    return value[3:0];
-  endfunction
-
-  assign word_base = {stored_index, 3'd0};
-  assign rtag_bytes = {
-    meta.seq[7:0], meta.seq[15:8], 16'h0000, EtherTypeRtag[7:0], EtherTypeRtag[15:8]
-  };
-
-  always_comb begin
-    chunk_limit = clamp8({1'b0, meta.length} - 12'd4 - {1'b0, word_base});
-    chunk_head  = '0;
-    chunk_tail  = '0;
-    chunk_tag   = 1'b0;
-    unique case (meta.rtag_action)
-      RtagInsert: begin
-        if (rtag_position[LenW-1:3] == stored_index) begin
-          chunk_head = {1'b0, rtag_position[2:0]};
-          chunk_tail = {1'b0, rtag_position[2:0]};
-          chunk_tag  = 1'b1;
-        end
-      end
-      RtagStrip: begin
-        chunk_head = clamp8({1'b0, rtag_position} - {1'b0, word_base});
-        chunk_tail = clamp8({1'b0, rtag_position} + 12'd6 - {1'b0, word_base});
-      end
-      default: ;
-    endcase
-    if (chunk_head > chunk_limit) chunk_head = chunk_limit;
-    if (chunk_tail > chunk_limit) chunk_tail = chunk_limit;
-
-    chunk = {48'd0, fifo_word.data} & ~({112{1'b1}} << (8 * chunk_head));
-    if (chunk_tag) chunk = chunk | (112'(rtag_bytes) << (8 * chunk_head));
-    chunk = chunk | (((112'(fifo_word.data) >> (8 * chunk_tail))
-        & ~({112{1'b1}} << (8 * (chunk_limit - chunk_tail))))
-        << (8 * (chunk_head + (chunk_tag ? 4'd6 : 4'd0))));
-    chunk_count = chunk_head + (chunk_tag ? 4'd6 : 4'd0) + (chunk_limit - chunk_tail);
-  end
-
-  // Re-check over the stored bytes, FCS included
-  logic [31:0] crc_next;
-  logic        residue_ok;
-
-  mts_crc32 u_crc (
-      .crc_in    (crc),
-      .start     (stored_index == '0),
-      .data      (fifo_word.data),
-      .count     ({1'b0, fifo_word.bytes_m1} + 4'd1),
-      .crc_out   (crc_next),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Only the residue is checked here.
-      .fcs       (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .residue_ok(residue_ok)
+  mts_tx_editor_reader #(
+      .XGMII     (XGMII),
+      .EDIT_DEPTH(EditDepth)
+  ) u_reader (
+      .tx_clk        (tx_clk),
+      .tx_rst_n      (tx_rst_n),
+      .link_up       (link_up),
+      .fifo_valid    (fifo_valid),
+      .fifo_ready    (fifo_ready),
+      .fifo_word     (fifo_word),
+      .info_count    (info_count),
+      .info_head     (info_head),
+      .info_pop      (info_pop),
+      .reading_data  (reading_data),
+      .stored_left   (stored_left),
+      .edit_count    (edit_count),
+      .edit_head     (edit_head),
+      .edit_tail_last(edit_tail_last),
+      .edit_pop      (edit_pop),
+      .result_count  (result_count),
+      .result_head   (result_head),
+      .result_pop    (result_pop)
   );
-
-  // Emit from the accumulator, then append a stored word or padding
-  logic emit;
-  logic [4:0] count_after_emit;
-  logic [127:0] acc_after_emit;
-  logic data_word;
-  logic data_take;
-  logic stored_last;
-  logic stored_cut;
-  logic pad_append;
-  logic [3:0] pad_count;
-  logic [LenW-1:0] pad_left;
-
-  assign emit = (acc_count >= 5'd8 || (comp_complete && acc_count != '0)) && edit_count != ($clog2(
-      EditDepth
-  ) + 1)'(EditDepth);
-  assign count_after_emit = emit ? (acc_count >= 5'd8 ? acc_count - 5'd8 : 5'd0) : acc_count;
-  assign acc_after_emit = emit ? acc >> 64 : acc;
-
-  // The previous frame must have left the accumulator before this one enters it
-  logic previous_busy;
-
-  assign previous_busy = comp_stored_done && comp_total != '0;
-  assign data_word = read_state == ReadData && fifo_valid && !fifo_word.meta;
-  assign data_take = data_word && !previous_busy && (stored_index == '0 || !comp_stored_done)
-      && count_after_emit + 5'(chunk_count) <= 5'd16;
-  assign stored_last = stored_index == stored_words - 1'b1;
-  // A frame cut short by its source ends here, a metadata word showing up in its place
-  assign stored_cut = read_state == ReadData && fifo_valid && fifo_word.meta && !previous_busy;
-
-  assign pad_left = comp_total - comp_appended;
-  assign pad_count = pad_left > 11'd8 ? 4'd8 : pad_left[3:0];
-  assign comp_complete = comp_total != '0 && pad_left == '0;
-  assign pad_append = comp_stored_done && comp_total != '0 && pad_left != '0
-      && count_after_emit + 5'(pad_count) <= 5'd16;
-
-  always_comb begin
-    edit_in = '0;
-    edit_in.first = comp_first;
-    edit_in.data = acc[63:0];
-    edit_in.last = comp_complete && acc_count <= 5'd8;
-    edit_in.bytes_m1 = edit_in.last ? 3'(acc_count - 5'd1) : 3'd7;
-    edit_push = emit;
-  end
-
-  always_comb begin
-    fifo_ready = 1'b0;
-    unique case (read_state)
-      ReadMeta0, ReadMeta1: fifo_ready = info_count != 2'd2 && result_count < 3'd3;
-      ReadData: fifo_ready = data_take;
-      ReadSkip: fifo_ready = !fifo_word.meta;
-      default: ;
-    endcase
-    if (!link_up) fifo_ready = 1'b0;
-  end
-
-  assign info_push = link_up && read_state == ReadMeta1 && fifo_valid && fifo_ready && fifo_word.meta;
-
-  always_comb begin
-    logic [LenW-1:0] udp_offset;
-    info_in = '0;
-    info_in.words = WordW'((meta_out_bytes + 11'd7) >> 3);
-    if (XGMII) info_in.wire_cycles = LenW'(((meta_padded + 11'd12 + 11'd7) >> 3) + 11'd1);
-    else info_in.wire_cycles = meta_padded + LenW'(WireOverheadBytes);
-    info_in.ptp_kind = meta.ptp_kind;
-    info_in.corr_word = WordW'(meta_corr[6:3]);
-    info_in.corr_lane = meta_corr[2:0];
-    udp_offset = LenW'(meta_corr) - 11'd10;
-    info_in.udp_word = WordW'(udp_offset[LenW-1:3]);
-    info_in.udp_lane = udp_offset[2:0];
-    info_in.ingress = fifo_word.data[ResStampW-1:0];
-  end
-
-  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
-    if (!tx_rst_n) begin
-      read_state <= ReadMeta0;
-      meta <= '0;
-      stored_index <= '0;
-      stored_words <= '0;
-      edited_bytes <= '0;
-      rtag_position <= '0;
-      frame_bad <= 1'b0;
-      crc <= '0;
-      acc <= '0;
-      acc_count <= '0;
-      comp_first <= 1'b0;
-      comp_stored_done <= 1'b1;
-      comp_total <= '0;
-      comp_appended <= '0;
-    end else if (!link_up) begin
-      read_state <= ReadMeta0;
-      acc <= '0;
-      acc_count <= '0;
-      comp_stored_done <= 1'b1;
-      comp_total <= '0;
-      comp_appended <= '0;
-    end else begin
-      // Reader
-      unique case (read_state)
-        ReadMeta0: begin
-          if (fifo_valid && fifo_ready && fifo_word.meta) begin
-            meta <= tx_meta_t'(fifo_word.data);
-            read_state <= ReadMeta1;
-          end
-        end
-        ReadMeta1: begin
-          if (fifo_valid && fifo_ready) begin
-            read_state <= fifo_word.meta ? ReadData : ReadSkip;
-            stored_index <= '0;
-            stored_words <= WordW'((meta.length + 11'd7) >> 3);
-            edited_bytes <= meta_out_bytes;
-            rtag_position <= meta.ctag ? 11'd16 : 11'd12;
-            frame_bad <= 1'b0;
-          end
-        end
-        ReadData: begin
-          if (stored_cut) read_state <= ReadMeta0;
-          else if (data_take && stored_last) read_state <= fifo_word.last ? ReadMeta0 : ReadSkip;
-          else if (data_take && fifo_word.last) read_state <= ReadMeta0;
-        end
-        ReadSkip: begin
-          if (fifo_valid && (fifo_word.meta || fifo_word.last)) read_state <= ReadMeta0;
-        end
-        default: read_state <= ReadMeta0;
-      endcase
-
-      if (data_take) begin
-        stored_index <= stored_index + 1'b1;
-        crc <= crc_next;
-        if (fifo_word.bad) frame_bad <= 1'b1;
-      end
-
-      // Composer
-      acc_count <= count_after_emit;
-      acc <= acc_after_emit;
-      if (emit) begin
-        comp_first <= 1'b0;
-        if (edit_in.last) begin
-          comp_total <= '0;
-          comp_appended <= '0;
-        end
-      end
-
-      if (data_take) begin
-        if (stored_index == '0) begin
-          comp_first <= 1'b1;
-          comp_total <= edited_bytes;
-          comp_appended <= 11'(chunk_count);
-        end else begin
-          comp_appended <= comp_appended + 11'(chunk_count);
-        end
-        acc <= acc_after_emit | ({16'd0, chunk} << (8 * count_after_emit));
-        acc_count <= count_after_emit + 5'(chunk_count);
-        if (stored_last || fifo_word.last) comp_stored_done <= 1'b1;
-        else comp_stored_done <= 1'b0;
-      end else if (stored_cut) begin
-        comp_stored_done <= 1'b1;
-        if (stored_index == '0) begin
-          comp_first <= 1'b1;
-          comp_total <= edited_bytes;
-          comp_appended <= '0;
-        end
-      end else if (pad_append) begin
-        acc_count <= count_after_emit + 5'(pad_count);
-        comp_appended <= comp_appended + 11'(pad_count);
-      end
-
-    end
-  end
-
-  // Result of the re-check, one per frame in order
-  assign result_push = link_up && (stored_cut || (data_take && (stored_last || fifo_word.last)));
-  assign result_bad = stored_cut || frame_bad || fifo_word.bad || !stored_last || !fifo_word.last
-      || !residue_ok;
-
-  // ---------------------------------------------------------------------------------------------
-  // Queues between reader, commit and output
-
-  frame_info_t [1:0] info_word;
-  logic [2:0] result_word;
-
-  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
-    if (!tx_rst_n) begin
-      info_count   <= '0;
-      result_count <= '0;
-      edit_count   <= '0;
-    end else if (!link_up) begin
-      info_count   <= '0;
-      result_count <= '0;
-      edit_count   <= '0;
-    end else begin
-      info_count <= info_count + 2'(info_push) - 2'(info_pop);
-      result_count <= result_count + 3'(result_push) - 3'(result_pop);
-      edit_count <= edit_count + ($clog2(
-          EditDepth
-      ) + 1)'(edit_push) - ($clog2(
-          EditDepth
-      ) + 1)'(edit_pop);
-    end
-  end
-
-  // Shift queues: the head is entry 0
-  always_ff @(posedge tx_clk) begin
-    if (info_pop) begin
-      info_word[0] <= info_count == 2'd2 ? info_word[1] : info_in;
-      if (info_push) info_word[1] <= info_in;
-    end else if (info_push) begin
-      if (info_count == 2'd0) info_word[0] <= info_in;
-      else info_word[1] <= info_in;
-    end
-
-    for (int i = 0; i < 3; i++) begin
-      if (result_pop) begin
-        if (3'(i + 1) < result_count) result_word[i] <= result_word[i+1];
-        else if (3'(i + 1) == result_count && result_push) result_word[i] <= result_bad;
-      end else if (result_push && 3'(i) == result_count) begin
-        result_word[i] <= result_bad;
-      end
-    end
-
-    for (int i = 0; i < EditDepth; i++) begin
-      if (edit_pop) begin
-        if (i + 1 < int'(edit_count)) edit_word[i] <= edit_word[i+1];
-        else if (i + 1 == int'(edit_count) && edit_push) edit_word[i] <= edit_in;
-      end else if (edit_push && i == int'(edit_count)) begin
-        edit_word[i] <= edit_in;
-      end
-    end
-  end
-
-  assign info_head   = info_word[0];
-  assign result_head = result_word[0];
 
   // ---------------------------------------------------------------------------------------------
   // Commit and feed
@@ -495,17 +138,15 @@ module mts_tx_editor
   logic [2:0] ctx_used;
   logic commit;
   logic enough_buffered;
-  logic [WordW-1:0] stored_left;
 
-  assign stored_left = stored_words - stored_index;
   assign enough_buffered = edit_count >= ($clog2(
       EditDepth
-  ) + 1)'(EditLead) || (edit_count != '0 && edit_word[edit_count-1].last);
+  ) + 1)'(EditLead) || (edit_count != '0 && edit_tail_last);
   // The reader is still on the head frame only when it is the one frame announced
   assign commit = link_up && info_count != '0 && !feeding && gap_timer == '0
-      && edit_count != '0 && edit_word[0].first && !feed_drop && enough_buffered
+      && edit_count != '0 && edit_head.first && !feed_drop && enough_buffered
       && ctx_used < 3'(CtxCount - 1) && 2'(commit_seq - sum_seq) != 2'd3
-      && (info_count == 2'd2 || read_state != ReadData
+      && (info_count == 2'd2 || !reading_data
           || fifo_level >= (stored_left < WordW'(RELEASE_WORDS)
               ? LEVEL_W'(stored_left) : LEVEL_W'(RELEASE_WORDS)));
   assign info_pop = commit;
@@ -552,7 +193,7 @@ module mts_tx_editor
 
       // After an underrun the rest of the frame is dropped from the edit buffer
       if (feed_underrun) feed_drop <= 1'b1;
-      if (feed_drop && edit_count != '0 && edit_word[0].last) feed_drop <= 1'b0;
+      if (feed_drop && edit_count != '0 && edit_head.last) feed_drop <= 1'b0;
     end
   end
 
@@ -561,7 +202,7 @@ module mts_tx_editor
 
   always_comb begin
     feed_word = '0;
-    feed_word.word = edit_word[0];
+    feed_word.word = edit_head;
     feed_word.seq = commit ? commit_seq : feed_seq;
     feed_word.index = commit ? '0 : feed_index;
     if (feed_underrun) begin
