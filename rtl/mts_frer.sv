@@ -1,11 +1,13 @@
 // Stream table of 802.1CB sequence generation and recovery for 64 streams, one frame every two
 // cycles. Frames, software commands and scrub reads share the read port of a SECDED register file.
-// Each entry is read, recovered in two stages and written back, and the last two results are
-// forwarded to any operation that read its entry before they reached the RAM. The counters sit in
-// a plain RAM beside it, and a scrub correction takes the write port only in a cycle without a result.
+// Each entry is read, recovered in two stages (mts_frer_recovery) and written back, and the last
+// two results are forwarded to any operation that read its entry before they reached the RAM. The
+// counters sit in a plain RAM beside it, and a scrub correction takes the write port only in a
+// cycle without a result.
 module mts_frer
   import mts_pkg::*;
   import mts_csr_pkg::*;
+  import mts_frer_pkg::*;
 (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -46,33 +48,6 @@ module mts_frer
   localparam int unsigned BypassWindow = 3;
   localparam int unsigned AgeW = 3;
   localparam int unsigned NumLanes = 3;
-  localparam int unsigned StampLow = 20;
-  localparam int unsigned StampW = TimeNsW - StampLow;
-  localparam int unsigned ElapsedHighW = StampW - StreamTimeoutW;
-  localparam int unsigned CountW = 32;
-  localparam int unsigned HistoryIdxW = $clog2(FrerHistory);
-
-  // Stream entry, stored in three code words
-  typedef struct packed {
-    stream_cfg_t cfg;
-    logic [SeqW-1:0] gen_seq;
-    logic [SeqW-1:0] recov_seq;
-    logic take_any;
-    logic [FrerHistory-1:0] history;
-    logic [StampW-1:0] last_pass;
-  } entry_t;
-
-  localparam int unsigned EntryW = $bits(entry_t);
-
-  typedef struct packed {
-    logic [CountW-1:0] passed;
-    logic [CountW-1:0] discarded;
-    logic [CountW-1:0] out_of_order;
-    logic [CountW-1:0] rogue;
-    logic [CountW-1:0] resets;
-  } counters_t;
-
-  localparam int unsigned CountersW = $bits(counters_t);
 
   function automatic int unsigned lane_low(input int unsigned lane);
     case (lane)
@@ -90,38 +65,12 @@ module mts_frer
     endcase
   endfunction
 
-  typedef enum logic [2:0] {
-    OpFrame = 3'd0,
-    OpWrite = 3'd1,
-    OpRead  = 3'd2,
-    OpReset = 3'd3,
-    OpScrub = 3'd4
-  } op_kind_e;
-
-  typedef struct packed {
-    op_kind_e kind;
-    logic [StreamW-1:0] stream;
-    logic rtag_present;
-    logic [SeqW-1:0] seq;
-    logic [StampW-1:0] now;
-    stream_cfg_t cfg;
-  } op_t;
-
   // Written state of one operation, kept for forwarding
   typedef struct packed {
     logic [StreamW-1:0] stream;
     entry_t entry;
     counters_t counters;
   } result_t;
-
-  function automatic entry_t entry_after_reset(input stream_cfg_t cfg);
-    entry_t entry;
-    entry = '0;
-    entry.cfg = cfg;
-    entry.recov_seq = '1;
-    entry.take_any = 1'b1;
-    return entry;
-  endfunction
 
   // Init walk
   logic init_busy;
@@ -324,22 +273,7 @@ module mts_frer
       .wdata  (wr_counters_data)
   );
 
-  // Data cycle: forwarding and the first recovery stage
-  typedef struct packed {
-    logic [SeqW-1:0] delta;
-    logic rogue;
-    logic older_seq;
-    logic elapsed_borrow;
-    logic [StreamTimeoutW-1:0] elapsed_low;
-    logic high_same;
-    logic high_next;
-  } order_t;
-
-  function automatic logic [HistoryLenW-1:0] effective_length(input logic [HistoryLenW-1:0] length);
-    if (length == '0) return HistoryLenW'(1);
-    if (length > HistoryLenW'(FrerHistory)) return HistoryLenW'(FrerHistory);
-    return length;
-  endfunction
+  // Data cycle: forwarding
 
   // Sequence delta and its class, and the time since the last pass, of a frame against an entry.
   // Rogue when the delta reaches the history length either way. For a negative delta, ~delta is
@@ -430,174 +364,45 @@ module mts_frer
       order_t
   ) {!hit_newest && !hit_older}});
 
+  // Recovery stages
   logic x2_valid;
-  op_t x2_op;
-  entry_t x2_entry;
-  counters_t x2_counters;
-  counters_t x2_counted;
-  logic [SeqW-1:0] x2_gen_next;
+  logic [StreamW-1:0] x2_stream;
+  op_kind_e x2_kind;
   logic x2_broken;
-  logic [SeqW-1:0] x2_delta;
-  logic x2_rogue;
-  logic x2_older_seq;
-  logic [HistoryLenW-1:0] base_length;
-  localparam int unsigned NumCounts = CountersW / CountW;
-  localparam int unsigned HalfW = CountW / 2;
-
-  logic [HalfW-1:0] x2_counted_low[NumCounts];
-  logic [HalfW-1:0] x2_counted_high[NumCounts];
-  logic [NumCounts-1:0] x2_low_full;
-  logic [StreamTimeoutW-1:0] x2_elapsed_low;
-  logic x2_elapsed_borrow;
-  logic x2_high_same;
-  logic x2_high_next;
-  logic [FrerHistory-1:0] x2_keep;
-
-  assign base_length = effective_length(base_entry.cfg.history_length);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) x2_valid <= 1'b0;
-    else x2_valid <= data_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_valid) begin
-      x2_op <= data_op;
-      x2_entry <= base_entry;
-      x2_counters <= base_counters;
-      x2_gen_next <= base_entry.gen_seq + 1'b1;
-      x2_broken <= base_broken;
-      x2_delta <= base_order.delta;
-      for (int count = 0; count < int'(NumCounts); count++) begin
-        x2_counted_low[count] <= base_counters[CountW*count+:HalfW] + 1'b1;
-        x2_counted_high[count] <= base_counters[CountW*count+HalfW+:HalfW] + 1'b1;
-        x2_low_full[count] <= &base_counters[CountW*count+:HalfW];
-      end
-      x2_rogue <= base_order.rogue;
-      x2_older_seq <= base_order.older_seq;
-      x2_elapsed_borrow <= base_order.elapsed_borrow;
-      x2_elapsed_low <= base_order.elapsed_low;
-      x2_high_same <= base_order.high_same;
-      x2_high_next <= base_order.high_next;
-      x2_keep <= FrerHistory'((64'(1) << base_length) - 1);
-    end
-  end
-
-  // Second recovery stage
-
-  // Each count was incremented in 16-bit halves in the data cycle, and the high half is chosen
-  // here by the carry out of the low one, because the forwarding mux leaves no time for a 32-bit
-  // increment there.
-  always_comb begin
-    for (int count = 0; count < int'(NumCounts); count++) begin
-      x2_counted[CountW*count+:CountW] = {
-        x2_low_full[count] ? x2_counted_high[count] : x2_counters[CountW*count+HalfW+:HalfW],
-        x2_counted_low[count]
-      };
-    end
-  end
-
-  logic x2_expired;
-  logic x2_recover;
-  logic x2_take_any;
-  logic [HistoryIdxW-1:0] x2_back;
-  logic x2_seen;
-  logic [FrerHistory-1:0] x2_shifted;
-  logic x2_pass;
   logic x2_write;
   entry_t x2_next;
   counters_t x2_next_counters;
-  frer_rsp_t x2_rsp;
-  // The upper part of t - t_last is nonzero exactly when the upper parts of t and t_last are
-  // neither equal (no borrow from the lower part) nor one apart (a borrow).
-  assign x2_expired = x2_entry.cfg.timeout != '0 && !x2_entry.take_any &&
-      ((x2_elapsed_borrow ? !x2_high_next : !x2_high_same) ||
-       x2_elapsed_low >= x2_entry.cfg.timeout);
-  assign x2_recover = x2_op.kind == OpFrame && x2_op.rtag_present && x2_entry.cfg.rec_enable;
-  assign x2_take_any = x2_entry.take_any || x2_expired;
-  assign x2_back = HistoryIdxW'(-x2_delta);
-  assign x2_seen = x2_entry.history[x2_back];
-  assign x2_shifted = ((x2_entry.history << x2_delta[HistoryIdxW-1:0]) | FrerHistory'(1)) & x2_keep;
 
-  always_comb begin
-    x2_next = x2_entry;
-    x2_next_counters = x2_counters;
-    x2_pass = 1'b1;
-    x2_rsp.discard = 1'b0;
-    x2_rsp.seq = x2_op.seq;
-    x2_rsp.rtag_mask = x2_entry.cfg.rtag_mask;
-    x2_write = !x2_broken;
+  mts_frer_recovery u_recovery (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .data_valid      (data_valid),
+      .data_op         (data_op),
+      .base_entry      (base_entry),
+      .base_counters   (base_counters),
+      .base_broken     (base_broken),
+      .base_order      (base_order),
+      .x2_valid        (x2_valid),
+      .x2_stream       (x2_stream),
+      .x2_kind         (x2_kind),
+      .x2_broken       (x2_broken),
+      .x2_write        (x2_write),
+      .x2_next         (x2_next),
+      .x2_next_counters(x2_next_counters),
+      .rsp_valid       (rsp_valid),
+      .rsp             (rsp),
+      .cmd_rsp_valid   (cmd_rsp_valid),
+      .cmd_rsp         (cmd_rsp)
+  );
 
-    unique case (x2_op.kind)
-      OpWrite: begin
-        if (x2_broken) begin
-          x2_next = entry_after_reset(x2_op.cfg);
-          x2_next_counters = '0;
-        end
-        x2_next.cfg = x2_op.cfg;
-        x2_write = 1'b1;
-      end
-      OpReset: begin
-        x2_next = entry_after_reset(x2_entry.cfg);
-        x2_next_counters = '0;
-      end
-      OpRead: x2_write = 1'b0;
-      default: begin
-        if (x2_broken) begin
-          x2_rsp.rtag_mask = x2_op.rtag_present ? '1 : '0;
-        end else if (!x2_op.rtag_present) begin
-          if (x2_entry.cfg.gen_enable) begin
-            x2_rsp.seq = x2_entry.gen_seq;
-            x2_next.gen_seq = x2_gen_next;
-          end else begin
-            x2_rsp.rtag_mask = '0;
-          end
-        end else if (x2_recover) begin
-          if (x2_take_any) begin
-            x2_next.take_any  = 1'b0;
-            x2_next.recov_seq = x2_op.seq;
-            x2_next.history   = FrerHistory'(1);
-            if (x2_expired) x2_next_counters.resets = x2_counted.resets;
-          end else if (x2_entry.cfg.match) begin
-            if (x2_delta == '0) x2_pass = 1'b0;
-            else x2_next.recov_seq = x2_op.seq;
-          end else if (x2_rogue) begin
-            x2_pass = 1'b0;
-            x2_next_counters.rogue = x2_counted.rogue;
-          end else if (x2_older_seq) begin
-            if (x2_seen) x2_pass = 1'b0;
-            else x2_next.history[x2_back] = 1'b1;
-          end else begin
-            x2_next.history   = x2_shifted;
-            x2_next.recov_seq = x2_op.seq;
-          end
-
-          if (x2_pass) begin
-            x2_next.last_pass = x2_op.now;
-            x2_next_counters.passed = x2_counted.passed;
-            if (!x2_take_any && x2_delta != SeqW'(1))
-              x2_next_counters.out_of_order = x2_counted.out_of_order;
-          end else begin
-            x2_rsp.discard = 1'b1;
-            x2_next_counters.discarded = x2_counted.discarded;
-          end
-        end
-      end
-    endcase
-  end
-
-  // Results, answers and forwarding registers
+  // Forwarding registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_valid <= 1'b0;
       newest_age <= '0;
       older_valid <= 1'b0;
       older_age <= '0;
-      rsp_valid <= 1'b0;
-      cmd_rsp_valid <= 1'b0;
     end else begin
-      rsp_valid <= x2_valid && x2_op.kind == OpFrame;
-      cmd_rsp_valid <= x2_valid && x2_op.kind != OpFrame;
       if (x2_valid && x2_write) begin
         newest_valid <= 1'b1;
         newest_age <= '0;
@@ -612,26 +417,12 @@ module mts_frer
 
   always_ff @(posedge clk) begin
     if (x2_valid && x2_write) begin
-      newest.stream <= x2_op.stream;
+      newest.stream <= x2_stream;
       newest.entry <= x2_next;
       newest.counters <= x2_next_counters;
       older.stream <= newest.stream;
       older.entry <= newest.entry;
       older.counters <= newest.counters;
-    end
-    if (x2_valid) begin
-      rsp <= x2_rsp;
-      cmd_rsp.double_error <= x2_broken;
-      cmd_rsp.cfg <= x2_entry.cfg;
-      cmd_rsp.gen_seq <= x2_entry.gen_seq;
-      cmd_rsp.recov_seq <= x2_entry.recov_seq;
-      cmd_rsp.take_any <= x2_entry.take_any;
-      cmd_rsp.history <= x2_entry.history;
-      cmd_rsp.passed <= x2_counters.passed;
-      cmd_rsp.discarded <= x2_counters.discarded;
-      cmd_rsp.out_of_order <= x2_counters.out_of_order;
-      cmd_rsp.rogue <= x2_counters.rogue;
-      cmd_rsp.resets <= x2_counters.resets;
     end
   end
 
@@ -707,15 +498,11 @@ module mts_frer
 
   // No write-back of a word read with an uncorrectable error
   assert property (@(posedge clk) disable iff (!rst_n)
-      x2_valid && x2_broken && x2_op.kind != OpWrite |=> !result_write);
+      x2_valid && x2_broken && x2_kind != OpWrite |=> !result_write);
   assert property (@(posedge clk) disable iff (!rst_n)
       data_scrub && any_double |=> !correction_pending);
   assert property (@(posedge clk) disable iff (!rst_n)
       correction_write |-> watch_active && !watch_dirty);
-
-  // A vector duplicate of RecovSeqNum is found through history bit 0, which every pass sets
-  assert property (@(posedge clk) disable iff (!rst_n)
-      x2_valid && !x2_broken && x2_recover && !x2_take_any |-> x2_entry.history[0]);
 
   // Forwarding coherence: every operation starts from the last state written to its stream,
   // counting a write in the same cycle, as kept by a shadow of the write port.

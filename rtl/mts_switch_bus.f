@@ -5,6 +5,7 @@ mts_lookup_pkg.sv
 mts_gcl_pkg.sv
 mts_ptp_pkg.sv
 mts_csr_pkg.sv
+mts_frer_pkg.sv
 mts_ram_pkg.sv
 mts_tx_editor_pkg.sv
 mts_admission.sv
@@ -23,6 +24,7 @@ mts_egress.sv
 mts_egress_reader.sv
 mts_egress_select.sv
 mts_frer.sv
+mts_frer_recovery.sv
 mts_gate_adder.sv
 mts_gate_ctrl.sv
 mts_gate_divider.sv

@@ -69,6 +69,6 @@ bind mts_frer mts_frer_sva #(
     .base_broken(base_broken),
     .x2_valid   (x2_valid),
     .x2_write   (x2_write),
-    .x2_stream  (x2_op.stream),
+    .x2_stream  (x2_stream),
     .x2_next    (x2_next)
 );

@@ -14,7 +14,7 @@ cover: depth 85
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top frer_props mts_pkg.sv mts_csr_pkg.sv hsiao_ideal.sv mts_ram_pkg.sv mts_ram_1r1w.sv mts_ecc_codec.sv mts_ecc_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fakeregfile_32x46.sv mts_frer.sv frer_props.sv
+read_slang -D SYNTHESIS --top frer_props mts_pkg.sv mts_csr_pkg.sv hsiao_ideal.sv mts_ram_pkg.sv mts_ram_1r1w.sv mts_ecc_codec.sv mts_ecc_ram_1r1w.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fakeregfile_32x46.sv mts_frer_pkg.sv mts_frer.sv mts_frer_recovery.sv frer_props.sv
 # The counters never steer a decision, so their RAM is cut to free values
 cutpoint c:*u_counters.rdata
 prep -top frer_props
@@ -27,7 +27,9 @@ prep -top frer_props
 ../../rtl/mts_ram_1r1w.sv
 ../../rtl/mts_ecc_codec.sv
 ../../rtl/mts_ecc_ram_1r1w.sv
+../../rtl/mts_frer_pkg.sv
 ../../rtl/mts_frer.sv
+../../rtl/mts_frer_recovery.sv
 ../../dv/macros/fakeregfile_64x64.sv
 ../../dv/macros/fakeregfile_128x64.sv
 ../../dv/macros/fakeregfile_32x46.sv

@@ -8,6 +8,8 @@
 ../../../rtl/mts_ram_1r1w.sv
 ../../../rtl/mts_ecc_codec.sv
 ../../../rtl/mts_ecc_ram_1r1w.sv
+../../../rtl/mts_frer_pkg.sv
 ../../../rtl/mts_frer.sv
+../../../rtl/mts_frer_recovery.sv
 tb_frer.sv
 ../../bind/mts_frer_sva.sv
