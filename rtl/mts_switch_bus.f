@@ -13,6 +13,7 @@ mts_buffer.sv
 mts_cdc_event.sv
 mts_cdc_fifo.sv
 mts_cell_mgr.sv
+mts_core_port.sv
 mts_crc32.sv
 mts_csr.sv
 mts_csr_counters.sv
