@@ -55,6 +55,34 @@ Unit                               Domain          Job
                                                    error injection
 =================================  ==============  ============================================================
 
+Module structure
+----------------
+
+A unit that would pass about 600 lines of logic is split along its seams into modules of its own
+files, and a piece that two units repeat is kept once. The core instantiates one
+``mts_core_port`` per port, so it reads as its shared units plus the ports.
+
+==========================  ===================================  ================================================
+Module                      Instantiated by                      Contents
+==========================  ===================================  ================================================
+``mts_core_port``           ``mts_switch_core``, once per port   the port's ``mts_ingress`` and ``mts_egress``
+``mts_tx_editor_reader``    ``mts_tx_editor``                    FIFO side: reader, FCS re-check, R-TAG edit and
+                                                                 padding, edit buffer, frame info and re-check
+                                                                 queues
+``mts_frer_recovery``       ``mts_frer``                         the two recovery stages and the answers; the
+                                                                 table, forwarding and scrubber stay in
+                                                                 ``mts_frer``
+``mts_rx_queue``            ``mts_gmii_rx``, ``mts_xgmii_rx``    two-word output queue with the tail and abort
+                                                                 words
+``mts_ecc_codec``           ``mts_ecc_ram_sp``,                  Hsiao encode and error injection on write, decode
+                            ``mts_ecc_ram_1r1w``                 into the output register on read
+==========================  ===================================  ================================================
+
+Three packages go with them. ``mts_ram_pkg`` holds the macro tiling choice of ``mts_ram_sp`` and
+``mts_ram_1r1w``, one function that takes the depth, the width and the wrapper's own macro table.
+``mts_tx_editor_pkg`` and ``mts_frer_pkg`` hold the types that pass between the parts of the editor
+and of the FRER unit.
+
 Clock crossings
 ---------------
 

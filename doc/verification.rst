@@ -160,6 +160,9 @@ Results
 
 The figures below come from 84 of the 85 runs. The top-level test top_sizes was cut by the
 time-out before the harness wrote counts on a time-out.
+They were measured before the receive MACs, the RAM wrappers, the transmit editor, the FRER
+unit and the switch core were split into the modules that doc/architecture.rst lists under module
+structure, so each row of those files also counts the lines that have since moved out of it.
 
 =====================  ===================  ===================
 RTL file               Lines                Branches
