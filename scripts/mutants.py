@@ -206,6 +206,11 @@ def logic_lines(path):
     return count
 
 
+def design_lines(root=ROOT):
+    """Logic lines of the whole design: every RTL file, packages and tops included."""
+    return sum(logic_lines(path) for path in sorted((root / "rtl").glob("*.sv")))
+
+
 def unit_files():
     """RTL files of each unit: mts_UNIT and mts_UNIT_*, the modules in its dut file, then
     any file that no earlier unit owns, given to the smallest testbench that compiles it."""
@@ -269,8 +274,9 @@ def shuffle(pool, count, seed, build):
 def draw(args):
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    if not args.last and args.design_lines <= 0:
-        sys.exit("give --design-lines, or --last once every unit has landed")
+    counted = design_lines()
+    print(f"design: {counted} logic lines in rtl/")
+    total_lines = args.design_lines or counted
     draws, rows = read_table()
     done = {u for line in draws for u in line.split("units:", 1)[1].split()}
     files = unit_files()
@@ -284,7 +290,7 @@ def draw(args):
 
     landed = sorted(done | set(new_units))
     landed_lines = sum(logic_lines(ROOT / f) for u in landed for f in files[u])
-    share = TOTAL if args.last else min(TOTAL, round(TOTAL * landed_lines / args.design_lines))
+    share = TOTAL if args.last else min(TOTAL, round(TOTAL * landed_lines / total_lines))
     control = share // 2 - sum(r["class"] == "control" for r in rows)
     data = share - share // 2 - sum(r["class"] == "data" for r in rows)
 
@@ -310,7 +316,7 @@ def draw(args):
             next_id += 1
     draws.append(
         f"# draw {len(draws) + 1}: seed {args.seed}, {share} of {TOTAL} for {landed_lines} of "
-        f"{args.design_lines} logic lines, units: {' '.join(drawn_units)}"
+        f"{total_lines} logic lines, units: {' '.join(drawn_units)}"
     )
     write_table(draws, rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
@@ -400,7 +406,9 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     drawing = commands.add_parser("draw")
     drawing.add_argument("--seed", required=True)
-    drawing.add_argument("--design-lines", type=int, default=0, help="logic lines expected of the design")
+    drawing.add_argument("--design-lines", type=int, default=0,
+                         help="logic lines expected of the design while units are still missing "
+                              "(default: the logic lines of rtl/ as counted now)")
     drawing.add_argument("--last", action="store_true", help="every unit has landed: draw the rest")
     drawing.add_argument("units", nargs="+")
     running = commands.add_parser("run")
