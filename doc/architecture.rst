@@ -58,9 +58,9 @@ Unit                               Domain          Job
 Module structure
 ----------------
 
-A unit that would pass about 600 lines of logic is split along its seams into modules of its own
-files, and a piece that two units repeat is kept once. The core instantiates one
-``mts_core_port`` per port, so it reads as its shared units plus the ports.
+Large units are split along their seams into modules in files of their own, and a piece that two
+units would repeat is kept once. The core instantiates one ``mts_core_port`` per port, so it reads
+as its shared units plus the ports. What is left in the core is the wiring between them.
 
 ==========================  ===================================  ================================================
 Module                      Instantiated by                      Contents
