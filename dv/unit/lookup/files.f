@@ -4,7 +4,9 @@
 ../../../rtl/mts_lookup_pkg.sv
 ../../../rtl/mts_hsiao_enc.sv
 ../../../rtl/mts_hsiao_dec.sv
+../../../rtl/mts_ram_pkg.sv
 ../../../rtl/mts_ram_sp.sv
+../../../rtl/mts_ecc_codec.sv
 ../../../rtl/mts_ecc_ram_sp.sv
 ../../../rtl/mts_lookup.sv
 tb_lookup.sv
