@@ -18,6 +18,7 @@ module mts_cell_count_ram #(
     input  logic               wr_req,
     input  logic [ ADDR_W-1:0] wr_addr,
     input  logic [ DATA_W-1:0] wdata,
+    input  logic               wr_inject,
     output logic               rvalid,
     output logic [ DATA_W-1:0] rdata,
     output logic               ecc_single,
@@ -46,7 +47,14 @@ module mts_cell_count_ram #(
   assign rd_bank = BANKS > 1 ? BANK_W'(rd_addr >> BankAddrW) : '0;
   assign wr_bank = BANKS > 1 ? BANK_W'(wr_addr >> BankAddrW) : '0;
 
+  logic write_inject;
+
   always_ff @(posedge clk) write_addr <= BankAddrW'(wr_addr);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_inject <= 1'b0;
+    else write_inject <= wr_req && wr_inject;
+  end
 
 `ifndef SYNTHESIS
   // Testbench bit flip, sent to the bank that holds the word
@@ -80,9 +88,9 @@ module mts_cell_count_ram #(
       end
     end
 
-    // An armed error goes only to the bank being written, and never to a second bank in the
-    // cycle after the first has taken it
-    assign bank_inj_req = inj_req && bank_wr_req && !inj_done;
+    // An armed error goes only to a write marked by wr_inject, in the bank being written, and
+    // never to a second bank in the cycle after the first has taken it
+    assign bank_inj_req = inj_req && bank_wr_req && write_inject && !inj_done;
 
     mts_ecc_ram_1r1w #(
         .DATA_W(DATA_W),

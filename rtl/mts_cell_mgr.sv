@@ -106,13 +106,16 @@ module mts_cell_mgr
   logic info_double;
   logic count_double;
   logic admit_fire;
+  logic admit_write;
   logic frame_zero;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound cell checks and the ownership proof.
   logic [CellW-1:0] zero_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign admit_fire = admit_valid && admit_ready;
+  // An admit taken during a flush is dropped and writes no frame info
+  assign admit_fire  = admit_valid && admit_ready;
+  assign admit_write = admit_fire && !flush_active;
 
   mts_cell_flush #(
       .NUM_PORTS(NUM_PORTS)
@@ -127,7 +130,7 @@ module mts_cell_mgr
       .egress_idle    (egress_idle),
       .admission_idle (admission_idle),
       .own_idle       (own_idle),
-      .admit_fire     (admit_fire),
+      .admit_fire     (admit_write),
       .frame_zero     (frame_zero),
       .seq_active     (seq_active),
       .seq_addr       (seq_addr),
@@ -202,8 +205,11 @@ module mts_cell_mgr
   logic count_wr_req;
   logic [CellW-1:0] count_wr_addr;
   logic [CountWordW-1:0] count_wdata;
+  logic count_wr_inject;
   logic count_rvalid;
   logic [CountWordW-1:0] count_rdata;
+  logic count_single_raw;
+  logic count_double_raw;
   logic count_single;
 
   mts_cell_release #(
@@ -212,44 +218,48 @@ module mts_cell_mgr
       .CELL_WORDS(CELL_WORDS),
       .REF_W     (RefW)
   ) u_release (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .admit_valid  (admit_valid),
-      .admit_ready  (admit_ready),
-      .admit_head   (admit_head),
-      .admit_length (admit_info.length),
-      .admit_tail   (admit_info.tail),
-      .admit_port   (admit_info.port),
-      .admit_refcnt (admit_refcnt),
-      .free_valid   (free_valid),
-      .free_ready   (free_ready),
-      .free_head    (free_head),
-      .free_tail    (free_tail),
-      .free_ncells  (free_ncells),
-      .free_port    (free_port),
-      .rel_valid    (rel_valid),
-      .rel_ready    (rel_ready),
-      .rel_head     (rel_head),
-      .seq_active   (seq_active),
-      .seq_addr     (seq_addr),
-      .flush_active (flush_active),
-      .count_rd_req (count_rd_req),
-      .count_rd_addr(count_rd_addr),
-      .count_wr_req (count_wr_req),
-      .count_wr_addr(count_wr_addr),
-      .count_wdata  (count_wdata),
-      .count_rvalid (count_rvalid),
-      .count_rdata  (count_rdata),
-      .count_double (count_double),
-      .splice_valid (splice_valid),
-      .splice_ready (splice_ready),
-      .splice_head  (splice_head),
-      .splice_tail  (splice_tail),
-      .splice_ncells(splice_ncells),
-      .splice_port  (splice_port),
-      .frame_zero   (frame_zero),
-      .zero_head    (zero_head),
-      .idle         (release_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .admit_valid       (admit_valid),
+      .admit_ready       (admit_ready),
+      .admit_head        (admit_head),
+      .admit_length      (admit_info.length),
+      .admit_tail        (admit_info.tail),
+      .admit_port        (admit_info.port),
+      .admit_refcnt      (admit_refcnt),
+      .free_valid        (free_valid),
+      .free_ready        (free_ready),
+      .free_head         (free_head),
+      .free_tail         (free_tail),
+      .free_ncells       (free_ncells),
+      .free_port         (free_port),
+      .rel_valid         (rel_valid),
+      .rel_ready         (rel_ready),
+      .rel_head          (rel_head),
+      .seq_active        (seq_active),
+      .seq_addr          (seq_addr),
+      .flush_active      (flush_active),
+      .count_rd_req      (count_rd_req),
+      .count_rd_addr     (count_rd_addr),
+      .count_wr_req      (count_wr_req),
+      .count_wr_addr     (count_wr_addr),
+      .count_wdata       (count_wdata),
+      .count_wr_inject   (count_wr_inject),
+      .count_rvalid      (count_rvalid),
+      .count_rdata       (count_rdata),
+      .count_single      (count_single_raw),
+      .count_double      (count_double_raw),
+      .count_error_single(count_single),
+      .count_error_double(count_double),
+      .splice_valid      (splice_valid),
+      .splice_ready      (splice_ready),
+      .splice_head       (splice_head),
+      .splice_tail       (splice_tail),
+      .splice_ncells     (splice_ncells),
+      .splice_port       (splice_port),
+      .frame_zero        (frame_zero),
+      .zero_head         (zero_head),
+      .idle              (release_idle)
   );
 
   // Frame info RAM port: sequencer, admit, egress frame info reads
@@ -263,7 +273,7 @@ module mts_cell_mgr
   end
 
   assign fi_port  = next_port(fi_request, fi_last);
-  assign fi_grant = |fi_request && !seq_active && !admit_fire;
+  assign fi_grant = |fi_request && !seq_active && !admit_write;
 
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++)
@@ -274,22 +284,27 @@ module mts_cell_mgr
   logic info_we;
   logic [CellW-1:0] info_addr;
   frame_info_t info_wdata;
+  logic info_admit;
   logic [NUM_PORTS-1:0] info_pipe_valid[ReadLatency];
 
+  // An armed error goes into an admit's frame info, which the frame's copies read, and never
+  // into a zero word of the init walk or the rebuild
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      info_req <= 1'b0;
-      info_we  <= 1'b0;
-      fi_last  <= '0;
+      info_req   <= 1'b0;
+      info_we    <= 1'b0;
+      info_admit <= 1'b0;
+      fi_last    <= '0;
     end else begin
-      info_req <= seq_active || admit_fire || fi_grant;
-      info_we  <= seq_active || admit_fire;
+      info_req   <= seq_active || admit_write || fi_grant;
+      info_we    <= seq_active || admit_write;
+      info_admit <= admit_write;
       if (fi_grant) fi_last <= fi_port;
     end
   end
 
   always_ff @(posedge clk) begin
-    info_addr  <= seq_active ? seq_addr : admit_fire ? admit_head : fi_head[fi_port];
+    info_addr  <= seq_active ? seq_addr : admit_write ? admit_head : fi_head[fi_port];
     info_wdata <= seq_active ? '0 : admit_info;
   end
 
@@ -377,7 +392,7 @@ module mts_cell_mgr
       .ecc_double(info_half_double[0]),
       .raw_data  (info_raw[InfoLowW-1:0]),
       .syndrome  (info_syndrome[7:0]),
-      .inj_req   (inj_req[1]),
+      .inj_req   (inj_req[1] && info_admit),
       .inj_double(inj_double[1]),
       .inj_done  (inj_done[1])
   );
@@ -416,10 +431,11 @@ module mts_cell_mgr
       .wr_req    (count_wr_req),
       .wr_addr   (count_wr_addr),
       .wdata     (count_wdata),
+      .wr_inject (count_wr_inject),
       .rvalid    (count_rvalid),
       .rdata     (count_rdata),
-      .ecc_single(count_single),
-      .ecc_double(count_double),
+      .ecc_single(count_single_raw),
+      .ecc_double(count_double_raw),
       .raw_data  (count_raw),
       .syndrome  (count_syndrome),
       .inj_req   (inj_req[2]),

@@ -50,9 +50,13 @@ module mts_cell_release
     output logic              count_wr_req,
     output logic [ CellW-1:0] count_wr_addr,
     output logic [WORD_W-1:0] count_wdata,
+    output logic              count_wr_inject,
     input  logic              count_rvalid,
     input  logic [WORD_W-1:0] count_rdata,
+    input  logic              count_single,
     input  logic              count_double,
+    output logic              count_error_single,
+    output logic              count_error_double,
 
     // Chains to the free list
     output logic                splice_valid,
@@ -126,7 +130,8 @@ module mts_cell_release
 
   assign credit = SpliceCntW'(queue_count + SpliceCntW'(splicers)) < SpliceCntW'(SpliceDepth);
 
-  // Intake: admit, then free, then releases in turn
+  // Intake: admit, then free, then releases in turn. During a flush every offer is taken in
+  // the cycle it comes and dropped, so nothing offered then can reach the list after the rebuild.
   logic [NUM_PORTS-1:0] release_request;
   logic [PortIdxW-1:0] release_last;
   logic [PortIdxW-1:0] release_port;
@@ -140,16 +145,17 @@ module mts_cell_release
   end
 
   assign release_port = next_port(release_request, release_last);
-  assign admit_ready = !seq_active;
+  assign admit_ready = !seq_active || flush_active;
   assign admit_fire = admit_valid && admit_ready;
-  assign free_ready = !seq_active && !admit_valid && (credit || flush_active);
+  assign free_ready = flush_active || !seq_active && !admit_valid && credit;
   assign free_fire = free_valid && free_ready;
-  assign release_grant = !seq_active && !admit_valid && !free_valid && (credit || flush_active) &&
+  assign release_grant = !flush_active && !seq_active && !admit_valid && !free_valid && credit &&
       |release_request;
 
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++)
-    rel_ready[port] = release_grant && release_port == PortIdxW'(port);
+    rel_ready[port] = flush_active ? rel_valid[port] :
+        release_grant && release_port == PortIdxW'(port);
   end
 
   always_comb begin
@@ -174,14 +180,15 @@ module mts_cell_release
   end
 
   // Stages: read issue, two RAM cycles, update. During a flush everything taken is dropped,
-  // because the rebuild frees every cell anyway.
+  // because the rebuild frees every cell anyway, and so is the free of a chain with no cells.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_last <= '0;
       for (int stage = 0; stage < int'(Stages); stage++) stage_valid[stage] <= 1'b0;
     end else begin
       if (release_grant) release_last <= release_port;
-      stage_valid[0] <= (admit_fire || free_fire || release_grant) && !flush_active;
+      stage_valid[0] <= (admit_fire || free_fire && free_ncells != '0 || release_grant) &&
+          !flush_active;
       for (int stage = 1; stage < int'(Stages); stage++) stage_valid[stage] <= stage_valid[stage-1];
     end
   end
@@ -234,9 +241,13 @@ module mts_cell_release
   assign resolved = update.kind == OpRelease ? current : update.word;
   assign count_next = resolved.count - 1'b1;
 
-  // A word with a double-bit error is never used, and the flush that it starts frees the chain
+  // A read that forwarding replaces returns a word that the write in flight overwrites, so its
+  // ECC result is ignored. A word with a double-bit error is never used, and the flush that it
+  // starts frees the chain.
+  assign count_error_single = count_single && forward_hit == '0;
+  assign count_error_double = count_double && forward_hit == '0;
   assign update_good = stage_valid[UpdateStage] && !flush_active &&
-      !(update.kind == OpRelease && count_double);
+      !(update.kind == OpRelease && count_error_double);
   // A count that reaches zero is not written back, because the next admit of the cell writes a
   // new word and no release of the frame can follow its last one
   assign update_write = update_good && (update.kind == OpAdmit ||
@@ -269,9 +280,13 @@ module mts_cell_release
   end
 
   // The init walk and the rebuild write zero words while the pipeline is empty
-  assign count_wr_req  = seq_active || update_write;
+  assign count_wr_req = seq_active || update_write;
   assign count_wr_addr = seq_active ? seq_addr : update.head;
-  assign count_wdata   = seq_active ? '0 : written;
+  assign count_wdata = seq_active ? '0 : written;
+
+  // An armed error goes into an admit's word, because the first release of the frame reads it
+  // from the RAM, while the rebuild's zero words and a word written back may never be read
+  assign count_wr_inject = update_write && update.kind == OpAdmit;
 
   // Splice queue, emptied by a flush
   typedef struct packed {

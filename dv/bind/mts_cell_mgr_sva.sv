@@ -51,7 +51,7 @@ module mts_cell_mgr_sva
 
   // The one admit or release taken in this cycle and the count it leaves
   always_comb begin
-    taken = admit_fire;
+    taken = admit_fire && !flush_active;
     taken_head = admit_head;
     taken_count = admit_refcnt;
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
@@ -143,7 +143,7 @@ module mts_cell_mgr_sva
           copies_left[rel_head[port]] <= copies_left[rel_head[port]] - 1'b1;
       end
 
-      if (admit_fire) begin
+      if (admit_fire && !flush_active) begin
         admitted[admit_head] <= 1'b1;
         copies_left[admit_head] <= admit_refcnt;
       end

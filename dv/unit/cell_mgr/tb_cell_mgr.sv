@@ -236,7 +236,7 @@ module tb_cell_mgr;
       idle_hold = 0;
     end else begin
       // Flush seen: everything in flight is dropped, idle held off for a while
-      if (evt_flush) begin
+      if (evt_flush && !directed) begin
         // Last releases taken in the five cycles before the flush, still in the release
         // pipeline, count as lost in the unit
         if (evt_frames_lost < (CellW + 1)'(live_frames) ||
@@ -250,7 +250,7 @@ module tb_cell_mgr;
         clear_model();
         flushes++;
       end
-      if (flush_active) begin
+      if (flush_active && !directed) begin
         for (int port = 0; port < int'(Ports); port++) begin
           alloc_req[port] <= alloc_req[port] && !alloc_ack[port];
           fi_req[port] <= fi_req[port] && !fi_ack[port];
@@ -519,6 +519,73 @@ module tb_cell_mgr;
     end
   end
 
+
+  // Return timing: a release or free that the intake takes is spliced within SpliceMax cycles.
+  // While one waits at the intake, every cycle takes another operation, except at most
+  // StallMax cycles in which the splice queue has no room.
+  localparam int SpliceMax = 29;
+  localparam int StallMax = 18;
+  int taken_cycle[int];
+  int takes;
+  int offer_cycle[Ports];
+  int offer_takes[Ports];
+  bit offer_open [Ports];
+  int longest_splice, longest_stall;
+  int ecc_single_count[3], ecc_double_count[3];
+  int flushes_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_cycle.delete();
+      takes = 0;
+      for (int port = 0; port < int'(Ports); port++) offer_open[port] = 0;
+    end else begin
+      bit taken;
+      taken = admit_valid && admit_ready || free_valid && free_ready;
+      if (free_valid && free_ready && !flush_active) taken_cycle[int'(free_head)] = cycle;
+      for (int port = 0; port < int'(Ports); port++) begin
+        if (rel_valid[port] && !offer_open[port]) begin
+          offer_open[port]  = 1;
+          offer_cycle[port] = cycle;
+          offer_takes[port] = takes;
+        end
+        if (rel_valid[port] && rel_ready[port]) begin
+          int stall;
+          taken = 1;
+          offer_open[port] = 0;
+          stall = cycle - offer_cycle[port] - (takes - offer_takes[port]);
+          if (!flush_active && init_done) begin
+            taken_cycle[int'(rel_head[port])] = cycle;
+            if (stall > longest_stall) longest_stall = stall;
+            if (stall > StallMax) begin
+              $error("release of port %0d waited %0d cycles in which nothing was taken", port,
+                     stall);
+              errors++;
+            end
+          end
+        end
+      end
+      if (taken) takes++;
+      if (flush_clear) taken_cycle.delete();
+      if (dut.u_pool.splice_issue && taken_cycle.exists(int'(dut.u_pool.splice_head))) begin
+        int delay;
+        delay = cycle - taken_cycle[int'(dut.u_pool.splice_head)];
+        if (delay > longest_splice) longest_splice = delay;
+        if (delay > SpliceMax) begin
+          $error("chain of %0d spliced %0d cycles after it was taken", dut.u_pool.splice_head,
+                 delay);
+          errors++;
+        end
+        taken_cycle.delete(int'(dut.u_pool.splice_head));
+      end
+      if (evt_flush) flushes_seen++;
+      for (int ram = 0; ram < 3; ram++) begin
+        if (evt_ecc_single[ram]) ecc_single_count[ram]++;
+        if (evt_ecc_double[ram]) ecc_double_count[ram]++;
+      end
+    end
+  end
+
   // Directed traffic: frames built and admitted by hand, then released or freed back to back
   typedef struct {
     chain_t cells;
@@ -637,6 +704,353 @@ module tb_cell_mgr;
     expect_free(NumCells, when);
   endtask
 
+
+  // Two releases of one head, the second taken exactly gap cycles after the first
+  task automatic release_apart(input logic [CellW-1:0] head, input int gap, input int first,
+                               input int second);
+    rel_valid[first] <= 1'b1;
+    rel_head[first]  <= head;
+    @(posedge clk);
+    while (!rel_ready[first]) @(posedge clk);
+    rel_valid[first] <= 1'b0;
+    repeat (gap - 1) @(posedge clk);
+    rel_valid[second] <= 1'b1;
+    rel_head[second]  <= head;
+    @(posedge clk);
+    if (!rel_ready[second]) begin
+      $error("second release of %0d not taken %0d cycles after the first", head, gap);
+      errors++;
+    end
+    rel_valid[second] <= 1'b0;
+  endtask
+
+  task automatic release_one(input logic [CellW-1:0] head, input int port);
+    rel_valid[port] <= 1'b1;
+    rel_head[port]  <= head;
+    @(posedge clk);
+    while (!rel_ready[port]) @(posedge clk);
+    rel_valid[port] <= 1'b0;
+  endtask
+
+  task automatic free_chain(input logic [CellW-1:0] head, input logic [CellW-1:0] tail,
+                            input int ncells, input int port);
+    free_valid  <= 1'b1;
+    free_head   <= head;
+    free_tail   <= tail;
+    free_ncells <= CellCntW'(ncells);
+    free_port   <= PortW'(port);
+    @(posedge clk);
+    while (!free_ready) @(posedge clk);
+    free_valid <= 1'b0;
+  endtask
+
+  task automatic start_flush();
+    flush_req_ext <= 1'b1;
+    @(posedge clk);
+    flush_req_ext <= 1'b0;
+    wait (flush_active);
+    @(posedge clk);
+  endtask
+
+  task automatic expect_no_flush(input string what);
+    if (flushes_seen != 0) begin
+      $error("%s: %0d flushes", what, flushes_seen);
+      errors++;
+    end
+  endtask
+
+  // Count RAM errors: an armed error goes into the next admit's word, which the frame's first
+  // release reads, even when its releases come two cycles apart. A read that forwarding
+  // replaces ignores the error of the word it read.
+  task automatic count_error_phases();
+    built_t frame;
+    built_t other;
+    int base;
+    int doubles;
+    int singles;
+
+    // Armed after the admit: the releases of the frame leave the error armed
+    base = int'(free_cells);
+    build_frame(0, 2, frame);
+    admit_frame(frame, 2);
+    repeat (10) @(posedge clk);
+    inj_double[2] <= 1'b1;
+    inj_req[2] <= 1'b1;
+    repeat (10) @(posedge clk);
+    flushes_seen = 0;
+    release_apart(frame.cells[0], 2, 1, 2);
+    expect_free(base, "frame released two cycles apart with an error armed");
+    expect_no_flush("releases with an error armed");
+    if (!inj_req[2]) begin
+      $error("count error taken by a write other than an admit");
+      errors++;
+    end
+
+    // The next admit takes it, and its first release finds it and starts a flush
+    doubles = ecc_double_count[2];
+    build_frame(3, 1, other);
+    admit_frame(other, 1);
+    repeat (10) @(posedge clk);
+    if (inj_req[2]) begin
+      $error("count error not taken by the admit");
+      errors++;
+    end
+    release_one(other.cells[0], 4);
+    repeat (10) @(posedge clk);
+    if (ecc_double_count[2] != doubles + 1 || flushes_seen != 1) begin
+      $error("injected count error: %0d uncorrectable reads, %0d flushes",
+             ecc_double_count[2] - doubles, flushes_seen);
+      errors++;
+    end
+    wait (!flush_active);
+    expect_free(NumCells, "flush after the injected count error");
+
+    // Armed during a flush: the rebuild's zero words do not take it
+    singles = ecc_single_count[2];
+    start_flush();
+    inj_double[2] <= 1'b0;
+    inj_req[2] <= 1'b1;
+    wait (!flush_active);
+    repeat (10) @(posedge clk);
+    if (!inj_req[2]) begin
+      $error("count error armed during a flush taken by the rebuild");
+      errors++;
+    end
+    build_frame(5, 1, other);
+    admit_frame(other, 2);
+    repeat (10) @(posedge clk);
+    flushes_seen = 0;
+    release_apart(other.cells[0], 1, 6, 7);
+    expect_free(NumCells, "frame with a corrected count error");
+    if (ecc_single_count[2] != singles + 1) begin
+      $error("count error armed during a flush corrected %0d times", ecc_single_count[2] - singles);
+      errors++;
+    end
+    expect_no_flush("single-bit count error");
+
+    // A double-bit error in a word that forwarding replaces is neither counted nor acted on
+    doubles = ecc_double_count[2];
+    singles = ecc_single_count[2];
+    base = int'(free_cells);
+    build_frame(4, 1, frame);
+    admit_frame(frame, 3);
+    repeat (10) @(posedge clk);
+    rel_valid[0] <= 1'b1;
+    rel_head[0]  <= frame.cells[0];
+    @(posedge clk);
+    while (!rel_ready[0]) @(posedge clk);
+    rel_valid[0] <= 1'b0;
+    rel_valid[1] <= 1'b1;
+    rel_head[1]  <= frame.cells[0];
+    @(posedge clk);
+    rel_valid[1] <= 1'b0;
+    if (!rel_ready[1]) begin
+      $error("second release not taken in the cycle after the first");
+      errors++;
+    end
+    @(negedge clk);
+    dut.u_count.flip_bit(int'(frame.cells[0]), 0);
+    dut.u_count.flip_bit(int'(frame.cells[0]), 1);
+    repeat (20) @(posedge clk);
+    release_one(frame.cells[0], 2);
+    expect_free(base, "frame with an error in a replaced count word");
+    expect_no_flush("error in a replaced count word");
+    if (ecc_double_count[2] != doubles || ecc_single_count[2] != singles) begin
+      $error("replaced count word counted as an error");
+      errors++;
+    end
+
+    // A release taken during a flush is dropped and reads nothing
+    doubles = ecc_double_count[2];
+    build_frame(2, 2, frame);
+    admit_frame(frame, 1);
+    repeat (10) @(posedge clk);
+    dut.u_count.flip_bit(int'(frame.cells[0]), 0);
+    dut.u_count.flip_bit(int'(frame.cells[0]), 1);
+    start_flush();
+    rel_valid[3] <= 1'b1;
+    rel_head[3]  <= frame.cells[0];
+    @(posedge clk);
+    rel_valid[3] <= 1'b0;
+    if (!rel_ready[3]) begin
+      $error("release offered during a flush not taken at once");
+      errors++;
+    end
+    wait (!flush_active);
+    repeat (10) @(posedge clk);
+    if (ecc_double_count[2] != doubles) begin
+      $error("release dropped during a flush read its count word");
+      errors++;
+    end
+    expect_free(NumCells, "release dropped during a flush");
+  endtask
+
+  // Everything offered during the rebuild is taken in the cycle it comes and dropped
+  task automatic offers_during_flush();
+    built_t dropped;
+    built_t admitted;
+
+    build_frame(5, 3, dropped);
+    build_frame(6, 2, admitted);
+    flush_req_ext <= 1'b1;
+    @(posedge clk);
+    flush_req_ext <= 1'b0;
+    wait (dut.seq_active);
+    @(posedge clk);
+    free_valid   <= 1'b1;
+    free_head    <= dropped.cells[0];
+    free_tail    <= dropped.cells[$];
+    free_ncells  <= CellCntW'(dropped.cells.size());
+    free_port    <= PortW'(5);
+    admit_valid  <= 1'b1;
+    admit_head   <= admitted.cells[0];
+    admit_info   <= '0;
+    admit_refcnt <= 4'(Ports - 1);
+    for (int port = 0; port < int'(Ports); port++) begin
+      rel_valid[port] <= 1'b1;
+      rel_head[port]  <= admitted.cells[0];
+    end
+    @(posedge clk);
+    if (!free_ready || !admit_ready) begin
+      $error("free or admit offered during the rebuild not taken at once");
+      errors++;
+    end
+    for (int port = 0; port < int'(Ports); port++) begin
+      if (!rel_ready[port]) begin
+        $error("release of port %0d offered during the rebuild not taken at once", port);
+        errors++;
+      end
+      rel_valid[port] <= 1'b0;
+    end
+    free_valid  <= 1'b0;
+    admit_valid <= 1'b0;
+    wait (!flush_active);
+    @(posedge clk);
+    expect_free(NumCells, "offers during the rebuild");
+    check_fresh_list("after offers during the rebuild");
+  endtask
+
+  // A frame that gets no cell raises no free, and a free of no cells is dropped whatever its
+  // head and tail say
+  task automatic frames_without_cells();
+    built_t held_frames[$];
+    built_t frame;
+    bit seen[NumCells];
+
+    cfg_quota[6] <= '0;
+    @(posedge clk);
+    @(posedge clk);
+    alloc_req[6]   <= 1'b1;
+    alloc_first[6] <= 1'b1;
+    @(posedge clk);
+    while (!alloc_ack[6]) @(posedge clk);
+    alloc_req[6] <= 1'b0;
+    if (alloc_ok[6] || !alloc_deny_quota[6]) begin
+      $error("first cell of a port with a quota of 0 not denied on quota");
+      errors++;
+    end
+    build_frame(0, 3, frame);
+    free_chain(frame.cells[0], frame.cells[$], 0, 6);
+    expect_free(NumCells - 3, "free of no cells on a port with a quota of 0");
+    if (cells_used[6] != '0) begin
+      $error("port with a quota of 0 holds %0d cells", cells_used[6]);
+      errors++;
+    end
+    free_chain(frame.cells[0], frame.cells[$], 3, 0);
+    expect_free(NumCells, "frame freed after a free of no cells");
+    cfg_quota[6] <= (CellW + 1)'(NumCells);
+
+    // Empty buffer: a first cell is denied as full, and a free of no cells names a held frame
+    for (int index = 0; index < int'(NumCells) / 32; index++) begin
+      build_frame(index % 2, 32, frame);
+      held_frames.push_back(frame);
+    end
+    if (free_cells != '0) begin
+      $error("%0d cells free with every cell held", free_cells);
+      errors++;
+    end
+    alloc_req[1]   <= 1'b1;
+    alloc_first[1] <= 1'b1;
+    @(posedge clk);
+    while (!alloc_ack[1]) @(posedge clk);
+    alloc_req[1] <= 1'b0;
+    if (alloc_ok[1] || alloc_deny_quota[1]) begin
+      $error("first cell on a full buffer not denied as full");
+      errors++;
+    end
+    free_chain(held_frames[3].cells[0], held_frames[3].cells[$], 0, 1);
+    expect_free(0, "free of no cells on a full buffer");
+    foreach (held_frames[index]) begin
+      free_chain(held_frames[index].cells[0], held_frames[index].cells[$], 32, index % 2);
+    end
+    expect_free(NumCells, "every frame freed");
+
+    // Every cell is granted once when the buffer is filled again
+    held_frames.delete();
+    for (int index = 0; index < int'(NumCells) / 32; index++) begin
+      build_frame(index % 2, 32, frame);
+      foreach (frame.cells[slot]) begin
+        if (seen[frame.cells[slot]]) begin
+          $error("cell %0d granted twice", frame.cells[slot]);
+          errors++;
+        end
+        seen[frame.cells[slot]] = 1;
+      end
+      held_frames.push_back(frame);
+    end
+    foreach (held_frames[index]) begin
+      free_chain(held_frames[index].cells[0], held_frames[index].cells[$], 32, index % 2);
+    end
+    expect_free(NumCells, "buffer refilled and freed");
+  endtask
+
+  // A quota change applies to the cell requests answered from the cycle after it
+  task automatic quota_timing();
+    built_t frame;
+
+    build_frame(7, 2, frame);
+    repeat (20) @(posedge clk);
+    cfg_quota[7]   <= 2;
+    alloc_req[7]   <= 1'b1;
+    alloc_first[7] <= 1'b0;
+    @(posedge clk);
+    if (!alloc_ack[7] || !alloc_ok[7]) begin
+      $error("request in the cycle of a quota cut not served with the old quota");
+      errors++;
+    end
+    frame.cells.push_back(alloc_cell[7]);
+    @(posedge clk);
+    if (!alloc_ack[7] || alloc_ok[7] || !alloc_deny_quota[7]) begin
+      $error("request in the cycle after a quota cut not denied");
+      errors++;
+    end
+    alloc_req[7] <= 1'b0;
+    @(posedge clk);
+    cfg_quota[7] <= 4;
+    alloc_req[7] <= 1'b1;
+    @(posedge clk);
+    if (!alloc_ack[7] || alloc_ok[7]) begin
+      $error("request in the cycle of a quota raise not denied with the old quota");
+      errors++;
+    end
+    @(posedge clk);
+    if (!alloc_ack[7] || !alloc_ok[7]) begin
+      $error("request in the cycle after a quota raise not served");
+      errors++;
+    end
+    frame.cells.push_back(alloc_cell[7]);
+    alloc_req[7] <= 1'b0;
+    @(posedge clk);
+    cfg_quota[7] <= (CellW + 1)'(NumCells);
+    expect_free(NumCells - 4, "quota steps");
+    if (cells_used[7] != 4) begin
+      $error("port 7 holds %0d cells, expected 4", cells_used[7]);
+      errors++;
+    end
+    free_chain(frame.cells[0], frame.cells[$], 4, 7);
+    expect_free(NumCells, "quota steps freed");
+  endtask
+
   task automatic directed_phases();
     logic [CellW-1:0] heads[Ports][$];
     built_t drops[$];
@@ -727,6 +1141,11 @@ module tb_cell_mgr;
       errors++;
     end
 
+    count_error_phases();
+    offers_during_flush();
+    frames_without_cells();
+    quota_timing();
+
     for (int port = 0; port < int'(Ports); port++)
       cfg_quota[port] = port == 3 ? (CellW + 1)'(40) : (CellW + 1)'(300);
     directed = 0;
@@ -804,6 +1223,8 @@ module tb_cell_mgr;
     $display("frames %0d, releases %0d, quota denials %0d, full denials %0d, flushes %0d",
              frames_done, releases_done, quota_denials, full_denials, flushes);
     $display("longest wait for a cell grant: %0d grants to other ports", longest_wait);
+    $display("longest splice after the intake: %0d cycles, longest intake stall: %0d cycles",
+             longest_splice, longest_stall);
     $display("TEST PASSED");
     $finish;
   end
