@@ -175,9 +175,20 @@ release it in cycles 10 to 16. The first release reads cell 17 in cycle 11 and w
 14, which lands in cycle 15. The second read cell 17 in cycle 12, so in cycle 15 it takes the 6
 from the write in flight and writes 5, and the seventh finds 1 in cycle 20, writes nothing and
 sends the chain to the splice queue. A count that reaches zero is not written back, because the
-next admit of the cell writes a new word and no release of the frame can follow its last one. Every
-count word that is written is therefore read again, so an error injected into the count RAM always
-shows.
+next admit of the cell writes a new word and no release of the frame can follow its last one.
+
+Not every word written is read again, though. If the seventh release in that example came two
+cycles after the sixth, it would take the 1 from the sixth one's write in flight and reach zero,
+and the word that the sixth wrote would never be read. An armed error therefore goes only into the
+word of an admit, and the count RAM is told which writes those are. The first release of the frame
+reads that word from the RAM, because at the switch it comes far more than the four cycles of the
+forwarding window after the admit: the copy still has to be enqueued, selected and have its frame
+info read. The frame info RAM likewise takes an armed error only with an admit, since the zero
+words of the init walk and the rebuild are overwritten before anything reads them.
+
+A release whose read is replaced by forwarding ignores the ECC result of that read. The word it
+read is stale, and the write in flight overwrites it within three cycles, so counting it would
+start a flush over a word that nobody uses.
 
 The splice queue holds sixteen chains and feeds the link RAM port, where the init walk, an
 allocation link write and a splice come before a refill and the egress reads. A splice also waits
@@ -198,12 +209,32 @@ asks for 59.5 M releases and up to 59.5 M frees a second, 0.22 operations per cy
 keeps a release or a free waiting in every cycle and sees one taken in every cycle, 56 releases in
 56 cycles from all eight ports and 160 frees and releases in 160 cycles (``make test-cell_mgr``).
 
-During a flush the intake still takes the releases that egress ports hold from before the flush,
-and drops them. An operation already in the stages reaches the update
-stage but writes nothing and splices nothing, and the splice queue is emptied. The pipeline reports
-idle to the flush sequence only once its stages and queue are empty, and the rebuild then writes a
-zero word to every count. A release whose count word has a double-bit error writes and splices
-nothing either, and starts the flush.
+Once the intake has taken a release or a free, the chain reaches the free list within 29 cycles. It
+spends four cycles in the stages and then waits behind at most fifteen chains. The queue can also be
+held by a refill read that was out when the chain arrived (five cycles) and by the link writes of
+the four cells in the pool, and no refill starts while the queue holds a chain. FREE_CELLS counts
+the cells in the cycle after the splice, and CELLS_USED and the quota check drop them a cycle later.
+At the intake a release waits for the admits and frees offered meanwhile and for at most NUM_PORTS -
+1 releases of other ports. The queue fills up only in cycles in which it is held, and each of those
+can cost the intake two cycles, so the intake stalls for at most 18. With no more than NUM_PORTS
+admits and frees in between, a chain is back within 64 cycles of being offered
+(``CELL_RETURN_MAX``). The unit test checks the 29 and the 18 on every splice and release, and the
+longest seen under its traffic are 9 and 0 cycles.
+
+The quotas are registered in the pool, so a new quota applies to the requests answered from the
+cycle after it arrives, and the register block adds another cycle. A free with a cell count of
+zero is dropped at the intake. Admission never sends one, because a frame that got no cell has no
+chain, and splicing its stale head and tail would corrupt the list.
+
+While a flush runs, the intake takes every admit, free and release offered in the cycle it comes,
+and drops it. A dropped release reads nothing, and a dropped admit writes no frame info. If the
+intake made them wait instead, a free held over the rebuild would splice cells that the rebuild
+had already put on the list, and one that was never taken would keep its unit from reporting
+idle. An operation already in the stages reaches the update stage but writes nothing and splices
+nothing, and the splice queue is emptied. The pipeline reports idle to the flush sequence only
+once its stages and queue are empty, and the rebuild then writes a zero word to every count. A
+release whose count word has a double-bit error writes and splices nothing either, and starts the
+flush.
 
 FRER
 ~~~~

@@ -642,7 +642,9 @@ frames. A queue limit of 0 keeps its queue out of every destination set, and a l
 ``QUEUE_DEPTH`` acts as ``QUEUE_DEPTH``. Step 2 checks the quota
 first. A truncated frame ignores the rest of its bytes, and a dropped frame has its cells freed at
 once. An admitted frame holds its cells until the last of its copies has been read out. CELLS_USED
-counts the cells that frames of a port hold, from their allocation until they are freed.
+counts the cells that frames of a port hold, from their allocation until they are freed. A frame
+that gets no cell at all (PORT_QUOTA is 0, or FREE_CELLS is 0 when it starts) is dropped with
+nothing to free, and the cell manager ignores a free of no cells.
 
 Frames from one ingress port to one egress port and traffic class leave in the order in which they
 ended. Frames from different ingress ports are ordered by the cycle in which the admission pipeline
@@ -930,7 +932,10 @@ single-bit error returns corrected data and counts in ECC_CORRECTED of its RAM. 
 uncorrectable error counts in ECC_UNCORRECTED and has the effect given in that table. Every read
 counts, whoever reads (a frame, a command or the scrubber), so a word read twice counts twice. A
 read counts once however many of its code words (buffer lanes, FDB ways, the three words of a
-stream entry) had the error.
+stream entry) had the error. The one exception is a REFCOUNT read by a release that comes within
+four cycles of an earlier release or the admit of the same frame. It takes the count from that
+earlier write, which overwrites the word it read, so the result of its read is ignored, neither
+counted nor acted on.
 Scrubbing writes corrected FDB and stream words back. The other RAMs are not written back, since
 their words are rewritten with every new frame. A word with an uncorrectable error is never
 written back.
@@ -961,13 +966,17 @@ An uncorrectable error in the LINK, FRAME_INFO, REFCOUNT or DESCRIPTOR RAM, or a
 CMD.FLUSH, starts a flush. It runs in this order:
 
 #. FLUSH_BUSY is set, and admission and cell allocation stop. Frames under reception are cut and
-   dropped (DROP_FLUSH at the ingress port). Frames that start during the flush are discarded whole
-   and count nowhere.
+   dropped (DROP_FLUSH at the ingress port) and raise no free, because the rebuild returns their
+   cells. Frames that start during the flush are discarded whole and count nowhere. Until
+   FLUSH_BUSY clears, the cell manager takes every admit, free and release offered to it in the
+   cycle it comes and drops it, and a dropped release reads nothing.
 #. Each egress port cuts the copy it is reading and does not free its cells (DROP_FLUSH at the
    egress port). A copy that has started into the transmit path ends with eight zero bytes after
    the bytes already read, and goes out aborted. A copy with nothing sent yet is dropped without
    leaving anything on the line or a transmit stamp. A release still in flight when the flush
-   starts is suppressed as well, because the rebuild frees every cell anyway.
+   starts is suppressed as well, because the rebuild frees every cell anyway. While FLUSH_BUSY is
+   set no copy counts in DROP_LINK_DOWN. A copy being discarded for a transmit reset when the flush
+   starts counts DROP_FLUSH, and no further copy leaves a queue until the clear.
 #. The flush waits until every ingress, egress, release and enqueue pipeline is idle.
 #. The free list is rebuilt with all 1,024 cells, and every queue, head cache, reservation and
    CELLS_USED count is cleared. Each copy left in a queue counts DROP_FLUSH at its egress port.
@@ -981,8 +990,14 @@ Error injection
 ~~~~~~~~~~~~~~~
 
 INJ_ECC with ARM set flips check bit 0, and with DOUBLE also check bit 1, in the next write of the
-chosen RAM that starts after the INJ_ECC write completes, in lane 0 for the buffer. BIT and LANE are
-kept for software but select nothing. ARM clears when the write has taken the error. A later read of that word then counts and acts as any other error.
+chosen RAM that starts after the INJ_ECC write completes, in lane 0 for the buffer. For FRAME_INFO
+and REFCOUNT only the write of an admitted frame takes the error, never the init sequence or the
+rebuild of a flush, so an error armed during a flush waits for the first frame admitted after it.
+Its first copy sent then reads the frame info, and its first release reads the count, so the error
+always shows unless a flush or a core reset comes first. For the other RAMs it shows at the next
+read of the word, which for a LINK word on the free list can be long after. BIT and LANE are kept
+for software but select nothing. ARM clears when the write has taken the error. A later read of
+that word then counts and acts as any other error.
 
 INJ_TMR with ARM set flips one bit of one copy. For the PTP clock and the residence clock, BIT 0 to
 31 are the fraction, 32 to 95 the ns count, and 96 to 100 the carries owed to the 16-bit words 1 to
@@ -1039,10 +1054,24 @@ Releases, frees and admits in one cycle                 The cell manager takes o
                                                         order. Each release of a frame sees the count
                                                         that every earlier one left, so the chain is
                                                         freed exactly once, after the last copy.
-A release and a flush                                   Releases that completed before the flush started
-                                                        stand, and every later one, including one in
-                                                        flight, is suppressed. FREE_CELLS reads 1,024
-                                                        after the flush.
+Releases, frees or admits and a flush                   Those that completed before the flush started
+                                                        stand. One in flight is suppressed, and every
+                                                        later one is taken in the cycle it is offered
+                                                        and dropped. A frame cut by the flush raises no
+                                                        free. FREE_CELLS reads 1,024 after the flush.
+A PORT_QUOTA write and a cell request of that port      A request answered from the second cycle after
+                                                        the write's access cycle sees the new quota,
+                                                        and an earlier one the old. Cells already held
+                                                        stay held when the quota drops below
+                                                        CELLS_USED. From the line, a frame under
+                                                        reception at the write may see either value.
+A cell request and the return of a chain of the same    The request counts the chain as held until
+port (the last release of a frame, or the free of a     FREE_CELLS and CELLS_USED show it back, within
+dropped frame)                                          ``CELL_RETURN_MAX`` of the return being offered
+                                                        to the cell manager. Within that window the
+                                                        order is free, so the request may be denied on
+                                                        quota or as full although the cells are on
+                                                        their way back.
 A read of TS_RES_NS and a push into the same FIFO       The read returns the oldest entry and pops it,
                                                         then the push takes the freed place, so a full
                                                         FIFO does not overflow. An empty FIFO reads zero
@@ -1147,4 +1176,9 @@ Name                    Value                       Meaning
                                                     traffic or table accesses
 ``FLUSH_MAX``           2,048 cycles                at most, from the start of a flush to FLUSH_BUSY
                                                     clearing, while every transmit domain runs
+``CELL_RETURN_MAX``     64 cycles                   at most, from the last release of a frame, or the
+                                                    free of a dropped frame, being offered to the cell
+                                                    manager to FREE_CELLS and CELLS_USED showing its
+                                                    cells back, while no more than ``NUM_PORTS``
+                                                    admits and frees are offered in between
 ======================  ==========================  ====================================================
