@@ -1051,6 +1051,79 @@ module tb_cell_mgr;
     expect_free(NumCells, "quota steps freed");
   endtask
 
+  // Releases and frees in every cycle while four ports take a cell in every cycle, so refills and
+  // allocation link writes hold the splice queue
+  task automatic splice_under_allocation();
+    localparam int Growers = 4;
+    localparam int ChainCells = 60;
+    logic [CellW-1:0] heads[Ports][$];
+    built_t drops[$];
+    built_t grown[$];
+    built_t current[Growers];
+    built_t frame;
+    int base;
+    bit drive_done;
+
+    base = int'(free_cells);
+    for (int index = 0; index < 16; index++) begin
+      build_frame(index % Ports, $urandom_range(1, 3), frame);
+      admit_frame(frame, Ports - 1);
+      for (int port = 0; port < int'(Ports); port++)
+      if (port != index % Ports) heads[port].push_back(frame.cells[0]);
+    end
+    for (int index = 0; index < 48; index++) begin
+      build_frame(index % Ports, $urandom_range(1, 2), frame);
+      drops.push_back(frame);
+    end
+    drive_done = 0;
+    fork
+      begin
+        drive(heads, drops, 0);
+        drive_done = 1;
+      end
+      begin
+        bit waiting_grant[Growers];
+        bit any_waiting;
+        any_waiting = 0;
+        while (!drive_done || any_waiting) begin
+          for (int grower = 0; grower < Growers; grower++) begin
+            if (!drive_done) waiting_grant[grower] = 1;
+            alloc_req[Ports-Growers+grower]   <= waiting_grant[grower];
+            alloc_first[Ports-Growers+grower] <= current[grower].cells.size() == 0;
+          end
+          @(posedge clk);
+          any_waiting = 0;
+          for (int grower = 0; grower < Growers; grower++) begin
+            int port;
+            port = Ports - Growers + grower;
+            if (alloc_req[port] && alloc_ack[port]) begin
+              waiting_grant[grower] = 0;
+              if (alloc_ok[port]) begin
+                current[grower].cells.push_back(alloc_cell[port]);
+                current[grower].port = port;
+                if (current[grower].cells.size() == ChainCells) begin
+                  grown.push_back(current[grower]);
+                  current[grower].cells.delete();
+                end
+              end
+            end
+            if (waiting_grant[grower]) any_waiting = 1;
+          end
+        end
+        for (int grower = 0; grower < Growers; grower++) begin
+          alloc_req[Ports-Growers+grower] <= 1'b0;
+          if (current[grower].cells.size() > 0) grown.push_back(current[grower]);
+        end
+        @(posedge clk);
+      end
+    join
+    foreach (grown[index]) begin
+      free_chain(grown[index].cells[0], grown[index].cells[$], grown[index].cells.size(),
+                 grown[index].port);
+    end
+    expect_free(base, "splices under allocation");
+  endtask
+
   task automatic directed_phases();
     logic [CellW-1:0] heads[Ports][$];
     built_t drops[$];
@@ -1141,6 +1214,7 @@ module tb_cell_mgr;
       errors++;
     end
 
+    splice_under_allocation();
     count_error_phases();
     offers_during_flush();
     frames_without_cells();
