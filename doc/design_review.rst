@@ -4,8 +4,9 @@ Design review
 Before design work started, the plan was worked through concrete cases by reviewers who had no
 part in it: operations that meet on the same state, full queues, errors and resets in mid-operation,
 and the budgets recomputed. Each row below is a fault shown with its failing case, the fix now in
-doc/architecture.rst and doc/interface.rst, and the test or run that covers it. The last four rows
-come from a second review of the changes that the first one caused. The last column names the
+doc/architecture.rst and doc/interface.rst, and the test or run that covers it. Rows 15 to 18
+come from a second review of the changes that the first one caused, and rows 19 to 27 from a
+review of the pipelined release path of the cell manager and the pipelined register read path. The last column names the
 tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
 known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
 run on the committed design. A test marked planned does not exist yet.
@@ -206,3 +207,81 @@ run on the committed design. A test marked planned does not exist yet.
        change, and a new ConfigChange repeats every check.
      - top_gcl_pending_writes (passes), and the gate_ctrl unit test cancels and repeats a change
        (passes).
+   * - 19
+     - A frame with two copies is admitted and INJ_ECC is armed for REFCOUNT. Release A writes its
+       count with the error, and release B, two cycles later, takes A's count from the write in
+       flight, reaches zero and writes nothing. The corrupt word is never read, so there is no
+       ECC_UNCORRECTED count and no flush. An error armed during a flush went into a rebuild word
+       that is never read either.
+     - medium
+     - The count RAM and the frame info RAM take an armed error only with an admit's write, which
+       the frame's first release reads from the RAM. The error injection section states this.
+     - cell_mgr unit test, an error armed before two releases two cycles apart and one armed during
+       a flush (passes). top_inject (passes).
+   * - 20
+     - A release within four cycles of an earlier write of the same count word reads the old word
+       and takes its count from the write in flight. The specification did not say whether an error
+       in the old word counts, and the RTL counted it and flushed.
+     - low
+     - The ECC result of a read that forwarding replaces is ignored. A release dropped during a
+       flush reads nothing. The 1R1W wrapper returns the old word for a read and a write of one
+       address in one cycle.
+     - cell_mgr unit test, a double-bit error between two back-to-back releases causes no count and
+       no flush (passes). The ram and ecc_ram unit tests check the read during a write (pass).
+   * - 21
+     - A free reached the cell manager during the rebuild of a flush, waited until FLUSH_BUSY
+       cleared, and then spliced cells that the rebuild had already put on the free list, so 1,023
+       cells were granted twice.
+     - low
+     - While a flush runs, the intake takes every admit, free and release in the cycle it is offered
+       and drops it. A frame cut by the flush raises no free, and copies cut during a flush count in
+       DROP_FLUSH.
+     - cell_mgr unit test, a free, an admit and eight releases in one cycle of the rebuild (passes).
+       top_flush (passes).
+   * - 22
+     - A frame gets no cell (PORT_QUOTA 0, or no free cell at its start). A free of zero cells
+       spliced a stale head and tail into the free list.
+     - low
+     - Admission sends no free for a frame without cells, and the cell manager drops a free of zero
+       cells.
+     - cell_mgr unit test, first cell denied on quota 0 and on a full buffer, then a full refill
+       grants every cell once (passes). top_quota and top_buffer_full (pass).
+   * - 23
+     - The specification did not say when a PORT_QUOTA write applies, when FREE_CELLS and CELLS_USED
+       show a returned chain, or the order between a cell request and the return of a chain of the
+       same port.
+     - low
+     - No RTL change. A quota write applies from the second cycle after its access cycle, a chain is
+       back within ``CELL_RETURN_MAX``, and the order within that bound is free.
+     - cell_mgr unit test, quota changed in the cycle of a request, and the splice and intake bounds
+       checked on every chain (passes). The longest seen are 9 and 0 cycles, far from the bound.
+   * - 24
+     - An ADMIN_GATES or ADMIN_INTERVAL read goes through the list store's arbiter behind gate
+       engine fetches and copy-backs, and a voted read takes 4 cycles after the grant. The
+       specification gave 2 wait states and named only COPY_BUSY as a reason to wait.
+     - medium
+     - No RTL change. These accesses wait for the store's grant and complete ``GCL_ACCESS_LATENCY``
+       cycles after it. ``GCL_GRANT_MAX`` bounds the wait while the engines follow their schedule.
+     - csr unit test, reads after a random grant wait (passes), and the read latency assertion in
+       every top-level test. No test drives the arbiter to ``GCL_GRANT_MAX``.
+   * - 25
+     - A TS_RES_NS read of a full FIFO starts in cycle s and a push arrives in s+1. The pop came
+       only in the ``pready`` cycle, so the push was refused and TS_OVERFLOW was set.
+     - medium
+     - The pop is decided and done in the read's start cycle, only if the FIFO held an entry then. A
+       push before ``pready`` takes the freed place.
+     - csr unit test, pushes 0, 1 and 2 cycles into a read of an empty and of a full FIFO (passes,
+       fails on the earlier RTL). top_ptp (passes).
+   * - 26
+     - The accesses that wait for the init sequence were not listed, so an access in the first cycle
+       after a reset could not be predicted.
+     - low
+     - The specification lists every access that waits until INIT_DONE. Every other register answers
+       from the first cycle.
+     - csr unit test, init probes of waiting and answering addresses (passes).
+   * - 27
+     - A driver polling FLUSH_BUSY right after CMD.FLUSH could read 0 before the flush had started.
+     - low
+     - FLUSH_BUSY, FDB BUSY and STREAM BUSY read 1 from the cycle after the command write, and
+       CMD.FLUSH before INIT_DONE has no effect.
+     - csr unit test, STATUS read right after CMD.FLUSH (passes). top_flush (passes).
