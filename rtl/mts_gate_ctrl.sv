@@ -353,15 +353,6 @@ module mts_gate_ctrl
       change_payload
   ));
 
-  // One upset is outvoted on the next cycle
-  logic upset_now;
-
-  assign upset_now = inj_valid || gen_copy[0].u_engine.tb_upset != '0 ||
-      gen_copy[1].u_engine.tb_upset != '0 || gen_copy[2].u_engine.tb_upset != '0;
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      evt_tmr_mismatch && !upset_now |=> !evt_tmr_mismatch);
-
   // A change is armed only by a passed check, and a swap takes only an armed change
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       out.pending

@@ -72,16 +72,6 @@ module mts_gate_engine
 
   gate_state_t voted;
   gate_state_t next;
-  gate_state_t upset;
-
-`ifndef SYNTHESIS
-  // Testbench upsets of any state bit, written by hierarchical reference
-  gate_state_t tb_upset;
-  initial tb_upset = '0;
-  assign upset = tb_upset;
-`else
-  assign upset = '0;
-`endif
 
   // State register and own voter
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,8 +81,8 @@ module mts_gate_engine
       state.shown <= '1;
       state.gates <= '1;
     end else begin
-      state <= next ^ upset;
-      state.gates <= next.gates ^ flip_gates ^ upset.gates;
+      state <= next;
+      state.gates <= next.gates ^ flip_gates;
     end
   end
 

@@ -3,6 +3,7 @@
 -F ../macros/macros.f
 +incdir+.
 mts_tb_upset_sites.sv
+../bind/mts_gate_ctrl_sva.sv
 mts_tb_if.sv
 mts_tb_pkg.sv
 tb_top.sv

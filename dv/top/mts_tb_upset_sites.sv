@@ -53,13 +53,12 @@ module mts_tb_upset_sites;
               ~u_ptp_clock.gen_clock[0].gen_copy[0].u_copy.state.value[bit_index % 96];
         end
         9: begin
-          // One gate state bit of one engine copy, through the engine's own upset hook. We set
-          // and clear it on falling edges, so exactly one rising edge samples it. Clearing it at
-          // the rising edge raced the engine's register, which then missed the flip.
+          // One gate state bit of one engine copy's state register. We flip it on a falling
+          // edge, so exactly one rising edge samples it before the copy's next state replaces it.
           @(negedge u_gates.clk);
-          u_gates.gen_port[0].u_gate.gen_copy[1].u_engine.tb_upset.gates[bit_index%8] = 1'b1;
+          u_gates.gen_port[0].u_gate.gen_copy[1].u_engine.state.gates[bit_index%8] =
+              ~u_gates.gen_port[0].u_gate.gen_copy[1].u_engine.state.gates[bit_index%8];
           @(negedge u_gates.clk);
-          u_gates.gen_port[0].u_gate.gen_copy[1].u_engine.tb_upset = '0;
         end
         default: found = 0;
       endcase

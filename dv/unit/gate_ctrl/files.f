@@ -9,4 +9,5 @@
 ../../../rtl/mts_gate_adder.sv
 ../../../rtl/mts_gate_engine.sv
 ../../../rtl/mts_gate_ctrl.sv
+../../bind/mts_gate_ctrl_sva.sv
 tb_gate_ctrl.sv

@@ -225,33 +225,36 @@ module tb_gate_ctrl;
         .evt_swapped      (evt_swapped[p])
     );
 
-    // Upset of one bit of one copy's state, for one cycle
+    // Upset of one bit of one copy's state register. We deposit it on a falling edge, so
+    // exactly one rising edge samples the flipped bit before the copy's own next state
+    // overwrites it.
     task automatic upset(input int copy, input int bit_index);
-      gate_state_t mask;
-      mask = GateStateW'(1) << bit_index;
+      @(negedge clk);
       // The coverage build (Verilator 5.052) does not find the instance by its short name from a
       // task of the generate block, so there it gets the full path.
 `ifdef VERILATOR
       case (copy)
-        0: gen_port[p].u_ctrl.gen_copy[0].u_engine.tb_upset = mask;
-        1: gen_port[p].u_ctrl.gen_copy[1].u_engine.tb_upset = mask;
-        default: gen_port[p].u_ctrl.gen_copy[2].u_engine.tb_upset = mask;
+        0:
+        gen_port[p].u_ctrl.gen_copy[0].u_engine.state[bit_index] =
+            ~gen_port[p].u_ctrl.gen_copy[0].u_engine.state[bit_index];
+        1:
+        gen_port[p].u_ctrl.gen_copy[1].u_engine.state[bit_index] =
+            ~gen_port[p].u_ctrl.gen_copy[1].u_engine.state[bit_index];
+        default:
+        gen_port[p].u_ctrl.gen_copy[2].u_engine.state[bit_index] =
+            ~gen_port[p].u_ctrl.gen_copy[2].u_engine.state[bit_index];
       endcase
-      @(negedge clk);
-      gen_port[p].u_ctrl.gen_copy[0].u_engine.tb_upset = '0;
-      gen_port[p].u_ctrl.gen_copy[1].u_engine.tb_upset = '0;
-      gen_port[p].u_ctrl.gen_copy[2].u_engine.tb_upset = '0;
 `else
       case (copy)
-        0: u_ctrl.gen_copy[0].u_engine.tb_upset = mask;
-        1: u_ctrl.gen_copy[1].u_engine.tb_upset = mask;
-        default: u_ctrl.gen_copy[2].u_engine.tb_upset = mask;
+        0:
+        u_ctrl.gen_copy[0].u_engine.state[bit_index] = ~u_ctrl.gen_copy[0].u_engine.state[bit_index];
+        1:
+        u_ctrl.gen_copy[1].u_engine.state[bit_index] = ~u_ctrl.gen_copy[1].u_engine.state[bit_index];
+        default:
+        u_ctrl.gen_copy[2].u_engine.state[bit_index] = ~u_ctrl.gen_copy[2].u_engine.state[bit_index];
       endcase
-      @(negedge clk);
-      u_ctrl.gen_copy[0].u_engine.tb_upset = '0;
-      u_ctrl.gen_copy[1].u_engine.tb_upset = '0;
-      u_ctrl.gen_copy[2].u_engine.tb_upset = '0;
 `endif
+      @(negedge clk);
     endtask
   end
 
