@@ -248,16 +248,23 @@ module mts_gate_ctrl
   logic [NumTc-1:0][IntervalW:0] new_open;
 
   // Open run added to a 32-bit time
-  // The upper half is incremented beside the low add and picked by its carry, because a plain
-  // add after the vote is a 32-bit ripple chain that misses the clock.
+  // The upper byte of the run and the upper half of the time are added beside the low byte, and
+  // picked by its carry, because a plain add after the vote is a ripple chain that misses the
+  // clock.
   function automatic logic [IntervalW:0] add_run(input logic [31:0] base,
                                                  input logic [OpenRunW-1:0] run);
-    logic [16:0] low;
+    logic [ 8:0] low;
+    logic [ 8:0] middle;
+    logic [ 8:0] middle_carry;
     logic [15:0] high_next;
-    low = {1'b0, base[15:0]} + 17'(run);
+    low = {1'b0, base[7:0]} + {1'b0, run[7:0]};
+    middle = {1'b0, base[15:8]} + {1'b0, run[15:8]};
+    middle_carry = {1'b0, base[15:8]} + {1'b0, run[15:8]} + 9'd1;
+    if (low[8]) middle = middle_carry;
     high_next = base[31:16] + 16'd1;
-    return {low[16] && &base[31:16], low[16] ? high_next : base[31:16], low[15:0]};
+    return {middle[8] && &base[31:16], middle[8] ? high_next : base[31:16], middle[7:0], low[7:0]};
   endfunction
+
   logic [TimeNsW-1:0] open_base;
   logic [NumTc-1:0][15:0] open_low;
   logic [NumTc-1:0] open_low_carry;
