@@ -97,6 +97,20 @@ module mts_gate_engine
 
   assign mismatch = state != voted;
 
+  // Fetch return, registered in every copy. The store sends the word to all engine copies of
+  // every port, so each copy takes it into a register of its own before any logic.
+  logic fetch_returned;
+  gate_entry_t fetch_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fetch_returned <= 1'b0;
+    else fetch_returned <= fetch_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_valid) fetch_word <= fetch_entry;
+  end
+
   // Boundary compares: high and low halves apart, combined a cycle later
   logic entry_high_greater;
   logic entry_high_equal;
@@ -302,11 +316,11 @@ module mts_gate_engine
 
     // Fetch bookkeeping
     if (fetch_grant) next.fetching = 1'b1;
-    if (fetch_valid) begin
+    if (fetch_returned) begin
       next.fetching = 1'b0;
       next.fetch_stale = 1'b0;
       if (!voted.fetch_stale && voted.mode == ModeRun) begin
-        next.next = fetch_entry;
+        next.next = fetch_word;
         next.next_valid = 1'b1;
         next.age = '0;
       end
@@ -424,8 +438,8 @@ module mts_gate_engine
         end
       end
       ModeSearchWait: begin
-        if (fetch_valid) begin
-          if (fetch_entry.end_offset <= voted.offset) next.search_low = search_candidate + 1'b1;
+        if (fetch_returned) begin
+          if (fetch_word.end_offset <= voted.offset) next.search_low = search_candidate + 1'b1;
           if (voted.search_step == '0) begin
             next.mode = ModeEntryFetch;
           end else begin
@@ -436,8 +450,8 @@ module mts_gate_engine
       end
       ModeEntryFetch: if (fetch_grant) next.mode = ModeEntryWait;
       ModeEntryWait: begin
-        if (fetch_valid) begin
-          next.next  = fetch_entry;
+        if (fetch_returned) begin
+          next.next  = fetch_word;
           next.entry = GclIdxW'(voted.search_low);
           next.age   = '0;
           next.mode  = ModeEnter;
@@ -486,7 +500,7 @@ module mts_gate_engine
       next.pending = 1'b0;
       next.oper_valid = 1'b1;
       next.next_valid = 1'b0;
-      next.fetch_stale = voted.fetching && !fetch_valid || fetch_grant;
+      next.fetch_stale = voted.fetching && !fetch_returned || fetch_grant;
       next.hold = 1'b1;
       next.age = '0;
       next.copy_request = 1'b1;
@@ -511,7 +525,7 @@ module mts_gate_engine
       next.show = 1'b0;
       next.next_valid = 1'b0;
       next.hold = 1'b1;
-      if (voted.fetching && !fetch_valid || fetch_grant) next.fetch_stale = 1'b1;
+      if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
       if (next.mode == ModeDivideWait) next.restart = 1'b1;
       else if (next.mode != ModeDivide) next.mode = ModeStep;
     end

@@ -25,6 +25,7 @@ mts_gate_ctrl.sv
 mts_gate_divider.sv
 mts_gate_engine.sv
 mts_gate_sched.sv
+mts_gcl_precompute.sv
 mts_gcl_store.sv
 mts_gmii_rx.sv
 mts_gmii_tx.sv

@@ -4,6 +4,7 @@
 ../../../rtl/mts_gcl_pkg.sv
 ../../../rtl/mts_tmr_vote.sv
 ../../../rtl/mts_ram_sp.sv
+../../../rtl/mts_gcl_precompute.sv
 ../../../rtl/mts_gcl_store.sv
 ../../../rtl/mts_gate_divider.sv
 ../../../rtl/mts_gate_adder.sv

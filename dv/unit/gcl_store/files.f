@@ -4,5 +4,6 @@
 ../../../rtl/mts_gcl_pkg.sv
 ../../../rtl/mts_tmr_vote.sv
 ../../../rtl/mts_ram_sp.sv
+../../../rtl/mts_gcl_precompute.sv
 ../../../rtl/mts_gcl_store.sv
 tb_gcl_store.sv
