@@ -47,8 +47,9 @@ Unit                               Domain          Job
 ``mts_queue_mgr``                  core            descriptor rings, reservations, head cache, depth limits
 ``mts_egress``                     core, per port  transmission selection, frame reader, release
 ``mts_gate_ctrl``                  core, per port  TMR gate engine, config change, close times
-``mts_gcl_store``                  core            three list copies, voted reads, scrubbing, open-run pass,
-                                                   admin copy-back
+``mts_gcl_store``                  core            three list copies, their arbiter, voted reads, scrubbing
+``mts_gcl_precompute``             core            open-run pass and admin copy-back, through the store's
+                                                   arbiter
 ``mts_ptp_clock``                  core            TMR PTP clock and residence clock, timestamp capture and
                                                    FIFOs
 ``mts_csr``                        core            APB registers, indirect table access, counters, interrupts,
@@ -164,7 +165,8 @@ Gates
 
 Each port's gate control list is kept in three RAM copies in ``mts_gcl_store``, read in lockstep and
 voted. A read that finds a disagreement writes the voted word back to all three. One arbiter serves
-the gate engines' fetches, APB and the scrubber.
+the gate engines' fetches, APB and the scrubber. The open-run pass and the admin copy-back live in
+``mts_gcl_precompute`` under the store, and reach the copies through the same arbiter.
 
 ``mts_gate_ctrl`` holds the gate engine in three copies. It exports the voted gate states and, for
 each class, the absolute time at which the gate closes. Because a gate can stay open across many
@@ -172,6 +174,12 @@ short entries, a backward pass at config change stores in each entry how long ev
 after it. For example, with seven entries of 5 us that open class 0 and then a closed entry, entry 0
 stores 30 us for class 0, so in entry 0 the class closes 35 us after the cycle start and a 12.3 us
 frame fits.
+
+A fetched entry goes to every engine copy of every port, which is 24 copies on the bus variant. The
+store sends it straight from its voter, a cycle ahead of its other readers, and each engine copy
+takes it into a register of its own before any logic. So a fetch still lands in the engine four
+cycles after its grant, the long broadcast wires end at flops, and an upset in one copy's fetch
+register is outvoted like any other upset in that copy.
 
 A config change follows 802.1Qbv. A base time in the past moves to a later cycle start, found by a
 shared sequential divider (the design has no divide operator), and the margin covers the divider's
