@@ -98,7 +98,9 @@ module mts_gate_engine
   assign mismatch = state != voted;
 
   // Fetch return, registered in every copy. The store sends the word to all engine copies of
-  // every port, so each copy takes it into a register of its own before any logic.
+  // every port, so each copy takes it into a register of its own before any logic. The word is
+  // taken in every cycle and read only with fetch_returned, because a load enable from the
+  // port's fetch_valid fanned out to every bit of three copies and missed the clock.
   logic fetch_returned;
   gate_entry_t fetch_word;
 
@@ -107,9 +109,7 @@ module mts_gate_engine
     else fetch_returned <= fetch_valid;
   end
 
-  always_ff @(posedge clk) begin
-    if (fetch_valid) fetch_word <= fetch_entry;
-  end
+  always_ff @(posedge clk) fetch_word <= fetch_entry;
 
   // Boundary compares: high and low halves apart, combined a cycle later
   logic entry_high_greater;
@@ -271,9 +271,12 @@ module mts_gate_engine
   end
 
   // Sequential time sums, 16 bits a cycle
-  function automatic logic [16:0] add_word(input logic [TimeNsW-1:0] value, input logic [1:0] word,
-                                           input logic [15:0] addend, input logic carry);
-    return {1'b0, value[16*word+:16]} + {1'b0, addend} + 17'(carry);
+  // The time turns right by 16 bits at every step, so each add takes the low word and the
+  // four steps leave it in place. Picking the word by the step count put a wide select ahead of
+  // the adder, which missed the clock.
+  function automatic logic [16:0] add_word(input logic [15:0] value, input logic [15:0] addend,
+                                           input logic carry);
+    return {1'b0, value} + {1'b0, addend} + 17'(carry);
   endfunction
 
   logic [15:0] offset_word;
@@ -411,8 +414,8 @@ module mts_gate_engine
         end
       end
       ModeStart: begin
-        word_sum = add_word(voted.cycle_start, voted.word, ~offset_word, voted.carry);
-        next.cycle_start[16*voted.word+:16] = word_sum[15:0];
+        word_sum = add_word(voted.cycle_start[15:0], ~offset_word, voted.carry);
+        next.cycle_start = {word_sum[15:0], voted.cycle_start[TimeNsW-1:16]};
         next.carry = word_sum[16];
         next.word = voted.word + 1'b1;
         if (voted.word == 2'd3) begin
@@ -544,8 +547,8 @@ module mts_gate_engine
         end
       end
       CfgMargin: begin
-        word_sum = add_word(voted.change_time, voted.word, margin_word, voted.carry);
-        next.change_time[16*voted.word+:16] = word_sum[15:0];
+        word_sum = add_word(voted.change_time[15:0], margin_word, voted.carry);
+        next.change_time = {word_sum[15:0], voted.change_time[TimeNsW-1:16]};
         next.carry = word_sum[16];
         next.word = voted.word + 1'b1;
         if (voted.word == 2'd3) next.change = CfgStart;
@@ -586,8 +589,8 @@ module mts_gate_engine
         end
       end
       CfgTime: begin
-        word_sum = add_word(voted.change_time, voted.word, offset_word, voted.carry);
-        next.change_time[16*voted.word+:16] = word_sum[15:0];
+        word_sum = add_word(voted.change_time[15:0], offset_word, voted.carry);
+        next.change_time = {word_sum[15:0], voted.change_time[TimeNsW-1:16]};
         next.carry = word_sum[16];
         next.word = voted.word + 1'b1;
         if (voted.word == 2'd3) next.change = CfgFinish;

@@ -63,7 +63,12 @@ module mts_gate_sched
   logic pc_done[NUM_PORTS];
   logic pc_err_interval;
   gate_entry_t pc_entry0;
+  // The copy-back request and the config change answer leave each engine in one voted vector,
+  // and the busy flag reaches the change request through the register block, which Verilator
+  // takes for a loop. No path runs from the answer to the copy-back request.
+  /* verilator lint_off UNOPTFLAT */
   logic cb_valid[NUM_PORTS];
+  /* verilator lint_on UNOPTFLAT */
   logic cb_ready[NUM_PORTS];
   logic cb_done[NUM_PORTS];
   logic copy_busy[NUM_PORTS];

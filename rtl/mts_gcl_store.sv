@@ -134,6 +134,7 @@ module mts_gcl_store
   logic correction_valid;
   addr_t correction_addr;
   gcl_word_t correction_word;
+  logic correction_cancel;
 
   // Sequencer request
   logic seq_op_valid;
@@ -156,6 +157,13 @@ module mts_gcl_store
   logic [PortIdxW-1:0] cmd_port;
 
   assign cmd_port = PortIdxW'(cmd.port);
+
+  // Addresses of the writers
+  addr_t seq_addr;
+  addr_t register_addr;
+
+  assign seq_addr = word_addr(seq_port, seq_op_bank, seq_op_index);
+  assign register_addr = word_addr(cmd_port, !oper_bank[cmd_port], cmd.index);
 
   // Fetch pick, round robin: the lowest requesting port above the last one granted, else the
   // lowest requesting port
@@ -226,8 +234,8 @@ module mts_gcl_store
       issue_we   = 1'b1;
       issue_addr = init_addr;
     end else if (grant_correction) begin
-      issue_req  = 1'b1;
-      issue_we   = 1'b1;
+      issue_req  = !correction_cancel;
+      issue_we   = !correction_cancel;
       issue_addr = correction_addr;
     end else if (grant_fetch) begin
       issue_req  = 1'b1;
@@ -235,11 +243,11 @@ module mts_gcl_store
     end else if (grant_sequencer) begin
       issue_req  = 1'b1;
       issue_we   = seq_op_we;
-      issue_addr = word_addr(seq_port, seq_op_bank, seq_op_index);
+      issue_addr = seq_addr;
     end else if (grant_register) begin
       issue_req  = 1'b1;
       issue_we   = cmd.write;
-      issue_addr = word_addr(cmd_port, !oper_bank[cmd_port], cmd.index);
+      issue_addr = register_addr;
     end else if (grant_scrub) begin
       issue_req  = 1'b1;
       issue_addr = scrub_addr;
@@ -435,6 +443,10 @@ module mts_gcl_store
   // cycle, which also frees the slot for the next one, so the writes to check are those already
   // done and the one issued in the loading cycle. A read of a word whose correction is waiting
   // or was written after the read is not counted again.
+  //
+  // The write issued in the loading cycle reaches the RAMs in the correction's grant cycle, so we
+  // check it there and drop the write-back (correction_cancel). Checking it in the loading cycle
+  // waited for the fetch arbitration, which misses the clock behind the gate engines.
   logic disagree_out;
   logic written_now;
   logic clobbered_out;
@@ -443,8 +455,8 @@ module mts_gcl_store
 
   assign disagree_out = tag_out.valid && disagree_q;
   assign written_now = ram_write && ram_addr == tag_out.addr;
-  assign clobbered_out = tag_out.clobbered || written_now ||
-      issue_req && issue_we && issue_addr == tag_out.addr;
+  assign clobbered_out = tag_out.clobbered || written_now;
+  assign correction_cancel = ram_write && ram_addr == correction_addr;
   assign corrected_out = tag_out.corrected || written_now && ram_correction ||
       correction_valid && correction_addr == tag_out.addr;
   assign correction_load = disagree_out && (!correction_valid || grant_correction) &&
