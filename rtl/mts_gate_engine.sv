@@ -227,8 +227,8 @@ module mts_gate_engine
       unique case (voted.mode)
         ModeRun: fetch_req = !voted.last && !voted.next_valid;
         ModeSearch: begin
-          fetch_req   = search_in_list;
-          fetch_index = GclIdxW'(search_candidate);
+          fetch_req   = voted.search_ready && voted.search_hit;
+          fetch_index = GclIdxW'(voted.search_index);
         end
         ModeEntryFetch: begin
           fetch_req   = 1'b1;
@@ -311,6 +311,14 @@ module mts_gate_engine
 
     next.hold = 1'b0;
     if (voted.age != 3'd7) next.age = voted.age + 3'd1;
+
+    // Search candidate, registered ahead of the fetch request. The request reaches the store's
+    // round robin and comes back as another port's grant in one cycle, so it leaves straight
+    // from the state. The candidate is good the second cycle after search_low or search_step
+    // changes, which search_ready tells.
+    next.search_index = search_candidate;
+    next.search_hit   = search_in_list;
+    next.search_ready = 1'b1;
     if (voted.change_age != 2'd3) next.change_age = voted.change_age + 2'd1;
 
     // Output stages: all open without a list, all closed while finding the place
@@ -429,24 +437,27 @@ module mts_gate_engine
           next.cycle_end = following_cycle_end;
           next.search_low = '0;
           next.search_step = 3'(GclIdxW - 1);
+          next.search_ready = 1'b0;
           next.mode = ModeSearch;
         end
       end
       ModeSearch: begin
         if (fetch_grant) begin
           next.mode = ModeSearchWait;
-        end else if (!search_in_list && !voted.fetching) begin
+        end else if (voted.search_ready && !voted.search_hit && !voted.fetching) begin
           if (voted.search_step == '0) next.mode = ModeEntryFetch;
           else next.search_step = voted.search_step - 1'b1;
+          next.search_ready = 1'b0;
         end
       end
       ModeSearchWait: begin
         if (fetch_returned) begin
-          if (fetch_word.end_offset <= voted.offset) next.search_low = search_candidate + 1'b1;
+          if (fetch_word.end_offset <= voted.offset) next.search_low = voted.search_index + 1'b1;
           if (voted.search_step == '0) begin
             next.mode = ModeEntryFetch;
           end else begin
             next.search_step = voted.search_step - 1'b1;
+            next.search_ready = 1'b0;
             next.mode = ModeSearch;
           end
         end

@@ -148,6 +148,9 @@ package mts_gcl_pkg;
     logic [IntervalW-1:0] offset;
     logic [GclIdxW:0] search_low;
     logic [2:0] search_step;
+    logic [GclIdxW:0] search_index;
+    logic search_hit;
+    logic search_ready;
 
     // Copy-back request
     logic copy_request;
