@@ -179,7 +179,9 @@ A fetched entry goes to every engine copy of every port, which is 24 copies on t
 store sends it straight from its voter, a cycle ahead of its other readers, and each engine copy
 takes it into a register of its own before any logic. So a fetch still lands in the engine four
 cycles after its grant, the long broadcast wires end at flops, and an upset in one copy's fetch
-register is outvoted like any other upset in that copy.
+register is outvoted like any other upset in that copy. The fetch requests take only a few gates
+after the engine state (the resync search keeps its next candidate in a register), because the
+store's round robin turns every port's request into another port's grant within the same cycle.
 
 A config change follows 802.1Qbv. A base time in the past moves to a later cycle start, found by a
 shared sequential divider (the design has no divide operator), and the margin covers the divider's

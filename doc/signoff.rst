@@ -73,6 +73,39 @@ clock, lookup, gate control, ingress, queue manager, admission and divider from 
 The check has named the reset since, because the FRER unit's proof found no relation between the
 registers without it.
 
+Full-size synthesis
+-------------------
+
+``make synth TOP=mts_switch_bus`` and ``make synth TOP=mts_switch_payload`` synthesize the whole
+top at the slow corner with the same constraints and time it on the estimated wires of synthesis.
+The run then counts the registers of every TMR copy module in the netlist and fails unless each
+group is three copies of equal size. Slacks are in ps, as WNS/TNS, and the cell count is that of
+the synthesized netlist.
+
+=======================  =======  ==========  ==================  ========================  ======================================
+Top                      Cells    Area (um2)  Setup (WNS / TNS)   TMR copy check            Target
+=======================  =======  ==========  ==================  ========================  ======================================
+``mts_switch_bus``       898,035  215,561     -285.3 / -950,817   passed, 24 engine copies  ``make synth TOP=mts_switch_bus``
+``mts_switch_payload``   574,935  174,867     -43.2 / -250.4      passed, 12 engine copies  ``make synth TOP=mts_switch_payload``
+=======================  =======  ==========  ==================  ========================  ======================================
+
+Neither top meets the 1,876 ps period yet, and the rows come from different states of the RTL.
+
+The bus row was measured while each gate engine copy still loaded its fetch register under an
+enable. Synthesis buffered that enable so poorly that its fan-out to every bit of three copies set
+the worst path, from the GCL store's read tag register to ``fetch_word`` of the engine copies. The
+register now loads in every cycle, and the bus top has not been synthesized since. The bus run
+before it, on RTL that still had the engine's old sequential time add, gave -43.2 / -3,254 on
+905,983 cells, and its only failing paths were that add and the GCL store's correction check.
+Both are reworked since.
+
+The payload row is the RTL with the unconditional fetch register. Its worst path runs from one
+port's gate engine state through its search request, the store's round-robin fetch arbiter and
+another port's grant into that engine's next state (-43.2). The engine's search candidate has
+been registered since, so the request now leaves straight from the state, but that change has
+not been through full-size synthesis. The other failing path of the run is in the ingress
+(receive FIFO pointer to ``word_buffer``, -3.9).
+
 Gate-level run
 --------------
 
