@@ -72,16 +72,6 @@ module mts_gate_engine
 
   gate_state_t voted;
   gate_state_t next;
-  gate_state_t upset;
-
-`ifndef SYNTHESIS
-  // Testbench upsets of any state bit, written by hierarchical reference
-  gate_state_t tb_upset;
-  initial tb_upset = '0;
-  assign upset = tb_upset;
-`else
-  assign upset = '0;
-`endif
 
   // State register and own voter
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,8 +81,8 @@ module mts_gate_engine
       state.shown <= '1;
       state.gates <= '1;
     end else begin
-      state <= next ^ upset;
-      state.gates <= next.gates ^ flip_gates ^ upset.gates;
+      state <= next;
+      state.gates <= next.gates ^ flip_gates;
     end
   end
 
@@ -106,6 +96,20 @@ module mts_gate_engine
   );
 
   assign mismatch = state != voted;
+
+  // Fetch return, registered in every copy. The store sends the word to all engine copies of
+  // every port, so each copy takes it into a register of its own before any logic. The word is
+  // taken in every cycle and read only with fetch_returned, because a load enable from the
+  // port's fetch_valid fanned out to every bit of three copies and missed the clock.
+  logic fetch_returned;
+  gate_entry_t fetch_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fetch_returned <= 1'b0;
+    else fetch_returned <= fetch_valid;
+  end
+
+  always_ff @(posedge clk) fetch_word <= fetch_entry;
 
   // Boundary compares: high and low halves apart, combined a cycle later
   logic entry_high_greater;
@@ -223,8 +227,8 @@ module mts_gate_engine
       unique case (voted.mode)
         ModeRun: fetch_req = !voted.last && !voted.next_valid;
         ModeSearch: begin
-          fetch_req   = search_in_list;
-          fetch_index = GclIdxW'(search_candidate);
+          fetch_req   = voted.search_ready && voted.search_hit;
+          fetch_index = GclIdxW'(voted.search_index);
         end
         ModeEntryFetch: begin
           fetch_req   = 1'b1;
@@ -267,9 +271,12 @@ module mts_gate_engine
   end
 
   // Sequential time sums, 16 bits a cycle
-  function automatic logic [16:0] add_word(input logic [TimeNsW-1:0] value, input logic [1:0] word,
-                                           input logic [15:0] addend, input logic carry);
-    return {1'b0, value[16*word+:16]} + {1'b0, addend} + 17'(carry);
+  // The time turns right by 16 bits at every step, so each add takes the low word and the
+  // four steps leave it in place. Picking the word by the step count put a wide select ahead of
+  // the adder, which missed the clock.
+  function automatic logic [16:0] add_word(input logic [15:0] value, input logic [15:0] addend,
+                                           input logic carry);
+    return {1'b0, value} + {1'b0, addend} + 17'(carry);
   endfunction
 
   logic [15:0] offset_word;
@@ -304,6 +311,14 @@ module mts_gate_engine
 
     next.hold = 1'b0;
     if (voted.age != 3'd7) next.age = voted.age + 3'd1;
+
+    // Search candidate, registered ahead of the fetch request. The request reaches the store's
+    // round robin and comes back as another port's grant in one cycle, so it leaves straight
+    // from the state. The candidate is good the second cycle after search_low or search_step
+    // changes, which search_ready tells.
+    next.search_index = search_candidate;
+    next.search_hit   = search_in_list;
+    next.search_ready = 1'b1;
     if (voted.change_age != 2'd3) next.change_age = voted.change_age + 2'd1;
 
     // Output stages: all open without a list, all closed while finding the place
@@ -312,11 +327,11 @@ module mts_gate_engine
 
     // Fetch bookkeeping
     if (fetch_grant) next.fetching = 1'b1;
-    if (fetch_valid) begin
+    if (fetch_returned) begin
       next.fetching = 1'b0;
       next.fetch_stale = 1'b0;
       if (!voted.fetch_stale && voted.mode == ModeRun) begin
-        next.next = fetch_entry;
+        next.next = fetch_word;
         next.next_valid = 1'b1;
         next.age = '0;
       end
@@ -407,8 +422,8 @@ module mts_gate_engine
         end
       end
       ModeStart: begin
-        word_sum = add_word(voted.cycle_start, voted.word, ~offset_word, voted.carry);
-        next.cycle_start[16*voted.word+:16] = word_sum[15:0];
+        word_sum = add_word(voted.cycle_start[15:0], ~offset_word, voted.carry);
+        next.cycle_start = {word_sum[15:0], voted.cycle_start[TimeNsW-1:16]};
         next.carry = word_sum[16];
         next.word = voted.word + 1'b1;
         if (voted.word == 2'd3) begin
@@ -422,32 +437,35 @@ module mts_gate_engine
           next.cycle_end = following_cycle_end;
           next.search_low = '0;
           next.search_step = 3'(GclIdxW - 1);
+          next.search_ready = 1'b0;
           next.mode = ModeSearch;
         end
       end
       ModeSearch: begin
         if (fetch_grant) begin
           next.mode = ModeSearchWait;
-        end else if (!search_in_list && !voted.fetching) begin
+        end else if (voted.search_ready && !voted.search_hit && !voted.fetching) begin
           if (voted.search_step == '0) next.mode = ModeEntryFetch;
           else next.search_step = voted.search_step - 1'b1;
+          next.search_ready = 1'b0;
         end
       end
       ModeSearchWait: begin
-        if (fetch_valid) begin
-          if (fetch_entry.end_offset <= voted.offset) next.search_low = search_candidate + 1'b1;
+        if (fetch_returned) begin
+          if (fetch_word.end_offset <= voted.offset) next.search_low = voted.search_index + 1'b1;
           if (voted.search_step == '0) begin
             next.mode = ModeEntryFetch;
           end else begin
             next.search_step = voted.search_step - 1'b1;
+            next.search_ready = 1'b0;
             next.mode = ModeSearch;
           end
         end
       end
       ModeEntryFetch: if (fetch_grant) next.mode = ModeEntryWait;
       ModeEntryWait: begin
-        if (fetch_valid) begin
-          next.next  = fetch_entry;
+        if (fetch_returned) begin
+          next.next  = fetch_word;
           next.entry = GclIdxW'(voted.search_low);
           next.age   = '0;
           next.mode  = ModeEnter;
@@ -496,7 +514,7 @@ module mts_gate_engine
       next.pending = 1'b0;
       next.oper_valid = 1'b1;
       next.next_valid = 1'b0;
-      next.fetch_stale = voted.fetching && !fetch_valid || fetch_grant;
+      next.fetch_stale = voted.fetching && !fetch_returned || fetch_grant;
       next.hold = 1'b1;
       next.age = '0;
       next.copy_request = 1'b1;
@@ -521,7 +539,7 @@ module mts_gate_engine
       next.show = 1'b0;
       next.next_valid = 1'b0;
       next.hold = 1'b1;
-      if (voted.fetching && !fetch_valid || fetch_grant) next.fetch_stale = 1'b1;
+      if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
       if (next.mode == ModeDivideWait) next.restart = 1'b1;
       else if (next.mode != ModeDivide) next.mode = ModeStep;
     end
@@ -540,8 +558,8 @@ module mts_gate_engine
         end
       end
       CfgMargin: begin
-        word_sum = add_word(voted.change_time, voted.word, margin_word, voted.carry);
-        next.change_time[16*voted.word+:16] = word_sum[15:0];
+        word_sum = add_word(voted.change_time[15:0], margin_word, voted.carry);
+        next.change_time = {word_sum[15:0], voted.change_time[TimeNsW-1:16]};
         next.carry = word_sum[16];
         next.word = voted.word + 1'b1;
         if (voted.word == 2'd3) next.change = CfgStart;
@@ -582,8 +600,8 @@ module mts_gate_engine
         end
       end
       CfgTime: begin
-        word_sum = add_word(voted.change_time, voted.word, offset_word, voted.carry);
-        next.change_time[16*voted.word+:16] = word_sum[15:0];
+        word_sum = add_word(voted.change_time[15:0], offset_word, voted.carry);
+        next.change_time = {word_sum[15:0], voted.change_time[TimeNsW-1:16]};
         next.carry = word_sum[16];
         next.word = voted.word + 1'b1;
         if (voted.word == 2'd3) next.change = CfgFinish;

@@ -1,5 +1,5 @@
 // Gate control checks at the ports: every gate closes while the engine finds its place after a
-// time step, and it has found it within the resync bound
+// time step, it has found it within the resync bound, and an upset of one copy is outvoted
 module mts_gate_ctrl_sva
   import mts_pkg::*;
 #(
@@ -11,7 +11,9 @@ module mts_gate_ctrl_sva
     input logic             cfg_gate_enable,
     input logic             time_step,
     input logic             status_resync,
-    input logic [NumTc-1:0] gate_state
+    input logic [NumTc-1:0] gate_state,
+    input logic             inj_valid,
+    input logic             evt_tmr_mismatch
 );
 
   localparam int unsigned GateLatency = 4;
@@ -50,13 +52,21 @@ module mts_gate_ctrl_sva
                    &resync_last && &enable_last |-> gate_state == '0)
   else $error("gates %h open while finding the place after a time step", $sampled(gate_state));
 
+  // One upset is outvoted on the next cycle. Testbench upsets are deposited on a falling edge
+  // into one copy's state register, so exactly one rising edge sees them.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   evt_tmr_mismatch && !inj_valid |=> !evt_tmr_mismatch)
+  else $error("gate engine copies still disagree a cycle after an upset");
+
 endmodule
 
 bind mts_gate_ctrl mts_gate_ctrl_sva u_gate_ctrl_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg_gate_enable(cfg_gate_enable),
-    .time_step      (time_step),
-    .status_resync  (status_resync),
-    .gate_state     (gate_state)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cfg_gate_enable (cfg_gate_enable),
+    .time_step       (time_step),
+    .status_resync   (status_resync),
+    .gate_state      (gate_state),
+    .inj_valid       (inj_valid),
+    .evt_tmr_mismatch(evt_tmr_mismatch)
 );

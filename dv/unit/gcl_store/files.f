@@ -5,5 +5,6 @@
 ../../../rtl/mts_tmr_vote.sv
 ../../../rtl/mts_ram_pkg.sv
 ../../../rtl/mts_ram_sp.sv
+../../../rtl/mts_gcl_precompute.sv
 ../../../rtl/mts_gcl_store.sv
 tb_gcl_store.sv
