@@ -391,8 +391,8 @@ module cdc_fifo_harness #(
     end
 
     for (int episode = 0; episode < EPISODES; episode++) begin
-      int kind = int'(random_below(6));
-      bit write_side = random_below(2) == 1;
+      automatic int kind = int'(random_below(6));
+      automatic bit write_side = random_below(2) == 1;
       #(slow_period() * real'(200 + random_below(800)));
       case (kind)
         // Short pulse of one cycle on one side
@@ -549,7 +549,7 @@ module tb_cdc_fifo;
   end
 
   initial begin
-    int total = 0;
+    automatic int total = 0;
     wait (&done);
     for (int i = 0; i < Harnesses; i++) total += errors[i];
     if (total != 0) $fatal(1, "%0d errors", total);

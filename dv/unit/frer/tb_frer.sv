@@ -276,7 +276,7 @@ module tb_frer;
       if (rsp_valid) begin
         if (expected_rsp_q.size() == 0) fail("answer without a request");
         else begin
-          frer_rsp_t expected = expected_rsp_q.pop_front();
+          automatic frer_rsp_t expected = expected_rsp_q.pop_front();
           if (rsp !== expected) fail($sformatf("frame answer %p, expected %p", rsp, expected));
           if (case_record) case_discards.push_back(rsp.discard);
           frames_checked++;
@@ -286,8 +286,8 @@ module tb_frer;
       if (cmd_rsp_valid) begin
         if (expected_cmd_q.size() == 0) fail("command answer without a command");
         else begin
-          stream_rsp_t expected = expected_cmd_q.pop_front();
-          stream_op_e  op = expected_op_q.pop_front();
+          automatic stream_rsp_t expected = expected_cmd_q.pop_front();
+          automatic stream_op_e  op = expected_op_q.pop_front();
           if (op == StreamRead) last_read = cmd_rsp;
           if (op == StreamRead) begin
             if (cmd_rsp.double_error !== expected.double_error)

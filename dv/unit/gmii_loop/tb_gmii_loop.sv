@@ -101,12 +101,12 @@ module tb_gmii_loop;
     repeat (3) @(negedge clk);
     rst_n = 1;
     for (int id = 0; id < Frames; id++) begin
-      int length = id < 10 ? 56 + id : $urandom_range(60, 1996);
-      int words = (length + 7) / 8;
+      automatic int length = id < 10 ? 56 + id : $urandom_range(60, 1996);
+      automatic int words = (length + 7) / 8;
       aborted[id] = $urandom_range(0, 9) == 0;
       for (int i = 0; i < length; i++) sent[id].push_back(byte'($urandom));
       for (int w = 0; w < words; w++) begin
-        int bytes = length - 8 * w > 8 ? 8 : length - 8 * w;
+        automatic int bytes = length - 8 * w > 8 ? 8 : length - 8 * w;
         mac_word = '0;
         mac_word.first = w == 0;
         mac_word.last = w == words - 1;

@@ -62,8 +62,8 @@ module tb_xgmii_rx;
   always @(negedge clk) begin
     for (int i = 0; i < 8; i++) begin
       if (lanes.size() != 0) begin
-        int value = lanes.pop_front();
-        int id = lane_id.pop_front();
+        automatic int value = lanes.pop_front();
+        automatic int id = lane_id.pop_front();
         xgmii_rxc[i] = value[8];
         xgmii_rxd[8*i+:8] = value[7:0];
         if (value == 'h1FB) begin
@@ -137,7 +137,7 @@ module tb_xgmii_rx;
   // Start events
   always @(posedge clk) begin
     if (sof_event) begin
-      int id = -1;
+      automatic int id = -1;
       while (start_cycle.size() != 0 && start_cycle[0] + EventLatency < cycle + 1) begin
         void'(start_cycle.pop_front());
         void'(start_id.pop_front());

@@ -99,8 +99,8 @@ module tb_xgmii_tx;
   always @(posedge clk) begin
     if (monitor_off) in_frame = 0;
     for (int i = 0; i < 8 && rst_n && !monitor_off; i++) begin
-      logic [7:0] value = xgmii_txd[8*i+:8];
-      logic control = xgmii_txc[i];
+      automatic logic [7:0] value = xgmii_txd[8*i+:8];
+      automatic logic control = xgmii_txc[i];
       if (!in_frame) begin
         if (control && value == 8'hFB) begin
           if (i != 0) begin
