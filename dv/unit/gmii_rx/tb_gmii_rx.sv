@@ -40,6 +40,7 @@ module tb_gmii_rx;
   byte expected_data[MaxFrames][$];
   mac_status_e expected_status[MaxFrames];
   int sfd_cycle[MaxFrames];
+  int sent_backpressure[MaxFrames];
   int sent = 0;
   int current = -1;
 
@@ -126,6 +127,7 @@ module tb_gmii_rx;
     gmii_rx_er = 0;
     current = id;
     sfd_cycle[id] = cycle + 1;
+    sent_backpressure[id] = backpressure;
     for (int i = 0; i < length; i++) begin
       @(negedge clk);
       gmii_rxd   = data[i];
@@ -177,7 +179,8 @@ module tb_gmii_rx;
     received++;
     if (status == MacAborted) begin
       aborted++;
-      if (backpressure == 0) begin
+      // A frame sent under backpressure can end after it is lifted
+      if (sent_backpressure[id] == 0) begin
         $error("frame %0d aborted without backpressure", id);
         errors++;
       end
