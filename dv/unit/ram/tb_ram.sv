@@ -33,6 +33,14 @@ module tb_ram;
     localparam int Depth = SpDepth[k];
     localparam int AddrW = Depth > 1 ? $clog2(Depth) : 1;
 
+    // Fill a wider word and cut it, because Verilator keeps the bits of a
+    // part-select that runs past the top of the word
+    function automatic logic [Width-1:0] random_data();
+      logic [Width+30:0] bits;
+      for (int i = 0; i < Width; i += 32) bits[i+:32] = $urandom;
+      return bits[Width-1:0];
+    endfunction
+
     logic             req = 0;
     logic             we = 0;
     logic [AddrW-1:0] addr = 0;
@@ -90,7 +98,7 @@ module tb_ram;
             req  = 1;
             we   = 1;
             addr = AddrW'(pick_address(Depth, base));
-            for (int i = 0; i < Width; i += 32) wdata[i+:32] = $urandom;
+            wdata = random_data();
             model[int'(addr)] = wdata;
           end
           4, 5, 6, 7: begin
@@ -126,6 +134,14 @@ module tb_ram;
     localparam int Width = RfWidth[k];
     localparam int Depth = RfDepth[k];
     localparam int AddrW = Depth > 1 ? $clog2(Depth) : 1;
+
+    // Fill a wider word and cut it, because Verilator keeps the bits of a
+    // part-select that runs past the top of the word
+    function automatic logic [Width-1:0] random_data();
+      logic [Width+30:0] bits;
+      for (int i = 0; i < Width; i += 32) bits[i+:32] = $urandom;
+      return bits[Width-1:0];
+    endfunction
 
     logic             rd_req = 0;
     logic [AddrW-1:0] rd_addr = 0;
@@ -190,7 +206,7 @@ module tb_ram;
         wr_addr = rd_req && $urandom_range(0, 3) == 0 ? rd_addr :
             AddrW'($urandom_range(0, Depth - 1));
         if (wr_req) begin
-          for (int i = 0; i < Width; i += 32) wdata[i+:32] = $urandom;
+          wdata = random_data();
           model[int'(wr_addr)] = wdata;
           if (rd_req && rd_addr == wr_addr && known[0]) collisions++;
         end
