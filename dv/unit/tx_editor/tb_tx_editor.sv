@@ -487,6 +487,11 @@ module tb_tx_editor_env #(
     back_to_back = 1;
     stamp_delay = 9;
     previous_commit = -1;
+
+    // A stripped L2 PTP frame right after a frame with a bad word
+    add_frame(690, RtagKeep, 0, PtpNone, 0, 6, 0);
+    add_frame(1134, RtagStrip, 0, PtpL2, 0, -1, 0);
+
     for (int n = 0; n < 150; n++) begin
       add_frame($urandom_range(0, 3) == 0 ? $urandom_range(64, 80) : $urandom_range(64, 1500),
                 random_action(), $urandom_range(0, 1), random_kind(), $urandom_range(0, 15) == 0,
