@@ -283,12 +283,17 @@ module ingress_harness
     endcase
   endfunction
 
-  // Receive FIFO driver
+  // Receive FIFO driver. The drop of rx_valid after a word stands above the raise for the next
+  // word, because Verilator commits the nonblocking writes of one process in source order.
   task automatic send_frame(input frame_t frame);
     int words = (frame.bytes.size() + 7) / 8;
-    for (int word = 0; word < words; word++) begin
+    for (int word = 0; word <= words; word++) begin
       rx_word_t item;
       int count = word == words - 1 ? frame.bytes.size() - 8 * word : 8;
+      if (word > 0) begin
+        rx_valid <= 1'b0;
+        if (link_cut_now || word == words) return;
+      end
       while ($urandom_range(99) < gap_rate) @(posedge clk);
       item = '0;
       item.first = word == 0;
@@ -304,8 +309,6 @@ module ingress_harness
         if (link_cut_now) break;
         @(posedge clk);
       end
-      rx_valid <= 1'b0;
-      if (link_cut_now) return;
     end
   endtask
 
