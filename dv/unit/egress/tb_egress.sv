@@ -873,7 +873,7 @@ module egress_bench #(
     longint window_q16;
     open_all();
     drain("close setup", max_frame_cycles());
-    cycles(40);
+    idle_backlog();
     first = make_frame(1500, RtagKeep, -1);
     second = make_frame(1500, RtagKeep, -1);
     urgent = make_frame(64, RtagKeep, -1);
