@@ -349,21 +349,20 @@ $(foreach unit,$(UNITS),sim-build-$(unit)): sim-build-%: FORCE
 
 # Coverage
 #
-# Line and branch coverage of rtl/ from Verilator, running the tests of make
-# test with the same seed: every unit test from X and from a random start,
-# and every top-level test. Each testbench, and each set of top-level -G
-# parameters, is built once. Every run writes its own counts, also when it
-# fails, so known failures count too (dv/coverage_main.cpp writes them on
-# $fatal). The runs are merged into BUILD/coverage/merged.dat, annotated in
-# BUILD/coverage/annotated/, and summed by RTL module in
-# BUILD/coverage/summary.txt. dv/coverage_waivers.txt lists the code left
-# out of the count, each part with its reason. A build that fails, or a run
-# that writes no counts, fails the target. A failing test only shows in the
-# summary. A run cut at COV_TIMEOUT seconds still writes its counts.
+# Line and branch coverage of rtl/ and the cover points of the testbenches,
+# from Verilator, running the tests of make test with the same seed and with
+# assertions on: every unit test from X and from a random start, and every
+# top-level test. Each testbench, and each set of top-level -G parameters, is
+# built once. Every run writes its counts, also when it fails or is cut at
+# COV_TIMEOUT seconds (dv/coverage_main.cpp), but only runs that pass are
+# merged into BUILD/coverage/merged.dat. The merged counts are annotated in
+# BUILD/coverage/annotated/ and summed by RTL file and cover point in
+# BUILD/coverage/summary.txt. dv/coverage_waivers.txt lists the code and the
+# cover points left out of the count, each with its reason.
 #
-# Assertions are off here, because Verilator 5.052 fails handshake
-# assertions with $stable after |=> from the first cycles on, where the
-# simulator passes them; make test checks them. The C++ is compiled at -O1,
+# The target fails when a build fails, a run writes no counts, a run fails
+# and is not in dv/known_failures.txt, lines or branches are under 90%, or a
+# cover point is never hit and not waived. The C++ is compiled at -O1,
 # because the builds take most of the time.
 COV_DIR := $(BUILD)/coverage
 COV_WAIVERS := dv/coverage_waivers.txt
@@ -373,7 +372,7 @@ COV_BUILD_OPTIONS := --cc --exe --build --timing --coverage-line --coverage-user
   -Wno-TIMESCALEMOD -Wno-ENUMVALUE -j $(COV_JOBS) \
   -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 COV_ZLIB := $(abspath $(shell $(CC) -print-file-name=libz.so))
-COV_RUN_OPTIONS = +verilator+seed+$(SEED) +verilator+error+limit+1000 +verilator+noassert
+COV_RUN_OPTIONS = +verilator+seed+$(SEED) +verilator+error+limit+1000
 COV_RANDOM_OPTIONS := +verilator+rand+reset+2
 COV_TIMEOUT ?= 1800
 
@@ -386,16 +385,27 @@ COV_RUNS := $(TOP_TESTS) $(foreach unit,$(UNITS),$(unit) $(unit).random)
 coverage: $(COV_DIR)/summary.txt
 	@cat $<
 
-$(COV_DIR)/summary.txt: $(foreach run,$(COV_RUNS),$(COV_DIR)/run/$(run).dat) scripts/coverage_summary.sh
-	verilator_coverage --write $(COV_DIR)/merged.dat $(filter %.dat,$^)
+# The summary is written before its verdict, so a failing target still leaves it
+$(COV_DIR)/summary.txt: $(foreach run,$(COV_RUNS),$(COV_DIR)/run/$(run).dat) scripts/coverage_summary.sh \
+  $(COV_WAIVERS) $(KNOWN_FAILURES) FORCE
+	@rm -f $@ $(COV_DIR)/merged.dat
+	@passed=$$(for run in $(COV_RUNS); do \
+	  grep -qx pass $(COV_DIR)/run/$$run.result 2> /dev/null && echo $(COV_DIR)/run/$$run.dat; done); \
+	test -n "$$passed" || { echo "FAIL coverage, no run passed"; exit 1; }; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$passed
 	@rm -rf $(COV_DIR)/annotated
-	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
-	verilator_coverage --report summary,hier $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt
-	scripts/coverage_summary.sh $(COV_DIR)/merged.dat $(COV_DIR)/run $(COV_RUNS) > $@
+	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
+	@scripts/coverage_summary.sh $(COV_DIR)/merged.dat $(COV_DIR)/run $(KNOWN_FAILURES) $(COV_WAIVERS) \
+	  $(COV_RUNS) > $@.part; \
+	status=$$?; mv $@.part $(COV_DIR)/summary.last; \
+	if [ $$status -eq 0 ]; then cp $(COV_DIR)/summary.last $@; \
+	else cat $(COV_DIR)/summary.last; exit 1; fi
 
+# The configuration is rewritten only when it changes, because every build depends on it
 $(COV_DIR)/waivers.vlt: $(COV_WAIVERS) scripts/coverage_waivers.sh
 	@mkdir -p $(@D)
-	scripts/coverage_waivers.sh $< > $@
+	@scripts/coverage_waivers.sh $< > $@.part
+	@cmp -s $@.part $@ && rm $@.part || mv $@.part $@
 
 # C files are compiled as C, as the simulator does, and linked as objects
 $(COV_DIR)/c/%.o: %.c
@@ -403,12 +413,14 @@ $(COV_DIR)/c/%.o: %.c
 	$(CC) -O2 -c -I$(<D) -Idv/model -o $@ $<
 
 cov_objects = $(patsubst %.c,$(COV_DIR)/c/%.o,$(1))
-COV_SOURCES := $(wildcard rtl/* dv/macros/* dv/bind/* dv/top/* dv/model/*.c dv/model/*.h)
+COV_SOURCES := $(wildcard rtl/* dv/macros/* dv/bind/*)
+COV_TOP_SOURCES := $(wildcard dv/model/*.c dv/model/*.h)
 
 # Build: name, top module, file list, C files, extra options. A build is
 # redone when a source, its testbench folder or the waivers change.
 define cov_build
-$(COV_DIR)/build/$(1)/Vtb: $(COV_DIR)/waivers.vlt dv/coverage_main.cpp $(call cov_objects,$(4)) $(COV_SOURCES) $(wildcard $(dir $(3))*)
+$(COV_DIR)/build/$(1)/Vtb: $(COV_DIR)/waivers.vlt dv/coverage_main.cpp $(call cov_objects,$(4)) $(COV_SOURCES) \
+  $(if $(filter tb_top,$(2)),$(COV_TOP_SOURCES)) $(wildcard $(dir $(3))*)
 	@mkdir -p $$(@D)
 	@echo "coverage build $(1)"
 	@verilator $(COV_BUILD_OPTIONS) $(5) --top-module $(2) --Mdir $$(@D)/obj -o $$(abspath $$@) \

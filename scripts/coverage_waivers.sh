@@ -4,10 +4,11 @@
 #
 # Each waiver line is FILE LINES REASON, where FILE may be a glob and LINES
 # is FIRST-LAST, or SYNTHESIS for every `ifndef SYNTHESIS part of the file.
+# Lines that start with cover waive cover points and are read by the summary.
 set -euo pipefail
 
 echo '`verilator_config'
-grep -vE '^[[:space:]]*(#|$)' "$1" | while read -r pattern lines reason; do
+grep -vE '^[[:space:]]*(#|$|cover[[:space:]])' "$1" | while read -r pattern lines reason; do
   if [ -z "$reason" ]; then
     echo "waiver without a reason: $pattern $lines" >&2
     exit 1
