@@ -6,3 +6,4 @@ mts_tb_upset_sites.sv
 mts_tb_if.sv
 mts_tb_pkg.sv
 tb_top.sv
+mts_tb_cover.sv

@@ -131,6 +131,26 @@ module tb_top;
   // Upset sites inside the core, in either variant
   bind mts_switch_core mts_tb_upset_sites u_upset_sites ();
 
+  // Cover points on the counter block's events
+  bind mts_csr_counters mts_tb_cover #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_cover (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .adm_evt_valid       (adm_evt_valid),
+      .adm_evt             (adm_evt),
+      .adm_evt_tc          (adm_evt_tc),
+      .evt_tx_link_down    (evt_tx_link_down),
+      .evt_tx_uncorrectable(evt_tx_uncorrectable),
+      .evt_tx_flush        (evt_tx_flush),
+      .evt_flush           (evt_flush),
+      .evt_ecc_single      (evt_ecc_single),
+      .evt_ecc_double      (evt_ecc_double),
+      .evt_tmr_clock       (evt_tmr_clock),
+      .evt_tmr_gcl         (evt_tmr_gcl),
+      .evt_tmr_gate        (evt_tmr_gate)
+  );
+
   `include "mts_tb_upsets.svh"
 
   // Environment
