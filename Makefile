@@ -366,11 +366,10 @@ $(foreach unit,$(UNITS),sim-build-$(unit)): sim-build-%: FORCE
 # because the builds take most of the time.
 COV_DIR := $(BUILD)/coverage
 COV_WAIVERS := dv/coverage_waivers.txt
-COV_JOBS ?= 4
-COV_BUILD_OPTIONS := --cc --exe --build --timing --coverage-line --coverage-user \
+COV_BUILD_OPTIONS := --cc --exe --timing --coverage-line --coverage-user \
   --x-initial unique --x-assign unique --prefix Vtb -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-TIMESCALEMOD -Wno-ENUMVALUE -j $(COV_JOBS) \
-  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+  -Wno-TIMESCALEMOD -Wno-ENUMVALUE
+COV_MAKE_OPTIONS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_ZLIB := $(abspath $(shell $(CC) -print-file-name=libz.so))
 COV_RUN_OPTIONS = +verilator+seed+$(SEED) +verilator+error+limit+1000
 COV_RANDOM_OPTIONS := +verilator+rand+reset+2
@@ -416,15 +415,32 @@ cov_objects = $(patsubst %.c,$(COV_DIR)/c/%.o,$(1))
 COV_SOURCES := $(wildcard rtl/* dv/macros/* dv/bind/*)
 COV_TOP_SOURCES := $(wildcard dv/model/*.c dv/model/*.h)
 
+# Verilator's runtime objects are the same for every build with these
+# options, so they are compiled once, in a build of an empty module, and
+# copied into each build before it starts.
+COV_RUNTIME := $(COV_DIR)/runtime
+
+$(COV_RUNTIME)/Vtb: dv/coverage_main.cpp
+	@mkdir -p $(@D)
+	@printf '%s\n' 'module coverage_runtime;' '  function automatic int probe();' '    return 0;' \
+	  '  endfunction' '  export "DPI-C" function probe;' '  initial #1 $$finish;' 'endmodule' \
+	  > $(@D)/coverage_runtime.sv
+	@{ verilator $(COV_BUILD_OPTIONS) --top-module coverage_runtime --Mdir $(@D)/obj -o $(abspath $@) \
+	    $(@D)/coverage_runtime.sv $(abspath dv/coverage_main.cpp) \
+	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb.mk $(COV_MAKE_OPTIONS); } > $(@D)/build.log 2>&1 \
+	  || { grep -E '%Error|error:' $(@D)/build.log | head -n 20; echo "FAIL coverage runtime build"; exit 1; }
+
 # Build: name, top module, file list, C files, extra options. A build is
 # redone when a source, its testbench folder or the waivers change.
 define cov_build
 $(COV_DIR)/build/$(1)/Vtb: $(COV_DIR)/waivers.vlt dv/coverage_main.cpp $(call cov_objects,$(4)) $(COV_SOURCES) \
-  $(if $(filter tb_top,$(2)),$(COV_TOP_SOURCES)) $(wildcard $(dir $(3))*)
-	@mkdir -p $$(@D)
+  $(if $(filter tb_top,$(2)),$(COV_TOP_SOURCES)) $(wildcard $(dir $(3))*) $(COV_RUNTIME)/Vtb
+	@mkdir -p $$(@D)/obj
 	@echo "coverage build $(1)"
-	@verilator $(COV_BUILD_OPTIONS) $(5) --top-module $(2) --Mdir $$(@D)/obj -o $$(abspath $$@) \
-	  $$< -F $(3) $$(abspath dv/coverage_main.cpp $(call cov_objects,$(4))) $(COV_ZLIB) > $$(@D)/build.log 2>&1 \
+	@{ verilator $(COV_BUILD_OPTIONS) $(5) --top-module $(2) --Mdir $$(@D)/obj -o $$(abspath $$@) \
+	    $$< -F $(3) $$(abspath dv/coverage_main.cpp $(call cov_objects,$(4))) $(COV_ZLIB) \
+	  && cp $(COV_RUNTIME)/obj/verilated*.o $$(@D)/obj/ \
+	  && $(MAKE) --no-print-directory -C $$(@D)/obj -f Vtb.mk $(COV_MAKE_OPTIONS); } > $$(@D)/build.log 2>&1 \
 	  || { grep -E '%Error|error:' $$(@D)/build.log | head -n 20; echo "FAIL coverage build $(1)"; exit 1; }
 	@touch $$@
 endef
