@@ -134,32 +134,117 @@ has seen the drop. The unit test sweeps the same reset across the handshake.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of rtl/ with Verilator. It builds every unit
-testbench and the top-level testbench (once for each set of ``-G`` parameters in
-dv/top/tests.list) with ``--coverage-line``, runs the same tests as ``make test`` with the same
-seed, each unit test once from zero and once from a random start, and merges the counts with
-``verilator_coverage``. The merged file, an annotated copy of every source and the summary by RTL
-file go to ``BUILD/coverage/``. A line or branch point counts once across every instance and
-parameter set of its module. Testbenches and the macro models are left out.
+``make coverage`` measures line and branch coverage of rtl/ and the cover points of the
+testbenches with Verilator. It builds every unit testbench, and the top-level testbench once for
+each set of ``-G`` parameters in dv/top/tests.list, so all bus-variant top-level tests share one
+build. It then runs the tests of ``make test`` with the same seed and with assertions on, each unit
+test once from zero and once from a random start, and merges the counts of the runs that passed
+with ``verilator_coverage``. The merged file, an annotated copy of every source and the summary go
+to ``BUILD/coverage/``. A line or branch point counts once across every instance and parameter set
+of its module. Testbenches and the macro models are left out.
 
-Failing tests still run and count, because the harness writes the counts on ``$fatal`` and on a
-time-out. Assertions are off in these runs, since Verilator 5.052 fails the handshake assertions
-that use ``$stable`` after ``|=>`` from the first cycles, where the simulator passes them. The
-testbenches hold no covergroups yet, so there are no cover points to report. Once they have some,
-Verilator counts them (``--coverage-user``) and the summary lists them.
+Every run writes its counts, also on ``$fatal`` and when it is cut at ``COV_TIMEOUT`` seconds, but
+the counts of a failed run are left out of the figures. The target fails when a build fails, when
+a run writes no counts, when a run fails and is not listed in dv/known_failures.txt, when lines or
+branches are under 90%, or when a cover point is never hit and is not waived. The summary is
+written in every case, so a failing target still shows all figures.
+
+Cover points
+~~~~~~~~~~~~
+
+dv/top/mts_tb_cover.sv holds the covergroups of the top-level tests. It is bound to the counter
+block (``mts_csr_counters``), whose inputs carry one event for every counted outcome, so the cover
+points see the same events as the counters that software reads. Verilator counts the bins
+(``--coverage-user``) and the summary lists each bin with its count, named by its covergroup path.
+Verilator's ``get_coverage()`` returns zero, so the figures are read from its output.
+
+==========================  =====================================================================
+Covergroup                  Bins
+==========================  =====================================================================
+``cg_admission_drop``       every admission drop reason (FCS, receive error, runt, oversize,
+                            buffer full, quota, no destination, FRER, flush) on every port
+``cg_egress_drop``          link-down discard, uncorrectable read and flush cut on every port
+``cg_admitted_class``       admitted frames of every traffic class
+``cg_ecc``                  single and double errors in each of the seven protected RAMs
+``cg_tmr``                  corrections of the PTP clock, the residence clock and the GCL store
+``cg_tmr_gate``             corrections of the gate engine of every port
+``cg_flush``                an automatic flush
+==========================  =====================================================================
+
+The test plan's other cover points are not carried by a covergroup yet: a class committed with its
+gate open and one refused by the fit rule within one frame time of the close, R-TAG insert, strip
+and keep at 64, mid-size and 2,000 bytes, the FRER outcomes, the PTP event messages on L2 and
+UDP/IPv4 in both variants, each reset alone, during traffic and on an idle port, a time set and an
+add with frames queued, and a config change pending, cancelled and swapped. They need monitors on
+the egress selection, the editor, the stream table, the clock and the gate engine.
 
 Waivers
 ~~~~~~~
 
-dv/coverage_waivers.txt lists the code left out of the count, each part with its reason. So far
-it holds one rule: every ```ifndef SYNTHESIS`` part of rtl/, which holds assertions, their helper
-registers and the testbench upset hooks.
+dv/coverage_waivers.txt lists the code left out of the count, each part with its reason, as
+``FILE LINES REASON``. Every ```ifndef SYNTHESIS`` part of rtl/ is left out, which holds
+assertions, their helper registers and the testbench upset hooks. A line ``cover PREFIX REASON``
+waives every cover point whose path starts with PREFIX. A waived point is still listed with its
+count.
+
+Simulator differences
+~~~~~~~~~~~~~~~~~~~~~
+
+Under Verilator 5.052 eight unit tests and two top-level tests failed where the simulator of
+``make test`` passed them. The causes were these.
+
+=====================  ======================================================================
+Tests                  Cause and fix
+=====================  ======================================================================
+xgmii_tx, xgmii_rx,    A local with an initializer inside a loop of an ``always`` or
+frer                   ``initial`` block is static, so the language runs its initializer once.
+                       Verilator does so and the other simulator ran it on every pass. The
+                       testbenches now declare these locals ``automatic``, as do cdc_fifo and
+                       gmii_loop, which were not affected.
+ram                    A Verilator defect. A part-select written from ``$urandom`` that runs
+                       past the top bit of the word leaves the bits above the top set, and the
+                       word then compares unequal to its own value. The testbench fills a
+                       wider word and cuts it to width.
+ingress                A Verilator defect. When one process makes two nonblocking writes to
+                       one variable in one time step, Verilator commits them in source order,
+                       not in the order they ran, so the receive driver's drop of ``rx_valid``
+                       after a word won over the raise for the next word. The drop now stands
+                       above the raise in the source.
+gmii_rx, egress        The random streams of the two simulators differ, and both tests held a
+                       hidden assumption that the other stream happened to meet. The GMII
+                       receive test judged an aborted frame by the backpressure of the moment
+                       its end was collected, and now by the backpressure it was sent under.
+                       The egress test assumed an idle port before two long frames near a
+                       close, and now waits for the backlog to reach its floor.
+tx_editor              The other random stream found a design fault, kept as a directed case
+                       and a known failure. On XGMII a stripped L2 PTP copy right after a copy
+                       with a bad buffer word commits one cycle after the wire time.
+=====================  ======================================================================
+
+The top-level tests top_upsets and top_flush also failed under Verilator, and the handshake
+assertions with ``$stable`` after ``|=>`` were reported to fail there in the first cycles. Neither
+has been run under Verilator since the fixes above, because the top-level build did not finish on
+the loaded machine, so their causes are not known yet. The ingress unit test, whose RTL carries
+three such assertions, passes under Verilator with assertions on.
+
+The minimal cases are in dv/tests/cases/: verilator_partselect_top.sv and verilator_nba_order.sv
+show the two Verilator defects, and static_initializer.sv the static initializer. Each prints
+``TEST PASSED`` in the simulator of ``make test`` and ``TEST FAILED`` under Verilator 5.052. To
+avoid both defects in a testbench, write random data into a word at least as wide as the
+part-selects, and never let one process write a variable twice with ``<=`` in one time step from
+two statements whose source order differs from the order in which they run.
+
+The Verilator runs also show that the testbenches are worth linting. slang reports each static
+initializer as ``-Wexplicit-static``.
 
 Results
 ~~~~~~~
 
-The figures below come from 84 of the 85 runs. The top-level test top_sizes was cut by the
-time-out before the harness wrote counts on a time-out.
+The last complete run of ``make coverage`` was made before the rules above, with assertions off
+and the counts of failing runs included. Its figures came from 84 of the 85 runs, because the
+top-level test top_sizes was cut by the time-out before the harness wrote counts on a time-out.
+A complete run under the present rules, with the cover points, has not been made yet, so no
+cover point count is given here.
 
 =====================  ===================  ===================
 RTL file               Lines                Branches
@@ -214,13 +299,26 @@ parameters (macro sizes, Hsiao columns, lane widths), which run only at elaborat
 next waiver candidates. What the tests really miss is in these units:
 
 - mts_xgmii_rx (69.6% of branches): a start on lane 4, a frame that ends in the same word as its
-  spill, and an abort while a spill is pending. The unit test stops at its watchdog under
-  Verilator, so only the payload top-level test reaches the unit there.
+  spill, and an abort while a spill is pending. The unit test then stopped at its watchdog under
+  Verilator (a static initializer, see above), so only the payload top-level test reached the
+  unit in that run.
 - mts_frer (79.2% of lines): the stream WRITE and RESET commands of the command pipeline.
 The other units below 90% (mts_cdc_fifo, mts_ingress_parser, mts_tx_editor and
 mts_egress_select) show their missed lines in ``BUILD/coverage/annotated/``, marked with ``%000000``.
 
-The unit tests egress, frer, gmii_rx, ingress, ram, tx_editor, xgmii_rx and xgmii_tx, and the
-top-level tests top_upsets and top_flush, fail under Verilator, and none of them is a known
-failure. Their counts are kept. The runs took 17 minutes on a shared eight-core machine with
-the builds already done, and the builds took up to 24 minutes more there.
+Run time
+~~~~~~~~
+
+Most of the time goes into the C++ compile of the Verilator models. The runtime library is now
+compiled once and copied into every build, which leaves two compile units for a small unit
+testbench instead of eight, and every compile runs under make's own job limit, so ``make -jN
+coverage`` never runs more than N compiles. All bus-variant top-level tests share one build and
+the payload-variant test a second one. The top-level build is the longest single step, with about
+170 C++ files. Under the load of the shared machine (a load average of 40 to 55 on eight cores)
+a unit build took 1.5 to 6 minutes and the top-level build did not finish within 20 minutes, so
+no cold wall time of ``make coverage`` has been measured under the present rules. The earlier run
+took 17 minutes for the runs and up to 24 minutes more for the builds.
+
+Continuous integration runs ``make coverage`` in the background on half of the cores from the
+start, beside ``make lint``, ``make elab``, ``make mutants`` and ``make formal`` on the other half,
+shows its log once they are done, and ends with ``make test``.
