@@ -190,8 +190,8 @@ count.
 Simulator differences
 ~~~~~~~~~~~~~~~~~~~~~
 
-Under Verilator 5.052 eight unit tests and two top-level tests failed where the simulator of
-``make test`` passed them. The causes were these.
+Under Verilator 5.052, with assertions off, eight unit tests and two top-level tests failed where
+the simulator of ``make test`` passed them. The causes were these.
 
 =====================  ======================================================================
 Tests                  Cause and fix
@@ -221,18 +221,26 @@ tx_editor              The other random stream found a design fault, kept as a d
                        with a bad buffer word commits one cycle after the wire time.
 =====================  ======================================================================
 
-The top-level tests top_upsets and top_flush also failed under Verilator, and the handshake
-assertions with ``$stable`` after ``|=>`` were reported to fail there in the first cycles. Neither
-has been run under Verilator since the fixes above, because the top-level build did not finish on
-the loaded machine, so their causes are not known yet. The ingress unit test, whose RTL carries
-three such assertions, passes under Verilator with assertions on.
+With assertions on, the unit tests admission, buffer, cell_mgr, gate_ctrl, gcl_store and lookup
+fail under Verilator from the first cycles after reset, always in a concurrent assertion inside a
+generate loop and never in the loop's first instance. This is a third Verilator defect. ``$stable``
+or ``$past`` of a signal declared inside a generate loop gives wrong results in every instance but
+the first, while ``$stable`` of the indexed signal outside the loop (``$stable(data[port])``)
+gives the right one. The workaround is to write these assertions on indexed signals declared
+outside the loop. It has not been applied to the RTL yet, so these six unit tests fail in
+``make coverage`` and pass in ``make test``.
 
-The minimal cases are in dv/tests/cases/: verilator_partselect_top.sv and verilator_nba_order.sv
-show the two Verilator defects, and static_initializer.sv the static initializer. Each prints
-``TEST PASSED`` in the simulator of ``make test`` and ``TEST FAILED`` under Verilator 5.052. To
-avoid both defects in a testbench, write random data into a word at least as wide as the
-part-selects, and never let one process write a variable twice with ``<=`` in one time step from
-two statements whose source order differs from the order in which they run.
+The top-level tests top_upsets and top_flush also failed under Verilator. They have not been run
+there since the fixes above, because the top-level build did not finish on the loaded machine,
+so their cause is not known yet.
+
+The minimal cases are in dv/tests/cases/: verilator_partselect_top.sv, verilator_nba_order.sv and
+verilator_generate_past.sv show the three Verilator defects, and static_initializer.sv the static
+initializer. Each prints ``TEST PASSED`` in the simulator of ``make test`` and ``TEST FAILED``
+under Verilator 5.052. To avoid the first two defects in a testbench, write random data into a
+word at least as wide as the part-selects, and never let one process write a variable twice with
+``<=`` in one time step from two statements whose source order differs from the order in which
+they run.
 
 The Verilator runs also show that the testbenches are worth linting. slang reports each static
 initializer as ``-Wexplicit-static``.
