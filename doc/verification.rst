@@ -226,9 +226,11 @@ fail under Verilator from the first cycles after reset, always in a concurrent a
 generate loop and never in the loop's first instance. This is a third Verilator defect. ``$stable``
 or ``$past`` of a signal declared inside a generate loop gives wrong results in every instance but
 the first, while ``$stable`` of the indexed signal outside the loop (``$stable(data[port])``)
-gives the right one. The workaround is to write these assertions on indexed signals declared
-outside the loop. It has not been applied to the RTL yet, so these six unit tests fail in
-``make coverage`` and pass in ``make test``.
+gives the right one. That form is no workaround where the signal is an element of an unpacked
+array (``$stable(rec[port])`` in mts_admission stops Verilator with an internal error), so these
+assertions need the previous value held in a register of their own. No workaround has been
+applied to the RTL yet, so these six unit tests fail in ``make coverage`` and pass in
+``make test``.
 
 The top-level tests top_upsets and top_flush also failed under Verilator. They have not been run
 there since the fixes above, because the top-level build did not finish on the loaded machine,
