@@ -230,7 +230,9 @@ gives the right one. That form is no workaround where the signal is an element o
 array (``$stable(rec[port])`` in mts_admission stops Verilator with an internal error), so these
 assertions need the previous value held in a register of their own. No workaround has been
 applied to the RTL yet, so these six unit tests fail in ``make coverage`` and pass in
-``make test``.
+``make test``. The payload-variant smoke test fails under Verilator for the same reason (404
+reports from the read and write checks of mts_buffer), although its own checks pass and the
+cover points counted its admitted frames.
 
 The top-level tests top_upsets and top_flush also failed under Verilator. They have not been run
 there since the fixes above, because the top-level build did not finish on the loaded machine,
