@@ -9,3 +9,4 @@ mts_tb_known.sv
 mts_tb_if.sv
 mts_tb_pkg.sv
 tb_top.sv
+mts_tb_cover.sv
