@@ -448,16 +448,17 @@ module mts_admission
       !admit_hold && !out_valid;
 
 `ifndef SYNTHESIS
-  // Handshakes
+  // Handshakes. The past records are kept at module level, because the simulator used for
+  // coverage takes the past of a signal declared in a generate loop from its first instance.
+  frame_rec_t rec_past[NUM_PORTS];
+
+  always_ff @(posedge clk) rec_past <= rec;
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_rec_check
-    frame_rec_t port_rec;
-    assign port_rec = rec[port];
     assert property (@(posedge clk) disable iff (!rst_n)
-        rec_valid[port] && !rec_ready[port] |=> rec_valid[port] && $stable(
-        port_rec
-    ));
+        rec_valid[port] && !rec_ready[port] |=> rec_valid[port] && rec[port] === rec_past[port]);
     assert property (@(posedge clk) disable iff (!rst_n)
-        rec_valid[port] |-> port_rec.port == PortW'(port));
+        rec_valid[port] |-> rec[port].port == PortW'(port));
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || flush_active)

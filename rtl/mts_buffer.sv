@@ -235,29 +235,15 @@ module mts_buffer
 `ifndef SYNTHESIS
   // Requests held until acknowledged, payload stable
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_check
-    logic write_req;
-    logic write_ack;
-    logic [BUF_ADDR_W+BUF_W-1:0] write_payload;
-    logic read_req;
-    logic read_ack;
-    logic [BUF_ADDR_W-1:0] read_payload;
-
-    assign write_req = bw_req[port];
-    assign write_ack = bw_ack[port];
-    assign write_payload = {bw_addr[port], bw_data[port]};
-    assign read_req = br_req[port];
-    assign read_ack = br_ack[port];
-    assign read_payload = br_addr[port];
-
     assert property (@(posedge clk) disable iff (!rst_n)
-                     write_req && !write_ack |=> write_req && $stable(
-        write_payload
+                     bw_req[port] && !bw_ack[port] |=> bw_req[port] && $stable(
+        {bw_addr[port], bw_data[port]}
     ))
     else $error("buffer write request of port %0d dropped or changed before its slot", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     read_req && !read_ack |=> read_req && $stable(
-        read_payload
+                     br_req[port] && !br_ack[port] |=> br_req[port] && $stable(
+        br_addr[port]
     ))
     else $error("buffer read request of port %0d dropped or changed before its slot", port);
   end

@@ -471,52 +471,26 @@ module mts_cell_mgr
   else $error("admit with a reference count of %0d", admit_refcnt);
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port_check
-    logic request;
-    logic acked;
-    logic first;
-    logic read_request;
-    logic read_acked;
-    logic [CellW-1:0] read_head;
-    logic link_request;
-    logic link_acked;
-    logic [CellW-1:0] link_cell;
-    logic release_valid;
-    logic release_taken;
-    logic [CellW-1:0] release_cell;
-
-    assign request = alloc_req[port];
-    assign acked = alloc_ack[port];
-    assign first = alloc_first[port];
-    assign read_request = fi_req[port];
-    assign read_acked = fi_ack[port];
-    assign read_head = fi_head[port];
-    assign link_request = lk_req[port];
-    assign link_acked = lk_ack[port];
-    assign link_cell = lk_cell[port];
-    assign release_valid = rel_valid[port];
-    assign release_taken = rel_ready[port];
-    assign release_cell = rel_head[port];
-
-    assert property (@(posedge clk) disable iff (!rst_n) request && !acked |=> request && $stable(
-        first
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_req[port] && !alloc_ack[port] |=> alloc_req[port] && $stable(
+        alloc_first[port]
     ))
-    else $error("allocation request of port %0d dropped before its answer", port);
+    else $error("allocation alloc_req[port] of port %0d dropped before its answer", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     read_request && !read_acked |=> read_request && $stable(
-        read_head
+                     fi_req[port] && !fi_ack[port] |=> fi_req[port] && $stable(
+        fi_head[port]
     ))
     else $error("frame info read of port %0d dropped before its answer", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     link_request && !link_acked |=> link_request && $stable(
-        link_cell
+                     lk_req[port] && !lk_ack[port] |=> lk_req[port] && $stable(
+        lk_cell[port]
     ))
     else $error("link read of port %0d dropped before its answer", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     release_valid && !release_taken |=> release_valid && $stable(
-        release_cell
+                     rel_valid[port] && !rel_ready[port] |=> rel_valid[port] && $stable(
+        rel_head[port]
     ))
     else $error("release of port %0d dropped before it was taken", port);
   end

@@ -374,10 +374,6 @@ module mts_gate_ctrl
   assign entry_key = {out.pending, out.show, out.entry_end};
 
   for (genvar c = 0; c < NumTc; c++) begin : gen_close_check
-    logic [TimeNsW-1:0] close;
-
-    assign close = close_ns[c];
-
     assert property (@(posedge clk) disable iff (!rst_n) $stable(
         entry_key
     ) && $past(
@@ -390,8 +386,8 @@ module mts_gate_ctrl
         $stable(enable)
     ) && out.oper_valid && $past(
         out.oper_valid, 3
-    ) |-> close >= $past(
-        close
+    ) |-> close_ns[c] >= $past(
+        close_ns[c]
     ));
   end
 `endif

@@ -533,13 +533,9 @@ module mts_gcl_store
       cmd
   ));
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_check
-    logic [GclIdxW:0] fetch_payload;
-
-    assign fetch_payload = {fetch_bank[p], fetch_index[p]};
-
     assert property (@(posedge clk) disable iff (!rst_n)
         fetch_req[p] && !fetch_grant[p] |=> fetch_req[p] && $stable(
-        fetch_payload
+        {fetch_bank[p], fetch_index[p]}
     ));
   end
   assert property (@(posedge clk) disable iff (!rst_n) inj_valid && !inj_done |=> inj_valid);

@@ -640,16 +640,18 @@ module mts_lookup
   logic [NUM_PORTS-1:0] ready_vec;
   always_comb for (int port = 0; port < int'(NUM_PORTS); port++) ready_vec[port] = req_ready[port];
 
+  // Past requests at module level, because the simulator used for coverage takes the past of a
+  // signal declared in a generate loop from its first instance
+  lookup_req_t req_past[NUM_PORTS];
+
+  always_ff @(posedge clk) req_past <= req;
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_req_check
-    lookup_req_t port_req;
-    assign port_req = req[port];
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[port] && !req_ready[port] |=> req_valid[port] && $stable(
-        port_req
-    ));
+        req_valid[port] && !req_ready[port] |=> req_valid[port] && req[port] === req_past[port]);
     assert property (@(posedge clk) disable iff (!rst_n) req_ready[port] |-> req_valid[port]);
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[port] |-> port_req.port == PortW'(port));
+        req_valid[port] |-> req[port].port == PortW'(port));
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ready_vec));

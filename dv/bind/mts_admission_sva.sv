@@ -188,7 +188,7 @@ module mts_admission_sva
   )) : !admitted && enqueued == '0 && evt.copies == '0 && freed == tag.has_cells))
   else
     $error(
-        "outcome of the record of head %0d: drop %s", $sampled(tag.head), $sampled(evt.drop.name())
+        "outcome of the record of head %0d: drop %s", $sampled(tag.head), evt.drop.name()
     );
 
   // No event without a record, and none owed once the unit says it is idle (the last event

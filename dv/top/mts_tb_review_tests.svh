@@ -840,16 +840,18 @@ task automatic upsets_held_frames();
   int flips[MacroRams];
   logic [31:0] start_count[MacroRams];
   logic [31:0] value;
+  // Ports 5 and 6 of the bus variant, ports 2 and 3 of the payload variant
+  int held = NumPorts > 4 ? 5 : 2;
   for (int which = 0; which < MacroRams; which++)
     apb_driver.read(RegEccCorrected + RegEccStride * 16'(which), start_count[which]);
-  hold_ports(8'b0110_0000, 150_000);
+  hold_ports((1 << held) | (1 << (held + 1)), 150_000);
   mts_tb_probe_pkg::writes.delete();
   mts_tb_probe_pkg::logging = 1;
   fork
     for (int i = 0; i < HeldFrames / 2; i++)
-    send(0, make_frame(station(5), 64 + 97 * i, i % 3, 1, 8'(i)));
+    send(0, make_frame(station(held), 64 + 97 * i, i % 3, 1, 8'(i)));
     for (int i = 0; i < HeldFrames / 2; i++)
-    send(1, make_frame(station(6), 2000 - 301 * i, 7 - i % 2, 1, 8'(32 + i)));
+    send(1, make_frame(station(held + 1), 2000 - 301 * i, 7 - i % 2, 1, 8'(32 + i)));
   join
   #(2us);
   mts_tb_probe_pkg::logging = 0;
