@@ -234,17 +234,26 @@ module mts_buffer
 
 `ifndef SYNTHESIS
   // Requests held until acknowledged, payload stable
+  // Past values are kept at module level, because the simulator used for coverage takes the
+  // past of a signal in a generate loop from its first instance.
+  logic [BUF_ADDR_W-1:0] bw_addr_past[NUM_PORTS];
+  logic [     BUF_W-1:0] bw_data_past[NUM_PORTS];
+  logic [BUF_ADDR_W-1:0] br_addr_past[NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    bw_addr_past <= bw_addr;
+    bw_data_past <= bw_data;
+    br_addr_past <= br_addr;
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_check
     assert property (@(posedge clk) disable iff (!rst_n)
-                     bw_req[port] && !bw_ack[port] |=> bw_req[port] && $stable(
-        {bw_addr[port], bw_data[port]}
-    ))
+                     bw_req[port] && !bw_ack[port] |=> bw_req[port] && bw_addr[port] === bw_addr_past[port] &&
+                     bw_data[port] === bw_data_past[port])
     else $error("buffer write request of port %0d dropped or changed before its slot", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     br_req[port] && !br_ack[port] |=> br_req[port] && $stable(
-        br_addr[port]
-    ))
+                     br_req[port] && !br_ack[port] |=> br_req[port] && br_addr[port] === br_addr_past[port])
     else $error("buffer read request of port %0d dropped or changed before its slot", port);
   end
 

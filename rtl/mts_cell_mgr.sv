@@ -470,28 +470,34 @@ module mts_cell_mgr
                    admit_fire |-> admit_refcnt != '0 && admit_refcnt < 4'd8)
   else $error("admit with a reference count of %0d", admit_refcnt);
 
+  // Past values are kept at module level, because the simulator used for coverage takes the
+  // past of a signal in a generate loop from its first instance.
+  logic             alloc_first_past[NUM_PORTS];
+  logic [CellW-1:0] fi_head_past    [NUM_PORTS];
+  logic [CellW-1:0] lk_cell_past    [NUM_PORTS];
+  logic [CellW-1:0] rel_head_past   [NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    alloc_first_past <= alloc_first;
+    fi_head_past <= fi_head;
+    lk_cell_past <= lk_cell;
+    rel_head_past <= rel_head;
+  end
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port_check
-    assert property (@(posedge clk) disable iff (!rst_n) alloc_req[port] && !alloc_ack[port] |=> alloc_req[port] && $stable(
-        alloc_first[port]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_req[port] && !alloc_ack[port] |=> alloc_req[port] && alloc_first[port] === alloc_first_past[port])
     else $error("allocation alloc_req[port] of port %0d dropped before its answer", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     fi_req[port] && !fi_ack[port] |=> fi_req[port] && $stable(
-        fi_head[port]
-    ))
+                     fi_req[port] && !fi_ack[port] |=> fi_req[port] && fi_head[port] === fi_head_past[port])
     else $error("frame info read of port %0d dropped before its answer", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     lk_req[port] && !lk_ack[port] |=> lk_req[port] && $stable(
-        lk_cell[port]
-    ))
+                     lk_req[port] && !lk_ack[port] |=> lk_req[port] && lk_cell[port] === lk_cell_past[port])
     else $error("link read of port %0d dropped before its answer", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rel_valid[port] && !rel_ready[port] |=> rel_valid[port] && $stable(
-        rel_head[port]
-    ))
+                     rel_valid[port] && !rel_ready[port] |=> rel_valid[port] && rel_head[port] === rel_head_past[port])
     else $error("release of port %0d dropped before it was taken", port);
   end
 

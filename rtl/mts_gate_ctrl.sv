@@ -373,6 +373,12 @@ module mts_gate_ctrl
 
   assign entry_key = {out.pending, out.show, out.entry_end};
 
+  // Past values are kept at module level, because the simulator used for coverage takes the
+  // past of a signal in a generate loop from its first instance.
+  logic [TimeNsW-1:0] close_past[NumTc];
+
+  always_ff @(posedge clk) close_past <= close_ns;
+
   for (genvar c = 0; c < NumTc; c++) begin : gen_close_check
     assert property (@(posedge clk) disable iff (!rst_n) $stable(
         entry_key
@@ -386,9 +392,7 @@ module mts_gate_ctrl
         $stable(enable)
     ) && out.oper_valid && $past(
         out.oper_valid, 3
-    ) |-> close_ns[c] >= $past(
-        close_ns[c]
-    ));
+    ) |-> close_ns[c] >= close_past[c]);
   end
 `endif
 

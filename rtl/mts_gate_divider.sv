@@ -262,13 +262,21 @@ module mts_gate_divider
 
 `ifndef SYNTHESIS
   // A port holds its request and operands until granted
+  // Past values are kept at module level, because the simulator used for coverage takes the
+  // past of a signal in a generate loop from its first instance.
+  logic               use_now_past[NUM_PORTS];
+  logic [TimeNsW-1:0] b_past      [NUM_PORTS];
+  logic [       31:0] d_past      [NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    use_now_past <= use_now;
+    b_past <= b;
+    d_past <= d;
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_check
-    logic [TimeNsW+32:0] payload;
-
-    assign payload = {use_now[p], b[p], d[p]};
-
     assert property (@(posedge clk) disable iff (!rst_n) req[p] && !grant[p] |=> req[p]);
-    assert property (@(posedge clk) disable iff (!rst_n) req[p] && !grant[p] |=> $stable(payload));
+    assert property (@(posedge clk) disable iff (!rst_n) req[p] && !grant[p] |=> use_now[p] === use_now_past[p] && b[p] === b_past[p] && d[p] === d_past[p]);
     assert property (@(posedge clk) disable iff (!rst_n)
         grant[p] |-> d[p] >= 32'(mts_gcl_pkg::MinIntervalNs));
   end

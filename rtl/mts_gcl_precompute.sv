@@ -440,15 +440,19 @@ module mts_gcl_precompute
 
 `ifndef SYNTHESIS
   // Job requests are held until taken
+  // Past values are kept at module level, because the simulator used for coverage takes the
+  // past of a signal in a generate loop from its first instance.
+  logic [GclLenW-1:0] pc_length_past[NUM_PORTS];
+  logic [       31:0] pc_cycle_past [NUM_PORTS];
+
+  always_ff @(posedge clk) begin
+    pc_length_past <= pc_length;
+    pc_cycle_past  <= pc_cycle;
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_check
-    logic [GclLenW+31:0] pc_payload;
-
-    assign pc_payload = {pc_length[p], pc_cycle[p]};
-
     assert property (@(posedge clk) disable iff (!rst_n)
-        pc_valid[p] && !pc_ready[p] |=> pc_valid[p] && $stable(
-        pc_payload
-    ));
+        pc_valid[p] && !pc_ready[p] |=> pc_valid[p] && pc_length[p] === pc_length_past[p] && pc_cycle[p] === pc_cycle_past[p]);
     assert property (@(posedge clk) disable iff (!rst_n)
         cb_valid[p] && !cb_ready[p] |=> cb_valid[p]);
     assert property (@(posedge clk) disable iff (!rst_n) pc_valid[p] |-> pc_length[p] != '0);
