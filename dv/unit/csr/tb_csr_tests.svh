@@ -936,6 +936,8 @@ task automatic test_ts_fifo();
           ts_push_req[11] <= 1'b0;
         end
       join
+      // The FIFO model takes the push on the same rising edge, so it is read after that edge
+      @(negedge clk);
       expected_size = full ? 4 : 1;
       check(data === (full ? items[0].res[47:16] : 32'h0), $sformatf(
             "read of a %s FIFO with a push %0d cycles after its start returned %08x",
