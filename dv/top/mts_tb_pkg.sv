@@ -579,6 +579,9 @@ package mts_tb_pkg;
       int preamble = 0;
       int idle_bytes = 0;
       bit seen_end = 0;
+      // The line is judged from its first idle, because a simulator without unknown values shows
+      // zeros before the transmit reset has reached the MAC
+      bit line_up = 0;
       forever begin
         @(posedge vif.clk);
         for (int lane = 0; lane < 8; lane++) begin
@@ -600,8 +603,10 @@ package mts_tb_pkg;
               frame = new();
               frame.port = port;
               frame.sfd_time = $realtime;
-            end else if (control && value == 8'h07) idle_bytes++;
-            else begin
+            end else if (control && value == 8'h07) begin
+              idle_bytes++;
+              line_up = 1;
+            end else if (line_up) begin
               $error("port %0d transmit: %02x (control %0d) between frames", port, value, control);
               errors++;
             end
