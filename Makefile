@@ -503,4 +503,8 @@ $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(2)/Vtb
 endef
 $(foreach unit,$(UNITS),$(eval $(call cov_run,$(unit),unit-$(unit))))
 $(foreach unit,$(UNITS),$(eval $(call cov_run,$(unit).random,unit-$(unit),$(COV_RANDOM_OPTIONS))))
-$(foreach test,$(TOP_TESTS),$(eval $(call cov_run,$(test),$(call top_build,$(test)),$(filter-out -G%,$(call top_args,$(test))))))
+# The size sweeps repeat the same states for every length, so their coverage
+# runs take every fourth length. make test runs the whole sweep.
+COV_SHORT.top_sizes := +size_stride=32
+COV_SHORT.top_payload_sizes := +size_stride=16
+$(foreach test,$(TOP_TESTS),$(eval $(call cov_run,$(test),$(call top_build,$(test)),$(filter-out -G%,$(call top_args,$(test))) $(COV_SHORT.$(test)))))

@@ -29,11 +29,14 @@ endtask
 
 // Every size from 64 to 2,000 bytes, port p to port p+1, so no egress is oversubscribed
 task automatic test_sizes();
+  // +size_stride, a multiple of the port count, thins the sweep for the coverage run
+  int stride = NumPorts;
+  void'($value$plusargs("size_stride=%d", stride));
   learn_stations();
   for (int port = 0; port < NumPorts; port++) begin
     automatic int ingress = port;
     fork
-      for (int length = 64 + ingress; length <= 2000; length += NumPorts)
+      for (int length = 64 + ingress; length <= 2000; length += stride)
       send(ingress, make_frame(station((ingress + 1) % NumPorts), length, 0, 0, 8'(length)));
     join_none
   end
