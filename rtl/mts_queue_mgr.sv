@@ -116,21 +116,11 @@ module mts_queue_mgr
   assign enq_fire  = enq_valid && enq_ready;
   assign enq_queue = queue_of(enq_port, enq_tc);
 
-  // Room is found for every queue at once, so the class of the request selects one bit per port
-  // and the compare stays off the path from the admission pipeline.
-  logic [NumQueues-1:0] room;
-
-  always_comb begin
-    for (int queue = 0; queue < int'(NumQueues); queue++) begin
-      room[queue] = level[queue] < limit_of(cfg_queue_limit[queue/NumTc][queue%NumTc]);
-    end
-  end
-
   always_comb begin
     grant = '0;
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
       grant[port] = resv_valid && accepting && resv_mask[port] &&
-          room[queue_of(PortW'(port), resv_tc)];
+          level[queue_of(PortW'(port), resv_tc)] < limit_of(cfg_queue_limit[port][resv_tc]);
     end
   end
 
