@@ -46,32 +46,92 @@ Results
 All slacks are in ps, as WNS/TNS. The cell count is taken after layout, so it includes clock tree,
 repair and hold buffers but no fill or tap cells. The area counts standard cells and macros. The run
 time is wall time in seconds for synthesis and layout, then for the equivalence proof, and was
-measured while other jobs kept the machine fully loaded.
+measured while other jobs kept the machine loaded.
 
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  ============
-Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)    Target
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  ============
-``mts_buffer``        3,658   27,492      496 / 0   63 / 0   651 / 0   17 / 0   0    all     proved       192 + 12    ``make pnr``
-``mts_cell_mgr``      9,447   9,888       98 / 0    67 / 0   434 / 0   21 / 0   0    all     proved       211 + 19    ``make pnr``
-``mts_queue_mgr``     18,840  5,953       403 / 0   57 / 0   941 / 0   18 / 0   0    all     proved       757 + 29    ``make pnr``
-``mts_egress``        13,030  1,846       473 / 0   28 / 0   911 / 0   22 / 0   0    all     proved       440 + 13    ``make pnr``
-``mts_ptp_clock``     95,572  12,675      140 / 0   49 / 0   442 / 0   18 / 0   0    all     proved       981 + 255   ``make pnr``
-``mts_frer``          52,858  8,270       602 / 0   52 / 0   693 / 0   17 / 0   0    all     proved       1583 + 66   ``make pnr``
-``mts_lookup``        48,961  9,719       304 / 0   58 / 0   536 / 0   21 / 0   0    all     proved       830 + 184   ``make pnr``
-``mts_gate_ctrl``     49,321  7,111       164 / 0   43 / 0   508 / 0   18 / 0   0    all     proved       897 + 73    ``make pnr``
-``mts_ingress``       7,361   1,065       643 / 0   21 / 0   698 / 0   27 / 0   0    all     proved       393 + 12    ``make pnr``
-``mts_csr``           61,362  9,236       240 / 0   51 / 0   508 / 0   32 / 0   0    all     proved       1596 + 101  ``make pnr``
-``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26    ``make pnr``
-``mts_port``          20,506  3,004       589 / 0   50 / 0   947 / 0   28 / 0   0    all     open         870 + open  ``make pnr``
-``mts_gcl_store``     38,388  38,738      176 / 0   61 / 0   496 / 0   15 / 0   0    all     proved       1526 + 24   ``make pnr``
-``mts_gate_divider``  3,961   483         127 / 0   32 / 0   460 / 0   40 / 0   0    all     proved       619 + 20    ``make pnr``
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  ============
+Bus variant
+~~~~~~~~~~~
 
-The rows come from several runs of ``make pnr``, each on the RTL of its time, so a unit that has
-changed since needs its row measured again. The first runs proved the buffer, cell manager, PTP
-clock, lookup, gate control, ingress, queue manager, admission and divider from any power-up state.
-The check has named the reset since, because the FRER unit's proof found no relation between the
-registers without it.
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
+Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)     Target
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
+``mts_buffer``        3,658   27,492      496 / 0   63 / 0   651 / 0   17 / 0   0    all     proved       192 + 12     ``make pnr``
+``mts_cell_mgr``      -       -           -         -        -         -        -    -       -            -            ``make pnr``
+``mts_queue_mgr``     18,840  5,953       403 / 0   57 / 0   941 / 0   18 / 0   0    all     proved       757 + 29     ``make pnr``
+``mts_egress``        13,030  1,846       473 / 0   28 / 0   911 / 0   22 / 0   0    all     proved       440 + 13     ``make pnr``
+``mts_ptp_clock``     95,572  12,675      140 / 0   49 / 0   442 / 0   18 / 0   0    all     proved       4839 + 153   ``make pnr``
+``mts_frer``          52,858  8,270       602 / 0   52 / 0   693 / 0   17 / 0   0    all     proved       1583 + 66    ``make pnr``
+``mts_lookup``        48,961  9,719       304 / 0   58 / 0   536 / 0   21 / 0   0    all     proved       830 + 184    ``make pnr``
+``mts_gate_ctrl``     50,480  7,299       132 / 0   45 / 0   581 / 0   18 / 0   0    all     proved       570 + 16     ``make pnr``
+``mts_ingress``       7,361   1,065       643 / 0   21 / 0   698 / 0   27 / 0   0    all     proved       393 + 12     ``make pnr``
+``mts_csr``           61,731  9,342       245 / 0   43 / 0   500 / 0   25 / 0   0    all     proved       700 + 26     ``make pnr``
+``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26     ``make pnr``
+``mts_port``          20,030  2,988       606 / 0   52 / 0   960 / 0   29 / 0   0    all     half         2261 + 3236  ``make pnr``
+``mts_gcl_store``     38,388  38,738      176 / 0   61 / 0   496 / 0   15 / 0   0    all     proved       1526 + 24    ``make pnr``
+``mts_gate_divider``  3,961   483         127 / 0   32 / 0   460 / 0   40 / 0   0    all     proved       619 + 20     ``make pnr``
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
+
+The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
+``mts_gate_ctrl`` and ``mts_csr`` are from the present RTL. The rows of ``mts_ptp_clock`` and
+``mts_port`` are from the RTL before the receive queue, RAM wrapper and transmit editor were made
+into shared modules and split, which changed no output bit, but the port side's row has not been
+measured on the split editor. The other rows are older still: ``mts_gcl_store`` predates the split
+of its open-run precompute and the fetch registers, ``mts_frer`` predates the split of its recovery
+stages, and the rest predate only the RAM wrapper refactoring and checks that synthesis does not
+see.
+
+The cell manager has no row. Since its release path became a pipeline, its count RAM is eight
+128x64 register files, and the router leaves 1,428 DRC violations at the usual 45% utilization. The
+payload variant's cell manager left 918 violations at 45% and 632 at 30%. The layout of the old
+design met every criterion.
+
+Payload variant
+~~~~~~~~~~~~~~~
+
+The units whose parameters differ run at the payload sizes of ``pnr/units.mk``: four ports, four
+64-bit buffer lanes of 4,096 words, cells of four words, 64 descriptors per queue and the XGMII byte
+time.
+
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
+Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)   Target
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
+``mts_buffer``        11,887  55,502      232 / 0   67 / 0   582 / 0   8 / 0    0    all     proved       530 + 4    ``make pnr``
+``mts_queue_mgr``     10,153  4,774       459 / 0   58 / 0   908 / 0   10 / 0   0    all     proved       1266 + 10  ``make pnr``
+``mts_egress``        16,496  2,336       448 / 0   31 / 0   907 / 0   18 / 0   0    all     proved       290 + 11   ``make pnr``
+``mts_lookup``        47,106  9,632       382 / 0   57 / 0   565 / 0   18 / 0   0    all     proved       933 + 19   ``make pnr``
+``mts_ingress``       12,418  1,754       642 / 0   32 / 0   697 / 0   26 / 0   0    all     proved       733 + 27   ``make pnr``
+``mts_admission``     9,452   1,324       473 / 0   23 / 0   621 / 0   24 / 0   0    all     proved       1208 + 19  ``make pnr``
+``mts_gate_divider``  3,225   465         732 / 0   36 / 0   1041 / 0  38 / 0   0    all     proved       189 + 5    ``make pnr``
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
+
+The egress and divider rows are from the present RTL, the others from the RTL before the RAM
+wrapper refactoring. The payload variant's cell manager, port side, PTP clock, register block and
+gate list store are not laid out yet.
+
+Port side equivalence
+~~~~~~~~~~~~~~~~~~~~~
+
+The port side holds a receive half and a transmit half, each with its own clock and CDC FIFO, and
+they share no register. The proof of the whole routed netlist found no answer within its budget, so
+``pnr/units.mk`` has it proved one half at a time, with the other half's port reset held asserted.
+The receive half was proved in about two minutes. The transmit half, which holds the editor's
+correction adder and FCS path, ended without an answer after 3,165 s of its 3,600 s budget, and a
+register-by-register proof of it failed because the layout had cloned registers.
+
+TMR copies after layout
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` counts the register copies of every TMR copy module again in the routed netlists of
+``mts_gate_ctrl`` and ``mts_ptp_clock``, by the instance path of each copy, because the flow could
+merge what synthesis kept apart.
+
+=================  ====================================  ==========================================
+Unit               Copies                                Registers per copy, routed netlist
+=================  ====================================  ==========================================
+``mts_gate_ctrl``  3 gate engine copies                  2,472 in each
+``mts_ptp_clock``  6 time copies (PTP and residence)     101 in each
+=================  ====================================  ==========================================
+
+No upset test has been run on a routed netlist yet.
 
 Full-size synthesis
 -------------------
@@ -82,63 +142,39 @@ The run then counts the registers of every TMR copy module in the netlist and fa
 group is three copies of equal size. Slacks are in ps, as WNS/TNS, and the cell count is that of
 the synthesized netlist.
 
-=======================  =======  ==========  ==================  ========================  ======================================
-Top                      Cells    Area (um2)  Setup (WNS / TNS)   TMR copy check            Target
-=======================  =======  ==========  ==================  ========================  ======================================
-``mts_switch_bus``       898,035  215,561     -285.3 / -950,817   passed, 24 engine copies  ``make synth TOP=mts_switch_bus``
-``mts_switch_payload``   574,935  174,867     -43.2 / -250.4      passed, 12 engine copies  ``make synth TOP=mts_switch_payload``
-=======================  =======  ==========  ==================  ========================  ======================================
+SYNTH_TABLE
 
-Neither top meets the 1,876 ps period yet, and the rows come from different states of the RTL.
+Results move by tens of ps with small RTL changes elsewhere in the design. Finding the queue room of
+every queue at once, which took the compare off the bus top's worst path, gave -52.1 ps (bus) and
+-15.3 ps (payload) on new worst paths in the gate list precompute and the egress backlog, so it was
+taken back.
 
-The bus row was measured while each gate engine copy still loaded its fetch register under an
-enable. Synthesis buffered that enable so poorly that its fan-out to every bit of three copies set
-the worst path, from the GCL store's read tag register to ``fetch_word`` of the engine copies. The
-register now loads in every cycle, and the bus top has not been synthesized since. The bus run
-before it, on RTL that still had the engine's old sequential time add, gave -43.2 / -3,254 on
-905,983 cells, and its only failing paths were that add and the GCL store's correction check.
-Both are reworked since.
-
-The payload row is the RTL with the unconditional fetch register. Its worst path runs from one
-port's gate engine state through its search request, the store's round-robin fetch arbiter and
-another port's grant into that engine's next state (-43.2). The engine's search candidate has
-been registered since, so the request now leaves straight from the state, but that change has
-not been through full-size synthesis. The other failing path of the run is in the ingress
-(receive FIFO pointer to ``word_buffer``, -3.9).
-
-Gate-level run
---------------
+Gate-level runs
+---------------
 
 ``make gatesim`` takes the routed netlist of the cell manager and runs the unit's own testbench on
 it, with the ASAP7 cell models and timing checks off. A thin wrapper (``dv/gate/mts_cell_mgr.sv``)
-gives the netlist the RTL's port list, and every register starts unknown. The run passes when the
-test passes and every control output (handshakes, counters, events and ``init_done``) is known at
-every clock edge after each reset is released.
+gives the netlist the RTL's port list. It also runs the synthesized netlist of each full top, from
+``make synth``, in the top-level testbench (``dv/gate/top.f``) with the C model and the tshark
+check. Every register starts unknown. A run passes when its test passes and every control output
+is known at every clock edge after each reset is released: handshakes, counters, events and
+``init_done`` of the cell manager, and ``pready``, ``pslverr``, ``irq``, ``gate_state`` and the
+MAC transmit enables or control lanes of the tops.
 
-=================  ====================================  ======  =================  ========  =================
-Netlist            Test                                  Result  Cycles checked     Time (s)  Target
-=================  ====================================  ======  =================  ========  =================
-``mts_cell_mgr``   ``tb_cell_mgr``, seed 1, two resets   passed  91,978             7         ``make gatesim``
-=================  ====================================  ======  =================  ========  =================
+GATE_TABLE
 
-The test admits 1,572 frames, denies 1,592 allocations for quota or a full buffer and runs three
-flushes, and its second reset comes in the middle of traffic.
+The cell manager row is from its design before the release pipeline, and its routed netlist has not
+been run since. The gate-level runs are zero delay, so they show reset and function, not timing.
 
 Misses and limits
 -----------------
 
-One unit misses a criterion:
-
-- ``mts_port``: its layout meets every figure, but the equivalence proof of its routed netlist,
-  which has two clock domains and the receive and transmit FIFOs between them, had found no answer
-  after 2,340 s of its 3,600 s budget. The row stays open until a run of ``make pnr`` ends with a
-  proof.
-
-Every other unit meets all four criteria. What the table does not cover:
-
+- The bus top misses the 533 MHz clock at full size (above). The payload top meets it.
+- The cell manager's layout does not close since its count RAM became eight register files.
+- The transmit half of the port side has no equivalence proof.
+- The payload variant's cell manager, port side, PTP clock, register block and gate list store are
+  not laid out, and several bus rows predate the present RTL (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
-- The payload variant's units (four 64-bit buffer lanes, XGMII ports) are not laid out.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
-- The gate-level run is zero delay and covers one unit, so it shows reset and function, not
-  timing.
+- No upset test has run on a routed netlist.

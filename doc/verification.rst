@@ -356,22 +356,24 @@ tx_editor              The other random stream found a design fault, kept as a d
                        with a bad buffer word commits one cycle after the wire time.
 =====================  ======================================================================
 
-With assertions on, the unit tests admission, buffer, cell_mgr, gate_ctrl, gcl_store and lookup
-fail under Verilator from the first cycles after reset, always in a concurrent assertion inside a
-generate loop and never in the loop's first instance. This is a third Verilator defect. ``$stable``
-or ``$past`` of a signal declared inside a generate loop gives wrong results in every instance but
-the first, while ``$stable`` of the indexed signal outside the loop (``$stable(data[port])``)
-gives the right one. That form is no workaround where the signal is an element of an unpacked
-array (``$stable(rec[port])`` in mts_admission stops Verilator with an internal error), so these
-assertions need the previous value held in a register of their own. No workaround has been
-applied to the RTL yet, so these six unit tests fail in ``make coverage`` and pass in
-``make test``. The payload-variant smoke test fails under Verilator for the same reason (404
-reports from the read and write checks of mts_buffer), although its own checks pass and the
-cover points counted its admitted frames.
+With assertions on, the unit tests admission, buffer, cell_mgr, gate_ctrl, gcl_store and lookup,
+and the payload smoke test, failed under Verilator in a concurrent assertion inside a generate loop,
+never in the loop's first instance. This is a third Verilator defect. ``$stable`` or ``$past`` of a
+signal declared inside a generate loop gives wrong results in every instance but the first, and
+``$stable`` of an element of a port array can stop Verilator with an internal error. The
+assertions now compare with previous values that a register of their own keeps in a module-level
+array (``rec_past``, ``bw_addr_past`` and the like), and these tests pass under both simulators.
 
-The top-level tests top_upsets and top_flush also failed under Verilator. They have not been run
-there since the fixes above, because the top-level build did not finish on the loaded machine,
-so their cause is not known yet.
+The payload-variant tests failed under Verilator at first because the XGMII monitor judged the
+line before the transmit reset had reached the MAC, where Verilator shows zeros instead of unknown
+values. The monitor now judges a line from its first idle. The timestamp FIFO check of the csr
+unit test read the FIFO model in the time step of the rising edge that took a push, and now reads
+it after that edge. top_upsets and top_flush pass under Verilator.
+
+Two tests still fail under Verilator only, and are listed in dv/known_failures.txt: cell_mgr, whose
+phase of splices under allocation ends with 1,006 or 1,007 of 1,024 cells free, for a cause not yet
+found, and top_frer_burst, at the test's own stimulus check, because the phase steps of the pair
+clocks end both copies of a pair in the same instant there.
 
 The minimal cases are in dv/tests/cases/: verilator_partselect_top.sv, verilator_nba_order.sv and
 verilator_generate_past.sv show the three Verilator defects, and static_initializer.sv the static
