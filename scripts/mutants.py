@@ -21,7 +21,7 @@ TABLE = ROOT / "dv" / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "class", "old", "new", "test", "status", "reason"]
 TOTAL = 30
 
-COPIED = ["rtl", "dv", "scripts", "tools", "Makefile"]
+COPIED = ["rtl", "dv", "scripts", "tools", "pnr", "Makefile"]
 
 HEADER = """\
 # Deliberate one-line faults (mutants), made only to test the testbenches and never part of
