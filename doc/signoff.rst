@@ -142,7 +142,20 @@ The run then counts the registers of every TMR copy module in the netlist and fa
 group is three copies of equal size. Slacks are in ps, as WNS/TNS, and the cell count is that of
 the synthesized netlist.
 
-SYNTH_TABLE
+=======================  =======  ==========  ==================  ==============================  ======================================
+Top                      Cells    Area (um2)  Setup (WNS / TNS)   TMR copy check                  Target
+=======================  =======  ==========  ==================  ==============================  ======================================
+``mts_switch_bus``       894,702  216,462     -0.2 / -0.2         passed, 24 x 2,472 and 6 x 101  ``make synth TOP=mts_switch_bus``
+``mts_switch_payload``   577,577  176,353     118.5 / 0           passed, 12 x 2,472 and 6 x 101  ``make synth TOP=mts_switch_payload``
+=======================  =======  ==========  ==================  ==============================  ======================================
+
+Both rows are from the present RTL. The payload top meets the 1,876 ps period. The bus top misses
+it at one endpoint by 0.16 ps: the reservation of a queue slot, from the admission pipeline's
+record register through the class select of the queue levels, the compare with the queue limit
+and the level update of one queue (``u_queue_mgr.level[55]``). The earlier misses, the register
+read path (-193.3 ps), the gate list store's fetch word into the engine copies, the engine's time
+add and its search request through the fetch arbiter, are fixed. The TMR copy check counts the
+registers of every gate engine copy (2,472) and every time copy (101).
 
 Results move by tens of ps with small RTL changes elsewhere in the design. Finding the queue room of
 every queue at once, which took the compare off the bus top's worst path, gave -52.1 ps (bus) and

@@ -82,14 +82,68 @@ Each figure below names the make target that measured it. Detail is in
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule | RESULT_FORMAL | `make formal` |
 | planted faults | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
 | 802.1CB recovery models | both pass: 7.7 M states in 288 s and 0.43 M states in 29 s | `make model` |
-| full-size synthesis, slow corner, 1,876 ps | RESULT_SYNTH_BUS | `make synth TOP=mts_switch_bus` |
-| | RESULT_SYNTH_PAYLOAD | `make synth TOP=mts_switch_payload` |
+| full-size synthesis, slow corner, 1,876 ps | worst setup slack -0.2 ps at one endpoint, 894,702 cells, every TMR copy kept apart | `make synth TOP=mts_switch_bus` |
+| | worst setup slack +118.5 ps (met), 577,577 cells, every TMR copy kept apart | `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset | `make gatesim` |
-| layout at 533 MHz, WC and BC corners | 21 unit layouts of both variants routed with no router DRC and no negative slack, 20 routed netlists proved equal to the RTL | `make pnr` |
+| layout at 533 MHz, WC and BC corners | 20 unit layouts (13 bus, 7 payload) with every net routed, no router DRC violation and no negative slack; 19 routed netlists proved equal to the RTL, and the receive half of the port side; the cell manager's layout does not close | `make pnr` |
 
 ## Known issues
 
 Each line is a test that fails, a target that is missed, a check that does not run in CI, a
 weakness found in review, or a feature not yet built.
 
-KNOWN_ISSUES
+- The full-size bus top misses the 533 MHz clock at the slow corner by 0.16 ps at
+  one endpoint, a queue slot reservation from the admission pipeline into the queue levels
+  (`make synth TOP=mts_switch_bus`), after two rounds of RTL fixes on the register read path, the
+  gate engines and the gate list store. Results move by tens of ps with small RTL changes elsewhere.
+- `make pnr` lays the design out unit by unit, so paths between units are timed only by
+  `make synth`. The cell manager's layout does not close since its count RAM became eight
+  register files (1,428 router DRC violations at 45% utilization, 632 for the payload variant at
+  30%). The transmit half of the port side has no equivalence proof (no answer after 3,165 s). The
+  payload variant's cell manager, port side, PTP clock, register block and gate list store are not
+  laid out, and several bus rows predate the present RTL (see doc/signoff.rst).
+- No upset test has run on a routed netlist. The TMR copies are counted in the routed netlists of
+  the gate control and the PTP clock, and pass.
+- The gate-level run of the routed cell manager is from its design before the release pipeline.
+- Known test failures (dv/known_failures.txt): tx_editor, because on XGMII a stripped L2 PTP copy
+  after a copy with a bad buffer word commits one cycle after its wire time (a design fault not yet
+  fixed); top_payload_xgmii_errors, because RX_BYTES of a frame with an idle character in place of
+  a data byte counts only the bytes before it, where the specification counts the frame to its /T/;
+  cell_mgr and top_frer_burst, which fail under Verilator in `make coverage` only, the first for a
+  cause not yet found and the second at the test's own stimulus alignment check.
+- Coverage: COVERAGE_ISSUE Of the test plan's cover points, only drops by port and reason,
+  admitted classes, RAM errors, TMR corrections and flushes have covergroups. R-TAG sizes, FRER
+  outcomes, PTP messages, resets, time steps, config changes and fit refusals have none yet, and
+  76 unhit bins (mostly the cross of drop reason and port) are waived with their reasons in
+  dv/coverage_waivers.txt.
+- Formal: the gate engine progress proof is not written (its properties run as assertions in the
+  gate_ctrl unit test). The egress fit rule proof runs at two classes through two commits with a
+  fixed configuration and short times, the lookup and admission proofs are bounded (21 and 13
+  cycles), the admission proof has no flush, and the cell manager proof uses one port and 16
+  cells. `make formal-frer` takes 411 to 513 s of its 600 s limit on a loaded machine.
+- The frer_messages Murphi model takes 288 s of its 5-minute limit on a loaded machine.
+- top_upsets checks FRAME_INFO and DESCRIPTOR corrections against the reads seen at the RAM pins,
+  because the specification does not say how often a copy reads them. top_scrub_writes checks the
+  stream table's corrections as a range. top_frer_burst checks FRER drops per port pair, so the
+  ascending-port order within one admission cycle is not checked at the top level. These three
+  review tests and top_frer_quota run on the bus variant only.
+- The C model predicts queue drops exactly only while a queue cannot drain.
+- XGMII frames that follow an oversize frame after fewer than 8 idle bytes can be lost. The
+  specification states no minimum receive gap, and the tests leave 12.
+- Bounds derived from the design and never reached in a test: the chain return bound
+  `CELL_RETURN_MAX` (longest seen 9 of 29 splice cycles) and the admin list access bound
+  `GCL_GRANT_MAX`. How long COPY_BUSY lasts is not bounded in the specification.
+- Weakness found by reasoning: the GCL store's read tag pipeline is one unhardened register, so an
+  upset there can lose a fetch return, and the engine then waits for it with no time-out.
+- An error injected into the LINK RAM shows only at the next read of that word, which for a free
+  list word can be long after.
+- The statistics counters' 32-bit adds are the register block's worst paths (155.9 ps to spare
+  alone, `make synth TOP=mts_csr`).
+- The cell manager's release pipeline and the register read path had an independent review of
+  their documents (rows 19 to 27 of doc/design_review.rst), not of their RTL.
+- mts_switch_core keeps 724 lines of logic, all declarations and named connections of its units.
+- Not hardened, as the specification's protection boundary states: statistics counters, the
+  close-time adders after the gate engine voters, and the time base's shared step value and
+  delayed increment.
+- Not built: 802.1CB latent error detection, frame preemption, cyclic queuing, asynchronous
+  shaping and the 25 Gb/s trunk variant.
