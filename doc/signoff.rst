@@ -174,7 +174,16 @@ is known at every clock edge after each reset is released: handshakes, counters,
 ``init_done`` of the cell manager, and ``pready``, ``pslverr``, ``irq``, ``gate_state`` and the
 MAC transmit enables or control lanes of the tops.
 
-GATE_TABLE
+========================  ====================================  ======  ==============================  ========  =================
+Netlist                   Test                                  Result  Edges checked                   Time (s)  Target
+========================  ====================================  ======  ==============================  ========  =================
+``mts_cell_mgr`` routed   ``tb_cell_mgr``, seed 1, two resets   passed  91,978 cycles                   7         ``make gatesim``
+``mts_switch_bus``        top_smoke, seed 1                     passed  9,381 core and 17,592 port      57        ``make gatesim``
+``mts_switch_payload``    top_payload_smoke, seed 1             passed  10,549 core and 12,365 port     66        ``make gatesim``
+========================  ====================================  ======  ==============================  ========  =================
+
+The two top rows are the synthesized netlists of the present RTL (894,702 and 577,577 cells), each
+with its eight frames matched by the C model and its pcap files passed by tshark.
 
 The cell manager row is from its design before the release pipeline, and its routed netlist has not
 been run since. The gate-level runs are zero delay, so they show reset and function, not timing.
