@@ -190,9 +190,11 @@ and egress times are from ``make -j3 formal`` on the eight-core machine while it
 other jobs, at a load average of about 50, so they are upper figures. The admission proof took
 221 s in that run and 92 s alone at a load average of about 30 once its FRER match was added. The whole
 ``make formal`` took about thirteen minutes before these three proofs were added. In that loaded
-run the cdc_fifo and frer proofs were cut at ``FORMAL_TIMEOUT`` (600 s) and failed, and the
+run the cdc_fifo and frer proofs were cut at the limit of the time (600 s) and failed, and the
 other proofs passed (hsiao 130 s, tmr 4 s, queue_mgr 335 s, cell_mgr 299 s). Run again as a
-pair on the same loaded machine, cdc_fifo passed in 411 s and frer in 513 s.
+pair on the same loaded machine, cdc_fifo passed in 411 s and frer in 513 s. In a run of .ci/run
+beside coverage and another test run, at a load average of about 30, all nine proofs passed in
+938 s, the slowest being cdc_fifo (547 s) and cell_mgr (466 s), so ``FORMAL_TIMEOUT`` is now 900 s.
 
 The gate engine has no proof yet. Its progress after a time step (RESYNC cleared within
 ``RESYNC_CYCLES`` and the gates following the list) needs a config change, a swap, the fetches

@@ -120,7 +120,7 @@ weakness found in review, or a feature not yet built.
   gate_ctrl unit test). The egress fit rule proof runs at two classes through two commits with a
   fixed configuration and short times, the lookup and admission proofs are bounded (21 and 13
   cycles), the admission proof has no flush, and the cell manager proof uses one port and 16
-  cells. `make formal-frer` takes 411 to 513 s of its 600 s limit on a loaded machine.
+  cells. On a loaded machine a proof can take 550 s of its 900 s limit (cdc_fifo).
 - The frer_messages Murphi model takes 288 s of its 5-minute limit on a loaded machine.
 - top_upsets checks FRAME_INFO and DESCRIPTOR corrections against the reads seen at the RAM pins,
   because the specification does not say how often a copy reads them. top_scrub_writes checks the
