@@ -391,74 +391,81 @@ initializer as ``-Wexplicit-static``.
 Results
 ~~~~~~~
 
-The last complete run of ``make coverage`` was made before the rules above, with assertions off
-and the counts of failing runs included. Its figures came from 84 of the 85 runs, because the
-top-level test top_sizes was cut by the time-out before the harness wrote counts on a time-out.
-A complete run under the present rules, with the cover points, has not been made yet, so no
-cover point count is given here.
-They were measured before the receive MACs, the RAM wrappers, the transmit editor, the FRER
-unit and the switch core were split into the modules that doc/architecture.rst lists under module
-structure, so each row of those files also counts the lines that have since moved out of it.
+The figures below are from ``make coverage`` on the present RTL, assembled from two runs of the
+target made while the testbench fixes above went in: the unit tests and the bus-variant top-level
+tests in one, the payload-variant tests and the thinned top_sizes in the other. 125 of the 132 runs
+passed and were merged. The seven left out are six runs of known failures (tx_editor and
+tx_editor.random, cell_mgr and cell_mgr.random, top_frer_burst and top_payload_xgmii_errors) and
+top_sizes, which was still running when the figures were taken. A single run of the whole target
+has not been seen to its end here.
 
-=====================  ===================  ===================
-RTL file               Lines                Branches
-=====================  ===================  ===================
-mts_admission.sv       37 / 37 (100.0%)     74 / 74 (100.0%)
-mts_buffer.sv          17 / 17 (100.0%)     20 / 20 (100.0%)
-mts_cdc_event.sv       5 / 5 (100.0%)       8 / 8 (100.0%)
-mts_cdc_fifo.sv        15 / 19 (78.9%)      32 / 32 (100.0%)
-mts_cell_mgr.sv        79 / 81 (97.5%)      64 / 64 (100.0%)
-mts_crc32.sv           4 / 4 (100.0%)       4 / 4 (100.0%)
-mts_csr.sv             111 / 111 (100.0%)   70 / 70 (100.0%)
-mts_csr_counters.sv    54 / 54 (100.0%)     46 / 46 (100.0%)
-mts_csr_tables.sv      91 / 92 (98.9%)      74 / 74 (100.0%)
-mts_ecc_ram_1r1w.sv    3 / 3 (100.0%)       10 / 10 (100.0%)
-mts_ecc_ram_sp.sv      3 / 3 (100.0%)       10 / 10 (100.0%)
-mts_egress_reader.sv   20 / 20 (100.0%)     72 / 76 (94.7%)
-mts_egress_select.sv   22 / 22 (100.0%)     17 / 20 (85.0%)
-mts_frer.sv            42 / 53 (79.2%)      50 / 62 (80.6%)
-mts_gate_adder.sv      3 / 3 (100.0%)       no points
-mts_gate_ctrl.sv       40 / 40 (100.0%)     35 / 36 (97.2%)
-mts_gate_divider.sv    14 / 15 (93.3%)      18 / 18 (100.0%)
-mts_gate_engine.sv     40 / 42 (95.2%)      108 / 112 (96.4%)
-mts_gcl_store.sv       95 / 96 (99.0%)      114 / 116 (98.3%)
-mts_gmii_rx.sv         25 / 29 (86.2%)      49 / 50 (98.0%)
-mts_gmii_tx.sv         9 / 10 (90.0%)       20 / 20 (100.0%)
-mts_hsiao_enc.sv       0 / 2 (0.0%)         no points
-mts_hsiao_table.svh    1 / 6 (16.7%)        no points
-mts_ingress.sv         44 / 49 (89.8%)      128 / 132 (97.0%)
-mts_ingress_parser.sv  16 / 20 (80.0%)      14 / 14 (100.0%)
-mts_lookup.sv          69 / 71 (97.2%)      98 / 98 (100.0%)
-mts_ptp_clock.sv       16 / 16 (100.0%)     26 / 26 (100.0%)
-mts_queue_mgr.sv       40 / 40 (100.0%)     30 / 30 (100.0%)
-mts_ram_1r1w.sv        7 / 18 (38.9%)       16 / 18 (88.9%)
-mts_ram_sp.sv          7 / 30 (23.3%)       14 / 16 (87.5%)
-mts_reset_sync.sv      1 / 1 (100.0%)       2 / 2 (100.0%)
-mts_switch_core.sv     2 / 2 (100.0%)       4 / 4 (100.0%)
-mts_sync.sv            1 / 1 (100.0%)       2 / 2 (100.0%)
-mts_time_copy.sv       3 / 3 (100.0%)       8 / 8 (100.0%)
-mts_tmr_copy.sv        1 / 1 (100.0%)       2 / 2 (100.0%)
-mts_tmr_reg.sv         no points            - / / (2)
-mts_ts_capture.sv      5 / 5 (100.0%)       12 / 12 (100.0%)
-mts_ts_fifo.sv         5 / 5 (100.0%)       8 / 8 (100.0%)
-mts_tx_editor.sv       53 / 59 (89.8%)      124 / 140 (88.6%)
-mts_xgmii_rx.sv        27 / 31 (87.1%)      39 / 56 (69.6%)
-mts_xgmii_tx.sv        19 / 21 (90.5%)      19 / 20 (95.0%)
-total                  1046 / 1137 (92.0%)  1443 / 1512 (95.4%)
-=====================  ===================  ===================
+=======================  ===================  ===================
+RTL file                 Lines                Branches
+=======================  ===================  ===================
+mts_admission.sv         37 / 37 (100.0%)     74 / 74 (100.0%)
+mts_buffer.sv            17 / 17 (100.0%)     20 / 20 (100.0%)
+mts_cdc_event.sv         5 / 5 (100.0%)       8 / 8 (100.0%)
+mts_cdc_fifo.sv          16 / 18 (88.9%)      32 / 32 (100.0%)
+mts_cell_count_ram.sv    5 / 5 (100.0%)       10 / 12 (83.3%)
+mts_cell_flush.sv        12 / 13 (92.3%)      16 / 16 (100.0%)
+mts_cell_mgr.sv          17 / 17 (100.0%)     16 / 16 (100.0%)
+mts_cell_pool.sv         45 / 46 (97.8%)      40 / 40 (100.0%)
+mts_cell_release.sv      36 / 36 (100.0%)     28 / 28 (100.0%)
+mts_crc32.sv             4 / 4 (100.0%)       4 / 4 (100.0%)
+mts_csr.sv               47 / 47 (100.0%)     36 / 36 (100.0%)
+mts_csr_counters.sv      54 / 54 (100.0%)     44 / 44 (100.0%)
+mts_csr_inject.sv        9 / 9 (100.0%)       12 / 12 (100.0%)
+mts_csr_read.sv          52 / 52 (100.0%)     20 / 20 (100.0%)
+mts_csr_tables.sv        90 / 91 (98.9%)      74 / 74 (100.0%)
+mts_ecc_codec.sv         3 / 3 (100.0%)       10 / 10 (100.0%)
+mts_egress_reader.sv     20 / 20 (100.0%)     74 / 78 (94.9%)
+mts_egress_select.sv     22 / 22 (100.0%)     17 / 20 (85.0%)
+mts_frer.sv              28 / 36 (77.8%)      38 / 38 (100.0%)
+mts_frer_recovery.sv     19 / 19 (100.0%)     26 / 26 (100.0%)
+mts_gate_adder.sv        3 / 3 (100.0%)       no points
+mts_gate_ctrl.sv         21 / 21 (100.0%)     20 / 20 (100.0%)
+mts_gate_divider.sv      17 / 18 (94.4%)      28 / 28 (100.0%)
+mts_gate_engine.sv       42 / 44 (95.5%)      111 / 114 (97.4%)
+mts_gcl_precompute.sv    42 / 43 (97.7%)      71 / 72 (98.6%)
+mts_gcl_store.sv         54 / 54 (100.0%)     47 / 48 (97.9%)
+mts_gmii_rx.sv           17 / 21 (81.0%)      39 / 40 (97.5%)
+mts_gmii_tx.sv           9 / 10 (90.0%)       20 / 20 (100.0%)
+mts_hsiao_enc.sv         0 / 2 (0.0%)         no points
+mts_hsiao_table.svh      1 / 6 (16.7%)        no points
+mts_ingress.sv           44 / 49 (89.8%)      129 / 132 (97.7%)
+mts_ingress_parser.sv    16 / 20 (80.0%)      14 / 14 (100.0%)
+mts_lookup.sv            69 / 71 (97.2%)      98 / 98 (100.0%)
+mts_ptp_clock.sv         16 / 16 (100.0%)     26 / 26 (100.0%)
+mts_queue_mgr.sv         73 / 73 (100.0%)     56 / 56 (100.0%)
+mts_ram_1r1w.sv          7 / 7 (100.0%)       16 / 16 (100.0%)
+mts_ram_sp.sv            7 / 7 (100.0%)       14 / 14 (100.0%)
+mts_reset_sync.sv        1 / 1 (100.0%)       2 / 2 (100.0%)
+mts_rx_queue.sv          8 / 8 (100.0%)       10 / 10 (100.0%)
+mts_switch_core.sv       1 / 1 (100.0%)       2 / 2 (100.0%)
+mts_sync.sv              1 / 1 (100.0%)       2 / 2 (100.0%)
+mts_time_copy.sv         3 / 3 (100.0%)       8 / 8 (100.0%)
+mts_tmr_copy.sv          1 / 1 (100.0%)       2 / 2 (100.0%)
+mts_tmr_reg.sv           no points            2 / 2 (100.0%)
+mts_ts_capture.sv        5 / 5 (100.0%)       12 / 12 (100.0%)
+mts_ts_fifo.sv           5 / 5 (100.0%)       8 / 8 (100.0%)
+mts_tx_editor.sv         17 / 18 (94.4%)      59 / 66 (89.4%)
+mts_tx_editor_reader.sv  35 / 41 (85.4%)      61 / 74 (82.4%)
+mts_xgmii_rx.sv          22 / 23 (95.7%)      45 / 46 (97.8%)
+mts_xgmii_tx.sv          20 / 21 (95.2%)      19 / 20 (95.0%)
+total                    1095 / 1144 (95.7%)  1520 / 1560 (97.4%)
+=======================  ===================  ===================
 
-The total meets the 90% target for lines and for branches. Most uncovered lines in mts_ram_sp,
-mts_ram_1r1w, mts_hsiao_enc, mts_hsiao_table.svh and mts_frer are constant functions that set
-parameters (macro sizes, Hsiao columns, lane widths), which run only at elaboration. They are the
-next waiver candidates. What the tests really miss is in these units:
+Both totals meet the 90% target. RTL files with no point of their own (the tops, the switch core
+wrapper, mts_port, mts_egress, the ECC RAM wrappers, mts_hsiao_dec, mts_tmr_vote and
+mts_gate_sched) hold only instances and wiring. Most uncovered lines in mts_hsiao_enc and
+mts_hsiao_table.svh are constant functions that run only at elaboration. What the tests really
+miss shows in ``BUILD/coverage/annotated/``, marked with ``%000000``: the stream WRITE and RESET
+commands of mts_frer, the transmit editor's paths behind its known failure, and some receive
+parser and MAC corners.
 
-- mts_xgmii_rx (69.6% of branches): a start on lane 4, a frame that ends in the same word as its
-  spill, and an abort while a spill is pending. The unit test then stopped at its watchdog under
-  Verilator (a static initializer, see above), so only the payload top-level test reached the
-  unit in that run.
-- mts_frer (79.2% of lines): the stream WRITE and RESET commands of the command pipeline.
-The other units below 90% (mts_cdc_fifo, mts_ingress_parser, mts_tx_editor and
-mts_egress_select) show their missed lines in ``BUILD/coverage/annotated/``, marked with ``%000000``.
+The cover points count 102 of 167 bins hit. The other 65 are waived in
+dv/coverage_waivers.txt, each group with its reason, and most of them are the cross of drop
+reason and port, because the tests drop each reason on a few ports only.
 
 Run time
 ~~~~~~~~
@@ -468,14 +475,19 @@ compiled once and copied into every build, which leaves two compile units for a 
 testbench instead of eight, and every compile runs under make's own job limit, so ``make -jN
 coverage`` never runs more than N compiles. All bus-variant top-level tests share one build and
 the payload-variant test a second one. The top-level build is the longest single step, with about
-170 C++ files. Under the load of the shared machine (a load average of 40 to 55 on eight cores)
-a unit build took 1.5 to 6 minutes and the top-level build did not finish within 20 minutes, so
-no cold wall time of ``make coverage`` has been measured under the present rules. The earlier run
-took 17 minutes for the runs and up to 24 minutes more for the builds.
+170 C++ files. On the eight-core machine with other jobs running, the unit builds and runs took
+about 6 minutes at ``make -j6``, each top-level build about 8 minutes, and the top-level runs 20
+to 300 s each. The size sweeps repeat the same states for every frame length, so their coverage
+runs take every fourth length (``COV_SHORT`` in the Makefile), while ``make test`` runs the whole
+sweep.
 
 Continuous integration runs ``make coverage`` in the background on half of the cores from the
 start, beside ``make lint``, ``make elab``, ``make mutants`` and ``make formal`` on the other half,
-shows its log once they are done, and ends with ``make test``.
+and then ``make test`` on that half. It shows the coverage log and then the test log, so the test
+summary closes it. A clean-clone run of .ci/run took 79 s for lint, 5 s for elab, 95 s for the
+mutants, 12 minutes for formal and 11 minutes more for the tests, 26.6 minutes in all, on a
+machine that another test run was loading. Its coverage part was stopped before the end and has
+not been timed whole.
 
 Payload variant
 ---------------

@@ -71,15 +71,16 @@ Each figure below names the make target that measured it. Detail is in
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | RESULT_TESTS | `make test` |
-| bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | RESULT_BUS_RATE | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
-| bus latency, SFD in to SFD out, mean / max, same runs | RESULT_BUS_LATENCY | the same |
-| payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | RESULT_PAYLOAD_RATE | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
-| payload latency, SFD in to SFD out, mean / max, same runs | RESULT_PAYLOAD_LATENCY | the same |
+| unit and top-level tests, both variants | 130 passed, 0 failed, 3 known failures (tx_editor from X and from a random start, top_payload_xgmii_errors) | `make test` |
+| bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
+| bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,720 / 4,729 ns, 12,768 / 12,779 ns, 16,621 / 16,630 ns | the same |
+| payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 0.9999 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
+| payload latency, SFD in to SFD out, mean / max, same runs | 331 / 335 ns, 695 / 700 ns, 1,499 / 1,502 ns, 1,886 / 1,891 ns | the same |
+| random frame sizes, all ports, bus / payload | 0.9896 / 0.9857 of line rate, 1.0001 / 1.0000 of an ideal store-and-forward schedule | `make test-top_line_rate`, `make test-top_payload_line_rate` |
 | 64-byte broadcast from all 4 payload ports | every egress port at 0.9999 to 1.0000 of line rate, every class 7 drop as the model predicts | `make test-top_payload_broadcast` |
 | PTP at 10 Gb/s | every correctionField equal to its timestamp FIFO entries, lane 4 starts corrected | `make test-top_payload_ptp`, `make test-top_payload_lanes` |
-| line and branch coverage of rtl/ | RESULT_COVERAGE | `make coverage` |
-| formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule | RESULT_FORMAL | `make formal` |
+| line and branch coverage of rtl/, and cover points | 95.7% of lines, 97.4% of branches; 102 of 167 cover point bins hit, the other 65 waived with their reasons | `make coverage` |
+| formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule | all 9 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
 | 802.1CB recovery models | both pass: 7.7 M states in 288 s and 0.43 M states in 29 s | `make model` |
 | full-size synthesis, slow corner, 1,876 ps | worst setup slack -0.2 ps at one endpoint, 894,702 cells, every TMR copy kept apart | `make synth TOP=mts_switch_bus` |
@@ -111,10 +112,12 @@ weakness found in review, or a feature not yet built.
   a data byte counts only the bytes before it, where the specification counts the frame to its /T/;
   cell_mgr and top_frer_burst, which fail under Verilator in `make coverage` only, the first for a
   cause not yet found and the second at the test's own stimulus alignment check.
-- Coverage: COVERAGE_ISSUE Of the test plan's cover points, only drops by port and reason,
+- Coverage: the figures come from the runs of `make coverage` on this RTL, made in two parts while
+  the testbench was being fixed, and a run of the whole target in one go has not been seen to
+  its end here. Of the test plan's cover points, only drops by port and reason,
   admitted classes, RAM errors, TMR corrections and flushes have covergroups. R-TAG sizes, FRER
   outcomes, PTP messages, resets, time steps, config changes and fit refusals have none yet, and
-  76 unhit bins (mostly the cross of drop reason and port) are waived with their reasons in
+  65 unhit bins (mostly the cross of drop reason and port) are waived with their reasons in
   dv/coverage_waivers.txt.
 - Formal: the gate engine progress proof is not written (its properties run as assertions in the
   gate_ctrl unit test). The egress fit rule proof runs at two classes through two commits with a
