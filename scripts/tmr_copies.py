@@ -48,6 +48,11 @@ def instantiated_modules(top, rtl_dir):
     return used
 
 
+def copies_agree(counts):
+    """Copies of one register come in threes of equal, non-zero size."""
+    return len(counts) % 3 == 0 and min(counts) > 0 and len(set(counts)) == 1
+
+
 def register_count(modules, module, cache):
     if module not in cache:
         cache[module] = sum(
@@ -87,7 +92,7 @@ def routed_check(modules, top, families, routed):
                 prefixes = (path + ".", path + "/")
                 groups[parent or top].append(sum(name.startswith(prefixes) for name in registers))
         for parent, counts in sorted(groups.items()):
-            good = len(counts) % 3 == 0 and min(counts) > 0 and len(set(counts)) == 1
+            good = copies_agree(counts)
             print(f"routed {family} under {parent}: {len(counts)} copies, registers per copy "
                   f"{sorted(set(counts))}{'' if good else ', FAIL'}")
             failed |= not good
@@ -124,8 +129,7 @@ def main():
             failed |= required
             continue
         for parent, counts in sorted(groups.items()):
-            # Copies of one register come in threes of equal size
-            good = len(counts) % 3 == 0 and min(counts) > 0 and len(set(counts)) == 1
+            good = copies_agree(counts)
             print(f"{family} in {parent}: {len(counts)} copies, registers per copy {sorted(set(counts))}"
                   f"{'' if good else ', FAIL'}")
             failed |= not good
