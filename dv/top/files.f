@@ -3,6 +3,7 @@
 -F ../macros/macros.f
 +incdir+.
 mts_tb_upset_sites.sv
+mts_tb_flush_probe.sv
 mts_tb_ram_probe.sv
 mts_tb_known.sv
 ../bind/mts_gate_ctrl_sva.sv

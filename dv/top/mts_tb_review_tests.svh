@@ -1541,6 +1541,40 @@ task automatic test_scrub_writes();
   check_cells_full();
 endtask
 
+// A CMD.FLUSH written while a flush runs starts no second flush, also when its access cycle is
+// the last one in which FLUSH_BUSY reads 1. The write is timed from the rebuild address, so that
+// its access cycle falls in the closing cycle of the running flush.
+task automatic test_flush_at_clear();
+  logic [31:0] value;
+  logic [31:0] flushes_before;
+  int polls = 0;
+  apb_driver.read(RegFlushCount, flushes_before);
+  apb_driver.write(RegCommand, 32'(1) << CommandFlush);
+  @(posedge clk iff (mts_tb_flush_pkg::rebuilding && mts_tb_flush_pkg::rebuild_address == 1021));
+  apb_driver.write(RegCommand, 32'(1) << CommandFlush);
+  @(posedge clk);
+  if (mts_tb_flush_pkg::command_writes != 2)
+    $error("%0d CMD.FLUSH writes seen, expected 2", mts_tb_flush_pkg::command_writes);
+  if (!mts_tb_flush_pkg::command_write_busy)
+    $error("second CMD.FLUSH write did not meet the running flush");
+  do begin
+    repeat (100) @(posedge clk);
+    apb_driver.read(RegStatus, value);
+  end while (value[StatusFlushBusy] &&
+  ++polls
+  < 100);
+  if (value[StatusFlushBusy]) $error("FLUSH_BUSY still set after %0d polls", polls);
+  repeat (3000) @(posedge clk);
+  apb_driver.read(RegFlushCount, value);
+  if (value != flushes_before + 1)
+    $error(
+        "FLUSH_COUNT %0d after a CMD.FLUSH written during a flush, expected %0d",
+        value,
+        flushes_before + 1
+    );
+  check_cells_full();
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1549,6 +1583,7 @@ task automatic run_review_test(string name, output bit found);
     "gate_fit_edge": test_gate_fit_edge();
     "full_queues_release": test_full_queues_release();
     "flush": test_flush();
+    "flush_at_clear": test_flush_at_clear();
     "reset_core_ptp": test_reset_core_ptp();
     "reset_rx_ptp": test_reset_ptp("rx");
     "reset_tx_ptp": test_reset_ptp("tx");

@@ -131,6 +131,7 @@ module tb_top;
   // Upset sites inside the core, in either variant. A netlist has no core module to bind to.
 `ifndef MTS_NETLIST
   bind mts_switch_core mts_tb_upset_sites u_upset_sites ();
+  bind mts_switch_core mts_tb_flush_probe u_flush_probe ();
 `endif
 
   mts_tb_known #(

@@ -1,0 +1,27 @@
+// Flush sequence state inside the switch core, for tests that time a register write against it
+package mts_tb_flush_pkg;
+  bit rebuilding;
+  int rebuild_address;
+  int command_writes;
+  bit command_write_busy;
+endpackage
+
+// Bound into mts_switch_core, so the instance names resolve in either variant
+module mts_tb_flush_probe;
+  import mts_tb_flush_pkg::*;
+
+  localparam logic [7:0] CommandOffset = 8'h18;
+
+  always @* begin
+    rebuilding = u_cell_mgr.u_flush.flush_state == u_cell_mgr.u_flush.FlushRebuild;
+    rebuild_address = int'(u_cell_mgr.u_flush.seq_addr);
+  end
+
+  // FLUSH_BUSY as a read that starts in the access cycle of a CMD.FLUSH write would return it
+  always @(posedge u_csr.clk) begin
+    if (u_csr.wr_en && u_csr.global_hit && u_csr.offset == CommandOffset && u_csr.wdata[0]) begin
+      command_writes <= command_writes + 1;
+      command_write_busy <= u_cell_mgr.flush_active || u_csr.flush_cmd;
+    end
+  end
+endmodule
