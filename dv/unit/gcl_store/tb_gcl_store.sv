@@ -1,7 +1,12 @@
 // Unit testbench of the GCL store: register accesses, precompute, copy-back, voting and scrubbing
-module tb_gcl_store;
+module tb_gcl_store
   import mts_pkg::*;
   import mts_gcl_pkg::*;
+#(
+    // Upset of a single flop of the store instead of the usual run: 1 the init sequence flag, 2
+    // the register access flag
+    parameter int SINGLE_FLOP = 0
+);
 
   localparam int NumPorts = BusNumPorts;
   localparam int Depth = NumPorts * GclBanks * GclDepth;
@@ -446,6 +451,72 @@ module tb_gcl_store;
     end
   endtask
 
+  // Upsets in the store's own flops outside the read pipeline. Only the round-robin pointer and
+  // the sequencer are single by the specification, so a flip of the init sequence flag or of the
+  // register access flag must neither clear a list nor hold off register accesses.
+  localparam int AccessBound = 64;
+
+  task automatic bounded_admin_check(input int port, input int index, input string upset);
+    int waited = 0;
+    cmd_valid = 1;
+    cmd.write = 0;
+    cmd.port  = PortW'(port);
+    cmd.index = GclIdxW'(index);
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!cmd_ready && waited < AccessBound);
+    // A request left waiting stays held, as the handshake asks
+    if (!cmd_ready) begin
+      fail($sformatf(
+           "%s: read of port %0d entry %0d not granted in %0d cycles",
+           upset,
+           port,
+           index,
+           AccessBound
+           ));
+      return;
+    end
+    @(posedge clk);
+    #1 cmd_valid = 0;
+    while (!rsp_valid && waited < AccessBound) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!rsp_valid) fail($sformatf("%s: no answer in %0d cycles", upset, AccessBound));
+    else if (rsp.gates !== admin_gates[port][index] || rsp.interval !== admin_interval[port][index])
+      fail($sformatf(
+           "%s: port %0d entry %0d read %h/%0d, expected %h/%0d",
+           upset,
+           port,
+           index,
+           rsp.gates,
+           rsp.interval,
+           admin_gates[port][index],
+           admin_interval[port][index]
+           ));
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic single_flop_upset();
+    admin_write(3, 5, 8'hA5, 32'd1234);
+    admin_write(6, 40, 8'h3C, 32'd98765);
+    admin_check(3, 5);
+    if (SINGLE_FLOP == 1) begin
+      @(negedge clk);
+      dut.init_active = 1'b1;
+      repeat (Depth + 16) @(negedge clk);
+      bounded_admin_check(3, 5, "init flag flip");
+      bounded_admin_check(6, 40, "init flag flip");
+    end else begin
+      // Flipped with no register read in flight
+      repeat (16) @(negedge clk);
+      dut.register_busy = 1'b1;
+      bounded_admin_check(3, 5, "register flag flip");
+    end
+  endtask
+
   initial begin
     gcl_rsp_t answer;
     gate_entry_t entry;
@@ -457,318 +528,326 @@ module tb_gcl_store;
     clear_model();
     repeat (4) @(posedge clk);
 
-    // Access in the first cycle after reset: it waits for the init sequence
-    #1 rst_n = 1;
-    cmd_valid = 1;
-    cmd = '0;
-    init_cycles = 0;
-    while (!cmd_ready) begin
-      @(negedge clk);
-      if (!cmd_ready) init_cycles++;
-    end
-    @(posedge clk);
-    #1 cmd_valid = 0;
-    while (!rsp_valid) @(negedge clk);
-    if (rsp.gates !== 0 || rsp.interval !== 0) fail("entry not cleared by the init sequence");
-    if (init_cycles < Depth - 1) fail($sformatf("access answered after %0d cycles", init_cycles));
-    $display("init sequence: %0d cycles", init_cycles);
-    @(posedge clk);
+    if (SINGLE_FLOP != 0) begin
+      #1 rst_n = 1;
+      while (!init_done) @(negedge clk);
+      single_flop_upset();
+    end else begin
 
-    // Finding 1: a class open across seven short entries
-    list_test(0, 8, 100000, '{5000, 5000, 5000, 5000, 5000, 5000, 5000, 65000},
-              '{8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h00});
-    fetch(0, 1, 0, entry);
-    if (entry.run[0] !== 16'd30000)
-      fail($sformatf("class 0 run %0d, expected 30000", entry.run[0]));
-
-    // Runs wrapping into the next cycle, a cut entry, saturation and a short list
-    list_test(1, 4, 20000, '{8000, 8000, 8000, 8000}, '{8'h81, 8'h03, 8'h02, 8'h80});
-    list_test(2, 3, 300000, '{100000, 100000, 100000}, '{8'hFF, 8'h0F, 8'hF0});
-    list_test(3, 2, 500, '{100, 200}, '{8'h55, 8'hAA});
-    list_test(4, 1, 64, '{64}, '{8'h3C});
-    list_test(5, 3, 1000, '{64, 63, 100}, '{8'h01, 8'h02, 8'h03});
-    list_test(6, 64, 1000000, '{64{32'd200}}, '{64{8'hF0}});
-
-    // Random lists on every port
-    for (int round = 0; round < 3; round++) begin
-      for (int p = 0; p < NumPorts; p++) random_list_test(p);
-    end
-    $display("precompute checked");
-
-    // Register accesses: every entry of two ports written and read back
-    for (int i = 0; i < GclDepth; i++) begin
-      admin_write(7, i, 8'($urandom), $urandom);
-      admin_write(6, GclDepth - 1 - i, 8'($urandom), $urandom);
-    end
-    for (int i = 0; i < GclDepth; i++) begin
-      admin_check(7, i);
-      admin_check(6, i);
-    end
-
-    // Writes refused while a change is pending, reads served
-    pending[3] = 1;
-    admin_write(3, 5, 8'h12, 32'd777, 1);
-    admin_check(3, 5);
-    admin_write(2, 5, 8'h12, 32'd777, 0);
-    pending[3] = 0;
-    admin_write(3, 5, 8'h34, 32'd888, 0);
-    admin_check(3, 5);
-
-    // Copy-back after a swap: the new oper bank is copied into the new admin bank, and an
-    // admin access to that port waits until the copy is done
-    oper_bank[5] = 1;
-    fork
-      copy_back(5);
-      begin
-        repeat (3) @(negedge clk);
-        if (!copy_busy[5]) fail("copy busy not shown");
-        register_access(0, 5, 0, 0, 0, answer);
-        if (copy_busy[5]) fail("admin access taken during the copy-back");
+      // Access in the first cycle after reset: it waits for the init sequence
+      #1 rst_n = 1;
+      cmd_valid = 1;
+      cmd = '0;
+      init_cycles = 0;
+      while (!cmd_ready) begin
+        @(negedge clk);
+        if (!cmd_ready) init_cycles++;
       end
-    join
-    if (copy_busy[5]) fail("copy busy after the copy");
-    for (int i = 0; i < GclDepth; i++) begin
-      gate_entry_t oper_entry;
-      fetch(5, 1, i, oper_entry);
-      fetch(5, 0, i, entry);
-      if (entry !== oper_entry) fail($sformatf("entry %0d not copied back", i));
-      admin_check(5, i);
-    end
+      @(posedge clk);
+      #1 cmd_valid = 0;
+      while (!rsp_valid) @(negedge clk);
+      if (rsp.gates !== 0 || rsp.interval !== 0) fail("entry not cleared by the init sequence");
+      if (init_cycles < Depth - 1) fail($sformatf("access answered after %0d cycles", init_cycles));
+      $display("init sequence: %0d cycles", init_cycles);
+      @(posedge clk);
 
-    // Upsets: one bit in one copy of a word is outvoted, counted once and written back
-    count_before = corrections;
-    for (int n = 0; n < 40; n++) begin
-      automatic int port = $urandom_range(0, NumPorts - 1);
-      automatic int index = $urandom_range(0, GclDepth - 1);
-      automatic int copy = n % 3;
-      automatic int bit_index = $urandom_range(0, GclWordW - 1);
-      gate_entry_t  clean;
-      fetch(port, 0, index, clean);
-      flip(copy, address_of(port, 0, index), bit_index);
-      fetch(port, 0, index, entry);
-      if (entry !== clean) fail($sformatf("upset in copy %0d bit %0d not masked", copy, bit_index));
-      repeat (4) @(posedge clk);
-      flip((copy + 1) % 3, address_of(port, 0, index), bit_index);
-      fetch(port, 0, index, entry);
-      if (entry !== clean) fail("first upset was not written back");
-      repeat (4) @(posedge clk);
-      fetch(port, 0, index, entry);
-    end
-    if (corrections - count_before != 80)
-      fail($sformatf("%0d corrections counted, expected 80", corrections - count_before));
+      // Finding 1: a class open across seven short entries
+      list_test(0, 8, 100000, '{5000, 5000, 5000, 5000, 5000, 5000, 5000, 65000},
+                '{8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h01, 8'h00});
+      fetch(0, 1, 0, entry);
+      if (entry.run[0] !== 16'd30000)
+        fail($sformatf("class 0 run %0d, expected 30000", entry.run[0]));
 
-    // Read pipeline upsets: a flip in one copy of any tag stage, on the valid, source, port or
-    // address field of a fetch in flight, loses no return and counts once. So does a flip of the
-    // fetch's RAM request (req, we, correction, an address or a data bit), which must also leave
-    // the word as it was. A flip in an idle stage makes no return or response and counts once.
-    count_before = corrections;
-    for (int stage = 0; stage < 4; stage++) begin
+      // Runs wrapping into the next cycle, a cut entry, saturation and a short list
+      list_test(1, 4, 20000, '{8000, 8000, 8000, 8000}, '{8'h81, 8'h03, 8'h02, 8'h80});
+      list_test(2, 3, 300000, '{100000, 100000, 100000}, '{8'hFF, 8'h0F, 8'hF0});
+      list_test(3, 2, 500, '{100, 200}, '{8'h55, 8'hAA});
+      list_test(4, 1, 64, '{64}, '{8'h3C});
+      list_test(5, 3, 1000, '{64, 63, 100}, '{8'h01, 8'h02, 8'h03});
+      list_test(6, 64, 1000000, '{64{32'd200}}, '{64{8'hF0}});
+
+      // Random lists on every port
+      for (int round = 0; round < 3; round++) begin
+        for (int p = 0; p < NumPorts; p++) random_list_test(p);
+      end
+      $display("precompute checked");
+
+      // Register accesses: every entry of two ports written and read back
+      for (int i = 0; i < GclDepth; i++) begin
+        admin_write(7, i, 8'($urandom), $urandom);
+        admin_write(6, GclDepth - 1 - i, 8'($urandom), $urandom);
+      end
+      for (int i = 0; i < GclDepth; i++) begin
+        admin_check(7, i);
+        admin_check(6, i);
+      end
+
+      // Writes refused while a change is pending, reads served
+      pending[3] = 1;
+      admin_write(3, 5, 8'h12, 32'd777, 1);
+      admin_check(3, 5);
+      admin_write(2, 5, 8'h12, 32'd777, 0);
+      pending[3] = 0;
+      admin_write(3, 5, 8'h34, 32'd888, 0);
+      admin_check(3, 5);
+
+      // Copy-back after a swap: the new oper bank is copied into the new admin bank, and an
+      // admin access to that port waits until the copy is done
+      oper_bank[5] = 1;
+      fork
+        copy_back(5);
+        begin
+          repeat (3) @(negedge clk);
+          if (!copy_busy[5]) fail("copy busy not shown");
+          register_access(0, 5, 0, 0, 0, answer);
+          if (copy_busy[5]) fail("admin access taken during the copy-back");
+        end
+      join
+      if (copy_busy[5]) fail("copy busy after the copy");
+      for (int i = 0; i < GclDepth; i++) begin
+        gate_entry_t oper_entry;
+        fetch(5, 1, i, oper_entry);
+        fetch(5, 0, i, entry);
+        if (entry !== oper_entry) fail($sformatf("entry %0d not copied back", i));
+        admin_check(5, i);
+      end
+
+      // Upsets: one bit in one copy of a word is outvoted, counted once and written back
+      count_before = corrections;
+      for (int n = 0; n < 40; n++) begin
+        automatic int port = $urandom_range(0, NumPorts - 1);
+        automatic int index = $urandom_range(0, GclDepth - 1);
+        automatic int copy = n % 3;
+        automatic int bit_index = $urandom_range(0, GclWordW - 1);
+        gate_entry_t  clean;
+        fetch(port, 0, index, clean);
+        flip(copy, address_of(port, 0, index), bit_index);
+        fetch(port, 0, index, entry);
+        if (entry !== clean)
+          fail($sformatf("upset in copy %0d bit %0d not masked", copy, bit_index));
+        repeat (4) @(posedge clk);
+        flip((copy + 1) % 3, address_of(port, 0, index), bit_index);
+        fetch(port, 0, index, entry);
+        if (entry !== clean) fail("first upset was not written back");
+        repeat (4) @(posedge clk);
+        fetch(port, 0, index, entry);
+      end
+      if (corrections - count_before != 80)
+        fail($sformatf("%0d corrections counted, expected 80", corrections - count_before));
+
+      // Read pipeline upsets: a flip in one copy of any tag stage, on the valid, source, port or
+      // address field of a fetch in flight, loses no return and counts once. So does a flip of the
+      // fetch's RAM request (req, we, correction, an address or a data bit), which must also leave
+      // the word as it was. A flip in an idle stage makes no return or response and counts once.
+      count_before = corrections;
+      for (int stage = 0; stage < 4; stage++) begin
+        for (int copy = 0; copy < 3; copy++) begin
+          automatic int port = $urandom_range(0, NumPorts - 1);
+          automatic int index = $urandom_range(0, GclDepth - 1);
+          int field_bits[5];
+          gate_entry_t clean;
+          field_bits = '{
+              TagW - 1,
+              TagW - 2,
+              TagW - 3,
+              TagW - 4 - $urandom_range(0, PortW - 1),
+              $urandom_range(0, TagW - 1)
+          };
+          fetch(port, 0, index, clean);
+          foreach (field_bits[n]) begin
+            fetch_upset(port, index, stage, copy, TagBase + (3 - stage) * TagW + field_bits[n],
+                        clean);
+          end
+        end
+      end
       for (int copy = 0; copy < 3; copy++) begin
         automatic int port = $urandom_range(0, NumPorts - 1);
         automatic int index = $urandom_range(0, GclDepth - 1);
-        int field_bits[5];
+        int request_bits[5];
         gate_entry_t clean;
-        field_bits = '{
-            TagW - 1,
-            TagW - 2,
-            TagW - 3,
-            TagW - 4 - $urandom_range(0, PortW - 1),
-            $urandom_range(0, TagW - 1)
+        request_bits = '{
+            RequestW - 1,
+            RequestW - 2,
+            RequestW - 3,
+            GclWordW + $urandom_range(0, AddrW - 1),
+            $urandom_range(0, GclWordW - 1)
         };
         fetch(port, 0, index, clean);
-        foreach (field_bits[n]) begin
-          fetch_upset(port, index, stage, copy, TagBase + (3 - stage) * TagW + field_bits[n],
-                      clean);
+        foreach (request_bits[n]) begin
+          fetch_upset(port, index, 0, copy, RequestBase + request_bits[n], clean);
+          fetch(port, 0, index, entry);
+          if (entry !== clean) fail($sformatf("request bit %0d upset changed the word", n));
         end
       end
-    end
-    for (int copy = 0; copy < 3; copy++) begin
-      automatic int port = $urandom_range(0, NumPorts - 1);
-      automatic int index = $urandom_range(0, GclDepth - 1);
-      int request_bits[5];
-      gate_entry_t clean;
-      request_bits = '{
-          RequestW - 1,
-          RequestW - 2,
-          RequestW - 3,
-          GclWordW + $urandom_range(0, AddrW - 1),
-          $urandom_range(0, GclWordW - 1)
-      };
-      fetch(port, 0, index, clean);
-      foreach (request_bits[n]) begin
-        fetch_upset(port, index, 0, copy, RequestBase + request_bits[n], clean);
-        fetch(port, 0, index, entry);
-        if (entry !== clean) fail($sformatf("request bit %0d upset changed the word", n));
+      for (int stage = 0; stage < 4; stage++) begin
+        automatic int responses_before = responses;
+        automatic int returns_before[NumPorts] = fetch_returns;
+        tag_flip(stage, $urandom_range(0, 2), TagW - 1);
+        repeat (8) @(posedge clk);
+        #1;
+        if (responses != responses_before || fetch_returns != returns_before)
+          fail($sformatf("valid flip in idle stage %0d made a return", stage));
       end
-    end
-    for (int stage = 0; stage < 4; stage++) begin
-      automatic int responses_before = responses;
-      automatic int returns_before[NumPorts] = fetch_returns;
-      tag_flip(stage, $urandom_range(0, 2), TagW - 1);
-      repeat (8) @(posedge clk);
-      #1;
-      if (responses != responses_before || fetch_returns != returns_before)
-        fail($sformatf("valid flip in idle stage %0d made a return", stage));
-    end
-    if (corrections - count_before != 4 * 3 * 5 + 3 * 5 + 4)
-      fail($sformatf(
-           "%0d read pipeline upsets counted, expected %0d",
-           corrections - count_before,
-           4 * 3 * 5 + 3 * 5 + 4
-           ));
-    $display("read pipeline upsets: %0d counted", corrections - count_before);
+      if (corrections - count_before != 4 * 3 * 5 + 3 * 5 + 4)
+        fail($sformatf(
+             "%0d read pipeline upsets counted, expected %0d",
+             corrections - count_before,
+             4 * 3 * 5 + 3 * 5 + 4
+             ));
+      $display("read pipeline upsets: %0d counted", corrections - count_before);
 
-    // Slot upsets: a flip in one copy of the word held for a register read (in its gates or
-    // interval) while the read waits for it, or of a pending write-back's word or address, leaves
-    // every answer and word right. A flip of the write-back's valid flag while no write-back waits
-    // writes nothing. Each counts once beside the RAM flips that made the write-backs.
-    count_before = corrections;
-    for (int n = 0; n < 6; n++) begin
-      automatic int copy = n % 3;
-      automatic int bit_index = WordBase + $urandom_range(0, IntervalW + NumTc - 1);
-      fork
-        admin_check(7, n);
-        begin
-          do @(negedge clk); while (!(dut.tag_data.valid && dut.tag_data.source == 2'd2));
-          pipe_flip(copy, bit_index);
-        end
-      join
-    end
-    for (int n = 0; n < 6; n++) begin
-      automatic int port = $urandom_range(0, NumPorts - 1);
-      automatic int index = $urandom_range(0, GclDepth - 1);
-      automatic int copy = n % 3;
-      automatic
-      int
-      bit_index = n < 3 ? CorrectionWordBase + $urandom_range(
-          0, GclWordW - 1
-      ) : GclWordW + $urandom_range(
-          0, AddrW - 1
-      );
-      gate_entry_t clean;
-      fetch(port, 0, index, clean);
-      flip((copy + 1) % 3, address_of(port, 0, index), $urandom_range(0, GclWordW - 1));
-      fork
-        fetch(port, 0, index, entry);
-        begin
-          do @(negedge clk); while (!dut.correction_valid);
-          // The slot is granted at the next rising edge, so flip it now
-          pipe_flip_now(copy, bit_index);
-        end
-      join
-      repeat (4) @(posedge clk);
-      fetch(port, 0, index, entry);
-      if (entry !== clean) fail($sformatf("write-back slot upset %0d wrote a wrong word", n));
-    end
-    for (int copy = 0; copy < 3; copy++) begin
-      pipe_flip(copy, CorrectionValidBit);
-      repeat (4) @(posedge clk);
-    end
-    for (int i = 0; i < GclDepth; i++) admin_check(7, i);
-    repeat (4) @(posedge clk);
-    if (corrections - count_before != 6 + 6 * 2 + 3)
-      fail($sformatf(
-           "%0d slot upsets and write-backs counted, expected %0d",
-           corrections - count_before,
-           6 + 6 * 2 + 3
-           ));
-
-    // A pipeline upset in the cycle in which a read that found the copies disagreeing counts is
-    // owed and counted in a later cycle
-    count_before = corrections;
-    for (int n = 0; n < 3; n++) begin
-      automatic int port = $urandom_range(0, NumPorts - 1);
-      automatic int index = $urandom_range(0, GclDepth - 1);
-      gate_entry_t  clean;
-      fetch(port, 0, index, clean);
-      flip(n, address_of(port, 0, index), $urandom_range(0, GclWordW - 1));
-      fork
-        fetch(port, 0, index, entry);
-        begin
-          do @(negedge clk); while (!(dut.tag_out.valid && dut.disagree_q));
-          pipe_flip_now(n, TagBase + 3 * TagW + TagW - 1);
-        end
-      join
-      repeat (6) @(posedge clk);
-      fetch(port, 0, index, entry);
-      if (entry !== clean) fail($sformatf("meeting upset %0d left a wrong word", n));
-    end
-    if (corrections - count_before != 3 * 2)
-      fail($sformatf("%0d meeting upsets counted, expected 6", corrections - count_before));
-
-    // A write after the read cancels the write-back
-    count_before = corrections;
-    flip(1, address_of(2, 1, 9), 3);
-    fork
-      fetch(2, 1, 9, entry);
-      admin_write(2, 9, 8'hC3, 32'd4242);
-    join
-    repeat (8) @(posedge clk);
-    admin_check(2, 9);
-    if (corrections - count_before != 1) fail("write-back race not counted once");
-
-    // Injection flips one copy of the next write
-    count_before = corrections;
-    inj_valid = 1;
-    inj_copy = 2;
-    inj_bit = 7'd35;
-    fork
-      begin
-        while (!inj_done) @(negedge clk);
-        @(posedge clk);
-        #1 inj_valid = 0;
-      end
-      admin_write(4, 17, 8'h5A, 32'd1234);
-    join
-    admin_check(4, 17);
-    admin_check(4, 17);
-    if (corrections - count_before != 1) fail("injected upset not counted once");
-
-    // Background scrubbing finds upsets in idle words
-    count_before = corrections;
-    for (int n = 0; n < 30; n++) begin
-      flip(n % 3, n * 33 + 5, (n * 7) % GclWordW);
-    end
-    cfg_scrub_enable = 1;
-    repeat (ScrubPassMax) @(posedge clk);
-    if (corrections - count_before != 30)
-      fail($sformatf("scrubber corrected %0d words, expected 30", corrections - count_before));
-    count_before = corrections;
-    repeat (ScrubPassMax) @(posedge clk);
-    if (corrections != count_before) fail("scrubber found upsets twice");
-
-    // Engine fetches from every port at once while the scrubber and register reads run
-    fork
-      for (int p = 0; p < NumPorts; p++) begin
-        automatic int port = p;
+      // Slot upsets: a flip in one copy of the word held for a register read (in its gates or
+      // interval) while the read waits for it, or of a pending write-back's word or address, leaves
+      // every answer and word right. A flip of the write-back's valid flag while no write-back waits
+      // writes nothing. Each counts once beside the RAM flips that made the write-backs.
+      count_before = corrections;
+      for (int n = 0; n < 6; n++) begin
+        automatic int copy = n % 3;
+        automatic int bit_index = WordBase + $urandom_range(0, IntervalW + NumTc - 1);
         fork
-          for (int i = 0; i < 16; i++) fetch(port, 0, i, entry);
-        join_none
+          admin_check(7, n);
+          begin
+            do @(negedge clk); while (!(dut.tag_data.valid && dut.tag_data.source == 2'd2));
+            pipe_flip(copy, bit_index);
+          end
+        join
       end
-      for (int i = 0; i < 16; i++) admin_check(7, i);
-    join
-    wait fork;
-    if (corrections != count_before) fail("clean words reported as corrected");
+      for (int n = 0; n < 6; n++) begin
+        automatic int port = $urandom_range(0, NumPorts - 1);
+        automatic int index = $urandom_range(0, GclDepth - 1);
+        automatic int copy = n % 3;
+        automatic
+        int
+        bit_index = n < 3 ? CorrectionWordBase + $urandom_range(
+            0, GclWordW - 1
+        ) : GclWordW + $urandom_range(
+            0, AddrW - 1
+        );
+        gate_entry_t clean;
+        fetch(port, 0, index, clean);
+        flip((copy + 1) % 3, address_of(port, 0, index), $urandom_range(0, GclWordW - 1));
+        fork
+          fetch(port, 0, index, entry);
+          begin
+            do @(negedge clk); while (!dut.correction_valid);
+            // The slot is granted at the next rising edge, so flip it now
+            pipe_flip_now(copy, bit_index);
+          end
+        join
+        repeat (4) @(posedge clk);
+        fetch(port, 0, index, entry);
+        if (entry !== clean) fail($sformatf("write-back slot upset %0d wrote a wrong word", n));
+      end
+      for (int copy = 0; copy < 3; copy++) begin
+        pipe_flip(copy, CorrectionValidBit);
+        repeat (4) @(posedge clk);
+      end
+      for (int i = 0; i < GclDepth; i++) admin_check(7, i);
+      repeat (4) @(posedge clk);
+      if (corrections - count_before != 6 + 6 * 2 + 3)
+        fail($sformatf(
+             "%0d slot upsets and write-backs counted, expected %0d",
+             corrections - count_before,
+             6 + 6 * 2 + 3
+             ));
 
-    // Reset in mid-traffic, then an access in the first cycle after it
-    fork
-      for (int i = 0; i < 20; i++) fetch(1, 0, i, entry);
-      begin
-        repeat (25) @(posedge clk);
-        #2 rst_n = 0;
+      // A pipeline upset in the cycle in which a read that found the copies disagreeing counts is
+      // owed and counted in a later cycle
+      count_before = corrections;
+      for (int n = 0; n < 3; n++) begin
+        automatic int port = $urandom_range(0, NumPorts - 1);
+        automatic int index = $urandom_range(0, GclDepth - 1);
+        gate_entry_t  clean;
+        fetch(port, 0, index, clean);
+        flip(n, address_of(port, 0, index), $urandom_range(0, GclWordW - 1));
+        fork
+          fetch(port, 0, index, entry);
+          begin
+            do @(negedge clk); while (!(dut.tag_out.valid && dut.disagree_q));
+            pipe_flip_now(n, TagBase + 3 * TagW + TagW - 1);
+          end
+        join
+        repeat (6) @(posedge clk);
+        fetch(port, 0, index, entry);
+        if (entry !== clean) fail($sformatf("meeting upset %0d left a wrong word", n));
       end
-    join_any
-    disable fork;
-    reset_inputs();
-    clear_model();
-    register_lock = new(1);
-    repeat (3) @(posedge clk);
-    #1 rst_n = 1;
-    admin_check(7, 3);
-    admin_write(7, 3, 8'h77, 32'd7777);
-    admin_check(7, 3);
-    precompute(7, 4, 1000, err_interval, entry);
-    if (!err_interval) fail("zeroed entries passed the interval check");
+      if (corrections - count_before != 3 * 2)
+        fail($sformatf("%0d meeting upsets counted, expected 6", corrections - count_before));
+
+      // A write after the read cancels the write-back
+      count_before = corrections;
+      flip(1, address_of(2, 1, 9), 3);
+      fork
+        fetch(2, 1, 9, entry);
+        admin_write(2, 9, 8'hC3, 32'd4242);
+      join
+      repeat (8) @(posedge clk);
+      admin_check(2, 9);
+      if (corrections - count_before != 1) fail("write-back race not counted once");
+
+      // Injection flips one copy of the next write
+      count_before = corrections;
+      inj_valid = 1;
+      inj_copy = 2;
+      inj_bit = 7'd35;
+      fork
+        begin
+          while (!inj_done) @(negedge clk);
+          @(posedge clk);
+          #1 inj_valid = 0;
+        end
+        admin_write(4, 17, 8'h5A, 32'd1234);
+      join
+      admin_check(4, 17);
+      admin_check(4, 17);
+      if (corrections - count_before != 1) fail("injected upset not counted once");
+
+      // Background scrubbing finds upsets in idle words
+      count_before = corrections;
+      for (int n = 0; n < 30; n++) begin
+        flip(n % 3, n * 33 + 5, (n * 7) % GclWordW);
+      end
+      cfg_scrub_enable = 1;
+      repeat (ScrubPassMax) @(posedge clk);
+      if (corrections - count_before != 30)
+        fail($sformatf("scrubber corrected %0d words, expected 30", corrections - count_before));
+      count_before = corrections;
+      repeat (ScrubPassMax) @(posedge clk);
+      if (corrections != count_before) fail("scrubber found upsets twice");
+
+      // Engine fetches from every port at once while the scrubber and register reads run
+      fork
+        for (int p = 0; p < NumPorts; p++) begin
+          automatic int port = p;
+          fork
+            for (int i = 0; i < 16; i++) fetch(port, 0, i, entry);
+          join_none
+        end
+        for (int i = 0; i < 16; i++) admin_check(7, i);
+      join
+      wait fork;
+      if (corrections != count_before) fail("clean words reported as corrected");
+
+      // Reset in mid-traffic, then an access in the first cycle after it
+      fork
+        for (int i = 0; i < 20; i++) fetch(1, 0, i, entry);
+        begin
+          repeat (25) @(posedge clk);
+          #2 rst_n = 0;
+        end
+      join_any
+      disable fork;
+      reset_inputs();
+      clear_model();
+      register_lock = new(1);
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1;
+      admin_check(7, 3);
+      admin_write(7, 3, 8'h77, 32'd7777);
+      admin_check(7, 3);
+      precompute(7, 4, 1000, err_interval, entry);
+      if (!err_interval) fail("zeroed entries passed the interval check");
+    end
 
     repeat (10) @(posedge clk);
     $display("flips %0d, corrections %0d", flips, corrections);
