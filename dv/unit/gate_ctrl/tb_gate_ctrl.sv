@@ -1,7 +1,12 @@
 // Unit testbench of the gate engines with the GCL store and the divider, against a schedule model
-module tb_gate_ctrl;
+module tb_gate_ctrl
   import mts_pkg::*;
   import mts_gcl_pkg::*;
+#(
+    // 1 runs a step during the acceptance of a change on a port with an oper list instead of the
+    // usual run
+    parameter int SCENARIO = 0
+);
 
   localparam int NumPorts = BusNumPorts;
   localparam int GateLatency = 4;
@@ -735,6 +740,52 @@ module tb_gate_ctrl;
     end
   endtask
 
+  // A step past the change time while a change of a port with an oper list is being accepted.
+  // The swap comes first, so the gates stay closed from the step until the engine has found its
+  // place in the new list, and never show the old list at the new time.
+  task automatic accepted_step();
+    list_t list;
+    int step_cycle;
+    int open_cycles = 0;
+    int first_open = -1;
+    int resync_count;
+    checking = 0;
+    list = random_list(4, 500, 2000);
+    write_list(0, list);
+    config_change(0, longint'(now_ns) - 1000, 1);
+    wait_swap(0);
+    repeat (3000) @(negedge clk);
+    list = random_list(64, 200, 300);
+    write_list(0, list);
+    resync_count = resync_seen[0];
+    fork
+      config_change(0, longint'(now_ns) + 20000, 1, 0, 1);
+      begin
+        repeat (3) @(negedge clk);
+        jump_time(longint'(now_ns) + 1000000);
+        step_cycle = cycle_count;
+        repeat (GateLatency + 2) @(negedge clk);
+        while (status_pending[0] || swaps[0] < 2) begin
+          if (gate_state[0] !== 8'h00) begin
+            open_cycles++;
+            if (first_open < 0) first_open = cycle_count - step_cycle;
+          end
+          @(negedge clk);
+          if (cycle_count - step_cycle > ChangeAcceptMax + ResyncCycles) break;
+        end
+      end
+    join
+    if (open_cycles != 0) begin
+      fail($sformatf(
+           "gates open in %0d cycles between the step and the swap, first %0d cycles after the step",
+           open_cycles,
+           first_open
+           ));
+    end
+    while (status_resync[0]) @(negedge clk);
+    check_late_swap(0, resync_count);
+  endtask
+
   initial begin
     list_t list;
     bit upsets_only;
@@ -750,7 +801,9 @@ module tb_gate_ctrl;
 
     upsets_only = $test$plusargs("upsets_only");
     checking = 1;
-    if (upsets_only) begin
+    if (SCENARIO == 1) begin
+      accepted_step();
+    end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
       for (int p = 0; p < NumPorts; p++) write_list(p, random_list(4, 200, 400));
@@ -963,121 +1016,125 @@ module tb_gate_ctrl;
       repeat (3000) @(negedge clk);
     end
 
-    // Upsets in every copy of every engine are outvoted, one mismatch cycle each
-    base_mismatches = mismatch_cycles;
-    engine_upsets   = upsets_only ? 48 : 240;
-    for (int n = 0; n < engine_upsets; n++) begin
-      automatic int port = n % NumPorts;
-      automatic int copy = (n / NumPorts) % 3;
-      automatic int bit_index = $urandom_range(0, GateStateW - 1);
-      case (port)
-        0: gen_port[0].upset(copy, bit_index);
-        1: gen_port[1].upset(copy, bit_index);
-        2: gen_port[2].upset(copy, bit_index);
-        3: gen_port[3].upset(copy, bit_index);
-        4: gen_port[4].upset(copy, bit_index);
-        5: gen_port[5].upset(copy, bit_index);
-        6: gen_port[6].upset(copy, bit_index);
-        default: gen_port[7].upset(copy, bit_index);
-      endcase
-      repeat ($urandom_range(1, upsets_only ? 40 : 200)) @(negedge clk);
-    end
-    for (int n = 0; n < 24; n++) begin
-      inj_valid[n%NumPorts] = 1;
-      inj_copy = 2'((n / NumPorts) % 3);
-      inj_bit = 3'($urandom);
-      @(negedge clk);
-      inj_valid[n%NumPorts] = 0;
-      repeat (upsets_only ? 10 : 50) @(negedge clk);
-    end
-    @(posedge clk);
-    if (mismatch_cycles - base_mismatches != engine_upsets + 24) begin
-      fail($sformatf(
-           "%0d mismatch cycles for %0d upsets",
-           mismatch_cycles - base_mismatches,
-           engine_upsets + 24
-           ));
-    end
-
-    if (!upsets_only) begin
-      // Upsets in every copy of the oper lists in use are outvoted and corrected
-      base_corrections = store_corrections;
-      for (int n = 0; n < 48; n++) begin
+    if (SCENARIO == 0) begin
+      // Upsets in every copy of every engine are outvoted, one mismatch cycle each
+      base_mismatches = mismatch_cycles;
+      engine_upsets   = upsets_only ? 48 : 240;
+      for (int n = 0; n < engine_upsets; n++) begin
         automatic int port = n % NumPorts;
-        automatic int copy = n % 3;
-        automatic
-        int
-        address = port * GclBanks * GclDepth + int'(oper_bank[port]) * GclDepth + n / NumPorts;
-        automatic int bit_index = $urandom_range(0, GclWordW - 1);
-        case (copy)
-          0: u_store.gen_copy[0].u_ram.flip_bit(address, bit_index);
-          1: u_store.gen_copy[1].u_ram.flip_bit(address, bit_index);
-          default: u_store.gen_copy[2].u_ram.flip_bit(address, bit_index);
+        automatic int copy = (n / NumPorts) % 3;
+        automatic int bit_index = $urandom_range(0, GateStateW - 1);
+        case (port)
+          0: gen_port[0].upset(copy, bit_index);
+          1: gen_port[1].upset(copy, bit_index);
+          2: gen_port[2].upset(copy, bit_index);
+          3: gen_port[3].upset(copy, bit_index);
+          4: gen_port[4].upset(copy, bit_index);
+          5: gen_port[5].upset(copy, bit_index);
+          6: gen_port[6].upset(copy, bit_index);
+          default: gen_port[7].upset(copy, bit_index);
         endcase
-        repeat (100) @(negedge clk);
+        repeat ($urandom_range(1, upsets_only ? 40 : 200)) @(negedge clk);
       end
-      repeat (ScrubPassMax) @(negedge clk);
-      if (store_corrections - base_corrections != 48) begin
-        fail($sformatf("%0d list corrections for 48 upsets", store_corrections - base_corrections));
+      for (int n = 0; n < 24; n++) begin
+        inj_valid[n%NumPorts] = 1;
+        inj_copy = 2'((n / NumPorts) % 3);
+        inj_bit = 3'($urandom);
+        @(negedge clk);
+        inj_valid[n%NumPorts] = 0;
+        repeat (upsets_only ? 10 : 50) @(negedge clk);
       end
-      repeat (20000) @(negedge clk);
-
-      // Reset in mid-traffic, then a config change in the first cycle after it
-      checking = 0;
       @(posedge clk);
-      #2 rst_n = 0;
-      reset_inputs();
-      register_lock = new(1);
-      repeat (3) @(posedge clk);
-      #1 rst_n = 1;
-      checking = 1;
-      for (int p = 0; p < NumPorts; p++) quiet[p] = 0;
-      list = random_list(4, 300, 2000);
-      admin[1] = list;
-      config_change(1, 5000, 0);
-      write_list(1, list);
-      config_change(1, 0, 1);
-      wait_swap(1);
-      repeat (10000) @(negedge clk);
+      if (mismatch_cycles - base_mismatches != engine_upsets + 24) begin
+        fail($sformatf(
+             "%0d mismatch cycles for %0d upsets",
+             mismatch_cycles - base_mismatches,
+             engine_upsets + 24
+             ));
+      end
 
-      // First change pending, and a step past its change time in its first pending cycle
-      write_list(2, random_list(4, 400, 2000));
-      resync_count = resync_seen[2];
-      base = longint'(now_ns) + 3000;
-      fork
-        config_change(2, base, 1, 0, 1);
-        begin
-          @(negedge clk iff change_ready[2]);
-          quiet[2] = 16;
-          jump_time(base + 30000);
+      if (!upsets_only) begin
+        // Upsets in every copy of the oper lists in use are outvoted and corrected
+        base_corrections = store_corrections;
+        for (int n = 0; n < 48; n++) begin
+          automatic int port = n % NumPorts;
+          automatic int copy = n % 3;
+          automatic
+          int
+          address = port * GclBanks * GclDepth + int'(oper_bank[port]) * GclDepth + n / NumPorts;
+          automatic int bit_index = $urandom_range(0, GclWordW - 1);
+          case (copy)
+            0: u_store.gen_copy[0].u_ram.flip_bit(address, bit_index);
+            1: u_store.gen_copy[1].u_ram.flip_bit(address, bit_index);
+            default: u_store.gen_copy[2].u_ram.flip_bit(address, bit_index);
+          endcase
+          repeat (100) @(negedge clk);
         end
-      join
-      repeat (20) @(negedge clk);
-      while (status_resync[1] || status_resync[2]) @(negedge clk);
-      repeat (20) @(negedge clk);
-      check_late_swap(2, resync_count);
-      repeat (10000) @(negedge clk);
+        repeat (ScrubPassMax) @(negedge clk);
+        if (store_corrections - base_corrections != 48) begin
+          fail($sformatf("%0d list corrections for 48 upsets", store_corrections - base_corrections
+               ));
+        end
+        repeat (20000) @(negedge clk);
 
-      // Steps while a first change is accepted, the first past its change time and the second
-      // back but still past it
-      write_list(3, random_list(6, 400, 2000));
-      resync_count = resync_seen[3];
-      base = longint'(now_ns) + 3000;
-      fork
-        config_change(3, base, 1, 0, 1);
-        begin
-          repeat (3) @(negedge clk);
-          jump_time(longint'(now_ns) + 20000);
-          repeat (5) @(negedge clk);
-          jump_time(longint'(now_ns) - 1800);
-        end
-      join
-      quiet[3] = 16;
-      repeat (20) @(negedge clk);
-      while (status_resync[1] || status_resync[3]) @(negedge clk);
-      repeat (20) @(negedge clk);
-      check_late_swap(3, resync_count);
-      repeat (10000) @(negedge clk);
+        // Reset in mid-traffic, then a config change in the first cycle after it
+        checking = 0;
+        @(posedge clk);
+        #2 rst_n = 0;
+        reset_inputs();
+        register_lock = new(1);
+        repeat (3) @(posedge clk);
+        #1 rst_n = 1;
+        checking = 1;
+        for (int p = 0; p < NumPorts; p++) quiet[p] = 0;
+        list = random_list(4, 300, 2000);
+        admin[1] = list;
+        config_change(1, 5000, 0);
+        write_list(1, list);
+        config_change(1, 0, 1);
+        wait_swap(1);
+        repeat (10000) @(negedge clk);
+
+        // First change pending, and a step past its change time in its first pending cycle
+        write_list(2, random_list(4, 400, 2000));
+        resync_count = resync_seen[2];
+        base = longint'(now_ns) + 3000;
+        fork
+          config_change(2, base, 1, 0, 1);
+          begin
+            @(negedge clk iff change_ready[2]);
+            quiet[2] = 16;
+            jump_time(base + 30000);
+          end
+        join
+        repeat (20) @(negedge clk);
+        while (status_resync[1] || status_resync[2]) @(negedge clk);
+        repeat (20) @(negedge clk);
+        check_late_swap(2, resync_count);
+        repeat (10000) @(negedge clk);
+
+        // Steps while a first change is accepted, the first past its change time and the second
+        // back but still past it
+        write_list(3, random_list(6, 400, 2000));
+        resync_count = resync_seen[3];
+        base = longint'(now_ns) + 3000;
+        fork
+          config_change(3, base, 1, 0, 1);
+          begin
+            repeat (3) @(negedge clk);
+            jump_time(longint'(now_ns) + 20000);
+            repeat (5) @(negedge clk);
+            jump_time(longint'(now_ns) - 1800);
+          end
+        join
+        quiet[3] = 16;
+        repeat (20) @(negedge clk);
+        while (status_resync[1] || status_resync[3]) @(negedge clk);
+        repeat (20) @(negedge clk);
+        check_late_swap(3, resync_count);
+        repeat (10000) @(negedge clk);
+      end
+
     end
 
     $display("boundaries checked %0d, mismatch cycles %0d, list corrections %0d in %0d cycles",
