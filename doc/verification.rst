@@ -866,3 +866,35 @@ The spec gives no minimum gap between received frames, and the driver always lea
 A probe run of top_payload_length_edges with gaps down to 5 bytes lost 4 of the frames that
 followed oversize frames, while with 8 bytes or more every frame was received. The payload tests
 were not yet run in ``make coverage``.
+
+Tests of open faults
+--------------------
+
+These tests show faults that a reading of the RTL against doc/interface.rst found. Each fails on
+the present RTL and is listed in dv/known_failures.txt, so that it runs in ``make test`` and will
+pass once its fault is fixed. The unit tests reuse their unit's testbench with a parameter that
+picks the case, in a folder of their own, so that a listed failure never hides the unit's usual run.
+
+=========================  ========================================================================
+Test                       Case, expected and seen
+=========================  ========================================================================
+top_flush_at_clear         A CMD.FLUSH write is timed from the rebuild address so that its access
+                           cycle is the last cycle of a running flush, in which FLUSH_BUSY still
+                           reads 1. A probe bound into the core checks that it met the flush. The
+                           flush must stay the only one (FLUSH_COUNT 1), but a second flush runs
+                           and FLUSH_COUNT reads 2.
+gcl_store_init_flip        After two admin entries are written, the store's init sequence flag is
+                           flipped. Both entries must read back as written, but the flag reruns
+                           the init walk and both read zero in all three copies.
+gcl_store_busy_flip        The store's register access flag is flipped with no register read in
+                           flight. A later admin read must be granted within 64 cycles on a free
+                           store, but it is never granted, so the APB access would wait with
+                           ``pready`` low until a core reset.
+gate_ctrl_accepted_step    A port with an oper list accepts a 64-entry change, and three cycles
+                           in, the time steps 1 ms past the change time. The gates must stay
+                           closed until the engine has found its place in the new list, but they
+                           show the old list's gates at the new time for 322 cycles, from 131
+                           cycles after the step until the swap. The register port cannot produce
+                           this step, because the ConfigChange write holds APB until it is
+                           accepted.
+=========================  ========================================================================
