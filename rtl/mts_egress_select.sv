@@ -50,12 +50,13 @@ module mts_egress_select
 
   // Backlog in ns with 16 fraction bits
   logic [31:0] backlog;
-  logic [31:0] backlog_delay[3];
+  logic [31:0] backlog_delay [3];
   logic [31:0] increment_q16;
   logic [31:0] floor_q16;
 
 
   // Stage 1: head fields, and close - now in 16-bit parts, each without its borrow in
+  localparam int unsigned FieldW = LenW + $bits(rtag_action_e);
   logic [LenW-1:0] s1_length[NumTc];
   rtag_action_e s1_action[NumTc];
   logic [16:0] s1_diff_part[NumTc][4];
@@ -104,12 +105,38 @@ module mts_egress_select
     floor_q16 <= {cfg_path_latency_ns, 16'h0000};
   end
 
+  // The wire bytes are found in stage 2 from registered head fields, because the head cache
+  // reaches this unit late, through the queue manager's head check. The fields are held in three
+  // copies and voted, because a plain copy would let one upset change a fit.
+  for (genvar tc = 0; tc < NumTc; tc++) begin : gen_head_fields
+    logic [2:0][FieldW-1:0] next_fields;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the first copy's vote is read here, and a disagreement is gone at the next edge.
+    logic [2:0][FieldW-1:0] voted_fields;
+    logic mismatch;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign next_fields = {3{head_desc[tc].length, head_desc[tc].rtag_action}};
+
+    mts_tmr_reg #(
+        .WIDTH(FieldW)
+    ) u_fields (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .next_state(next_fields),
+        .voted     (voted_fields),
+        .inj_valid (1'b0),
+        .inj_copy  (2'd0),
+        .inj_mask  ('0),
+        .mismatch  (mismatch)
+    );
+
+    assign s1_length[tc] = voted_fields[0][FieldW-1:$bits(rtag_action_e)];
+    assign s1_action[tc] = rtag_action_e'(voted_fields[0][$bits(rtag_action_e)-1:0]);
+  end
+
   always_ff @(posedge clk) begin
     for (int tc = 0; tc < int'(NumTc); tc++) begin
-      // The wire bytes are found in stage 2 from registered head fields, because the head cache
-      // reaches this unit late, through the queue manager's class select.
-      s1_length[tc] <= head_desc[tc].length;
-      s1_action[tc] <= head_desc[tc].rtag_action;
       for (int part = 0; part < 4; part++) begin
         s1_diff_part[tc][part] <= {1'b0, close_ns[tc][16*part+:16]} - {1'b0, now_ns[16*part+:16]};
       end

@@ -1,9 +1,10 @@
 // Egress queues: one descriptor ring per (port, traffic class) in a single SECDED RAM.
 // Admission reserves slots against used + reserved depth, then turns each reservation into a
-// used slot by an enqueue. Every queue head is kept in flops, so egress chooses without a RAM
-// read; an enqueue into an empty queue fills the head directly and a dequeue refills it from the
-// ring. The RAM port serves init writes, then enqueue writes, then one refill read per cycle,
-// so a head is valid again five cycles after its dequeue when the port is free.
+// used slot by an enqueue. Every queue head waits in flops as a ring code word with its check
+// bits, and is corrected on its way to transmission selection, so egress chooses without a RAM
+// read and no single upset in a waiting head reaches a choice or a take. The take decodes the
+// head once more and counts its error; a head that entered an empty queue also has its ring word
+// read back after the take, so every enqueued descriptor is read from the ring exactly once.
 module mts_queue_mgr
   import mts_pkg::*;
 #(
@@ -62,6 +63,8 @@ module mts_queue_mgr
 
   localparam int unsigned FillLatency = 4;
   localparam int unsigned DescCheckW = DescriptorW <= 26 ? 6 : 7;
+  localparam int unsigned EventW = $clog2(NumQueues + NUM_PORTS + 2) + 1;
+  localparam int unsigned OwedW = EventW + 3;
 
   // A limit above the ring depth acts as the depth
   function automatic logic [QueueCntW-1:0] limit_of(input logic [QueueCntW-1:0] limit);
@@ -84,6 +87,15 @@ module mts_queue_mgr
       end
     end
     return index[0];
+  endfunction
+
+  function automatic logic [PortW-1:0] lowest_port(input logic [NUM_PORTS-1:0] bits);
+    logic [PortW-1:0] index;
+    index = '0;
+    for (int port = int'(NUM_PORTS) - 1; port >= 0; port--) begin
+      if (bits[port]) index = PortW'(port);
+    end
+    return index;
   endfunction
 
   function automatic logic [QueueIdxW-1:0] queue_of(input logic [PortW-1:0] port,
@@ -116,21 +128,29 @@ module mts_queue_mgr
   logic [QueueCntW-1:0] level[NumQueues];
   logic [NumQueues-1:0] cached;
   logic [NumQueues-1:0] fill_wait;
-  descriptor_t cache[NumQueues];
+
+  // Waiting heads, corrected, and their errors
+  descriptor_t head_fixed[NumQueues];
+  logic [NumQueues-1:0] head_single;
+  logic [NumQueues-1:0] head_double;
+  logic [NumQueues-1:0] head_bad;
 
   // Accepted requests of this cycle
   logic accepting;
   logic enq_fire;
   logic [QueueIdxW-1:0] enq_queue;
   logic [NumQueues-1:0] enq_hit;
+  logic [NumQueues-1:0] enq_direct;
   logic [NumQueues-1:0] deq_hit;
   logic [NumQueues-1:0] resv_hit;
   logic [NumQueues-1:0] ret_hit;
   logic [MaxPorts-1:0] grant;
+  logic check_issue;
 
-  // Enqueues are still taken during a flush, because the clear at its end empties every queue
+  // Enqueues are still taken during a flush, because the clear at its end empties every queue.
+  // A read-back holds off the enqueue of its cycle, so the slot it reads is never rewritten first.
   assign accepting = init_done && !flush_active;
-  assign enq_ready = init_done;
+  assign enq_ready = init_done && !check_issue;
   assign enq_fire  = enq_valid && enq_ready;
   assign enq_queue = queue_of(enq_port, enq_tc);
 
@@ -160,6 +180,7 @@ module mts_queue_mgr
   always_comb begin
     for (int queue = 0; queue < int'(NumQueues); queue++) begin
       enq_hit[queue] = enq_fire && enq_queue == QueueIdxW'(queue);
+      enq_direct[queue] = enq_hit[queue] && used[queue] == '0;
       resv_hit[queue] = grant[queue/NumTc] && resv_class[queue%NumTc];
       ret_hit[queue]  = resv_ret_valid && resv_ret_mask[queue/NumTc] &&
           resv_ret_tc == TcW'(queue % NumTc);
@@ -170,6 +191,106 @@ module mts_queue_mgr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) resv_grant <= '0;
     else resv_grant <= grant;
+  end
+
+  // A waiting head with an uncorrectable word leaves selection at once and is withdrawn in the
+  // next edge. A head taken in the same cycle is counted by its take instead.
+  assign head_bad = cached & head_double & ~deq_hit;
+
+  // Heads loaded from the enqueue, whose ring word has not been read yet. The flags are held in
+  // three copies because a flipped flag would add or lose a ring read and its count.
+  logic [2:0][NumQueues-1:0] unread_next;
+  logic [2:0][NumQueues-1:0] unread_voted;
+  logic [NumQueues-1:0] unread;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unread_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      unread_next[copy] = flush_clear ? '0 : (unread_voted[copy] & ~deq_hit) | enq_direct;
+    end
+  end
+
+  mts_tmr_reg #(
+      .WIDTH(NumQueues)
+  ) u_unread (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .next_state(unread_next),
+      .voted     (unread_voted),
+      .inj_valid (1'b0),
+      .inj_copy  (2'd0),
+      .inj_mask  ('0),
+      .mismatch  (unread_mismatch)
+  );
+
+  assign unread = unread_voted[0];
+
+  // Takes of this cycle, per port
+  logic [NUM_PORTS-1:0] take_single;
+  logic [NUM_PORTS-1:0] take_double;
+  logic [NUM_PORTS-1:0] take_unread;
+  logic [QueueIdxW-1:0] take_queue  [NUM_PORTS];
+
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      take_queue[port] = queue_of(PortW'(port), deq_tc[port]);
+      take_unread[port] = deq_valid[port] && unread[take_queue[port]];
+      take_double[port] = deq_valid[port] && !unread[take_queue[port]] &&
+          head_double[take_queue[port]];
+      take_single[port] = deq_valid[port] && !unread[take_queue[port]] &&
+          head_single[take_queue[port]] && !head_double[take_queue[port]];
+    end
+  end
+
+  // Read-backs owed by the takes of heads loaded from the enqueue, one per port, issued round
+  // robin ahead of every other RAM access. A port takes at most once in eight cycles, and
+  // round robin issues each read-back within NUM_PORTS cycles, so none is overwritten.
+  logic [NUM_PORTS-1:0] check_pending;
+  logic [RingAddrW-1:0] check_addr[NUM_PORTS];
+  logic [1:0] check_head[NUM_PORTS];
+  logic [PortW-1:0] check_port;
+  logic [PortW-1:0] check_last;
+  logic [NUM_PORTS-1:0] check_after_last;
+
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++)
+    check_after_last[port] = check_pending[port] && PortW'(port) > check_last;
+  end
+
+  assign check_issue = |check_pending && !initializing;
+  assign check_port = |check_after_last ? lowest_port(
+      check_after_last
+  ) : lowest_port(
+      check_pending
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_pending <= '0;
+      check_last <= '0;
+    end else begin
+      if (check_issue) begin
+        check_pending[check_port] <= 1'b0;
+        check_last <= check_port;
+      end
+      for (int port = 0; port < int'(NUM_PORTS); port++) begin
+        if (take_unread[port]) check_pending[port] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      if (take_unread[port]) begin
+        check_addr[port] <= {take_queue[port], head_ptr[take_queue[port]]};
+        check_head[port] <= {
+          head_double[take_queue[port]],
+          head_single[take_queue[port]] && !head_double[take_queue[port]]
+        };
+      end
+    end
   end
 
   // Refill choice: round robin over the waiting queues, when no enqueue holds the port
@@ -183,7 +304,7 @@ module mts_queue_mgr
     wait_after_last[queue] = fill_wait[queue] && QueueIdxW'(queue) > refill_last;
   end
 
-  assign refill_issue = |fill_wait && !initializing && !enq_fire && !flush_clear;
+  assign refill_issue = |fill_wait && !initializing && !check_issue && !enq_fire && !flush_clear;
   assign refill_queue = |wait_after_last ? lowest_of(wait_after_last) : lowest_of(fill_wait);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,31 +312,72 @@ module mts_queue_mgr
     else if (refill_issue) refill_last <= refill_queue;
   end
 
-  // Fill pipeline: RAM request, array read, output register, decode register
+  // Read pipeline: RAM request, array read, output register, decode register. A flush drops the
+  // refills in flight but keeps the read-backs, whose copies have already left their queues.
   logic [FillLatency-1:0] fill_valid;
   logic [QueueIdxW-1:0] fill_queue[FillLatency];
+  logic [FillLatency-1:0] check_valid;
+  logic [PortW-1:0] check_stage_port[FillLatency];
+  logic [1:0] check_stage_head[FillLatency];
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The corrected word is not needed, since a refill keeps the raw one.
   descriptor_t ram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ram_rvalid;
   logic ram_single;
   logic ram_double;
   logic fill_done;
   logic [QueueIdxW-1:0] fill_done_queue;
+  logic check_done;
+  logic [1:0] check_done_head;
 
   assign fill_done = fill_valid[FillLatency-1];
   assign fill_done_queue = fill_queue[FillLatency-1];
+  assign check_done = check_valid[FillLatency-1];
+  assign check_done_head = check_stage_head[FillLatency-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_valid <= '0;
-      for (int stage = 0; stage < int'(FillLatency); stage++) fill_queue[stage] <= '0;
+      fill_valid  <= '0;
+      check_valid <= '0;
+      for (int stage = 0; stage < int'(FillLatency); stage++) begin
+        fill_queue[stage] <= '0;
+        check_stage_port[stage] <= '0;
+        check_stage_head[stage] <= '0;
+      end
     end else begin
       fill_valid <= flush_clear ? '0 : {fill_valid[FillLatency-2:0], refill_issue};
+      check_valid <= {check_valid[FillLatency-2:0], check_issue};
       fill_queue[0] <= refill_queue;
-      for (int stage = 1; stage < int'(FillLatency); stage++)
-      fill_queue[stage] <= fill_queue[stage-1];
+      check_stage_port[0] <= check_port;
+      check_stage_head[0] <= check_head[check_port];
+      for (int stage = 1; stage < int'(FillLatency); stage++) begin
+        fill_queue[stage] <= fill_queue[stage-1];
+        check_stage_port[stage] <= check_stage_port[stage-1];
+        check_stage_head[stage] <= check_stage_head[stage-1];
+      end
     end
   end
+
+  // Head words
+  logic [DescriptorW-1:0] ram_raw;
+  logic [ DescCheckW-1:0] ram_syndrome;
+
+  mts_queue_heads #(
+      .NUM_QUEUES(NumQueues)
+  ) u_heads (
+      .clk          (clk),
+      .enq_load     (enq_direct),
+      .enq_desc     (enq_desc),
+      .fill_load    (fill_done),
+      .fill_queue   (fill_done_queue),
+      .fill_raw     (ram_raw),
+      .fill_syndrome(ram_syndrome),
+      .head_desc    (head_fixed),
+      .head_single  (head_single),
+      .head_double  (head_double)
+  );
 
   // Level after returns and dequeues, with and without this cycle's reservation. The grant
   // arrives last, so it only picks one of the two.
@@ -259,24 +421,20 @@ module mts_queue_mgr
 
         // A dequeue leaves a hole until the next head comes back from the ring, even when an
         // enqueue lands in the same cycle, because its write goes to the RAM ahead of the read.
+        // A withdrawn head is not refilled, and its queue stays stalled until the flush clears it.
         if (deq_hit[queue]) begin
           cached[queue] <= 1'b0;
           fill_wait[queue] <= used[queue] > QueueCntW'(1) || enq_hit[queue];
-        end else if (enq_hit[queue] && used[queue] == '0) begin
+        end else if (head_bad[queue]) begin
+          cached[queue] <= 1'b0;
+        end else if (enq_direct[queue]) begin
           cached[queue] <= 1'b1;
-        end else if (fill_done && !ram_double && fill_done_queue == QueueIdxW'(queue)) begin
+        end else if (fill_done && fill_done_queue == QueueIdxW'(queue)) begin
           cached[queue] <= 1'b1;
         end
 
         if (refill_issue && refill_queue == QueueIdxW'(queue)) fill_wait[queue] <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int queue = 0; queue < int'(NumQueues); queue++) begin
-      if (enq_hit[queue] && used[queue] == '0 && !deq_hit[queue]) cache[queue] <= enq_desc;
-      else if (fill_done && fill_done_queue == QueueIdxW'(queue)) cache[queue] <= ram_rdata;
     end
   end
 
@@ -291,7 +449,7 @@ module mts_queue_mgr
       ram_req <= 1'b0;
       ram_we  <= 1'b0;
     end else begin
-      ram_req <= initializing || enq_fire || refill_issue;
+      ram_req <= initializing || check_issue || enq_fire || refill_issue;
       ram_we  <= initializing || enq_fire;
     end
   end
@@ -299,6 +457,9 @@ module mts_queue_mgr
   always_ff @(posedge clk) begin
     if (initializing) begin
       ram_addr  <= init_addr;
+      ram_wdata <= '0;
+    end else if (check_issue) begin
+      ram_addr  <= check_addr[check_port];
       ram_wdata <= '0;
     end else if (enq_fire) begin
       ram_addr  <= {enq_queue, tail_ptr[enq_queue]};
@@ -308,12 +469,6 @@ module mts_queue_mgr
       ram_wdata <= '0;
     end
   end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Raw word and syndrome are for the register block's diagnostics, not needed here.
-  logic [DescriptorW-1:0] ram_raw;
-  logic [ DescCheckW-1:0] ram_syndrome;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mts_ecc_ram_sp #(
       .DATA_W(DescriptorW),
@@ -336,16 +491,40 @@ module mts_queue_mgr
       .inj_done  (inj_done)
   );
 
-  // Error reports
+  // Error events. A read-back counts once with the head it was taken from, so its result is the
+  // worse of the two words. Several events can meet in one cycle, so they are summed into a
+  // register, then owed and sent one a cycle.
+  logic [EventW-1:0] single_add;
+  logic [EventW-1:0] double_add;
+  logic check_single;
+  logic check_double;
+  logic [OwedW-1:0] owed_single;
+  logic [OwedW-1:0] owed_double;
+
+  assign check_double = check_done && (ram_double || check_done_head[1]);
+  assign check_single = check_done && !check_double && (ram_single || check_done_head[0]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      single_add <= '0;
+      double_add <= '0;
+      owed_single <= '0;
+      owed_double <= '0;
       evt_ecc_single <= 1'b0;
       evt_ecc_double <= 1'b0;
       flush_req <= 1'b0;
     end else begin
-      evt_ecc_single <= fill_done && ram_single && !ram_double;
-      evt_ecc_double <= fill_done && ram_double;
-      flush_req <= fill_done && ram_double;
+      single_add <= EventW'($countones(take_single)) + EventW'(check_single);
+      double_add <= EventW'($countones(
+          take_double
+      )) + EventW'($countones(
+          head_bad
+      )) + EventW'(check_double);
+      owed_single <= owed_single + OwedW'(single_add) - OwedW'(owed_single != '0);
+      owed_double <= owed_double + OwedW'(double_add) - OwedW'(owed_double != '0);
+      evt_ecc_single <= owed_single != '0;
+      evt_ecc_double <= owed_double != '0;
+      flush_req <= |take_double || |head_bad || check_double;
     end
   end
 
@@ -353,16 +532,22 @@ module mts_queue_mgr
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
       for (int tc = 0; tc < int'(NumTc); tc++) begin
-        head_valid[port][tc]  = cached[port*NumTc+tc];
-        head_desc[port][tc]   = cache[port*NumTc+tc];
+        head_valid[port][tc]  = cached[port*NumTc+tc] && !head_double[port*NumTc+tc];
+        head_desc[port][tc]   = head_fixed[port*NumTc+tc];
         queue_level[port][tc] = level[port*NumTc+tc];
       end
     end
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) ram_rvalid == fill_done)
+  assert property (@(posedge clk) disable iff (!rst_n) ram_rvalid == (fill_done || check_done))
   else $error("descriptor read returned out of step");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_done && check_done))
+  else $error("refill and read-back returned together");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_done && enq_direct[fill_done_queue]))
+  else $error("queue %0d loaded from the enqueue and the ring at once", fill_done_queue);
 
   // Enqueue handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -374,16 +559,25 @@ module mts_queue_mgr
   assert property (@(posedge clk) disable iff (!rst_n) enq_fire |-> {1'b0, enq_port} < (PortW + 1)'(NUM_PORTS))
   else $error("enqueue to a port that does not exist");
 
-  // Dequeue only a valid head
+  // Owed events stay far below the counter width
+  assert property (@(posedge clk) disable iff (!rst_n) !owed_single[OwedW-1] && !owed_double[OwedW-1])
+  else $error("owed descriptor ECC events %0d and %0d", owed_single, owed_double);
+
+  // Dequeue only a valid head, and never while the port's read-back is still owed
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_deq_check
     logic dequeue;
     logic head_ok;
+    logic owed;
 
     assign dequeue = deq_valid[port];
     assign head_ok = cached[queue_of(PortW'(port), deq_tc[port])];
+    assign owed = check_pending[port];
 
     assert property (@(posedge clk) disable iff (!rst_n) dequeue |-> head_ok)
     else $error("dequeue of an invalid head at port %0d", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n) dequeue && owed |-> check_issue && check_port == PortW'(port))
+    else $error("port %0d took again before its read-back was issued", port);
   end
 
   // Depth invariants
@@ -393,12 +587,14 @@ module mts_queue_mgr
     logic [QueueCntW-1:0] queue_level_now;
     logic enqueue;
     logic returned;
+    logic head_shown;
 
     assign limit = limit_of(cfg_queue_limit[queue/NumTc][queue%NumTc]);
     assign queue_used = used[queue];
     assign queue_level_now = level[queue];
     assign enqueue = enq_hit[queue];
     assign returned = ret_hit[queue];
+    assign head_shown = head_valid[queue/NumTc][queue%NumTc];
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      queue_used <= queue_level_now && queue_level_now <= QueueCntW'(QUEUE_DEPTH))
@@ -410,9 +606,14 @@ module mts_queue_mgr
     assert property (@(posedge clk) disable iff (!rst_n)
                      enqueue || returned |-> queue_level_now > queue_used)
     else $error("queue %0d: enqueue or return without a reservation", queue);
+
+    // A shown head is held by its queue and decodes without an uncorrectable error
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     head_shown |-> queue_used != '0 && !head_double[queue])
+    else $error("queue %0d shows a head it does not hold", queue);
   end
 
-  // FIFO order against a shadow of every queue
+  // FIFO order against a shadow of every queue, on the corrected head
   descriptor_t shadow[NumQueues][$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -421,7 +622,7 @@ module mts_queue_mgr
     end else begin
       for (int queue = 0; queue < int'(NumQueues); queue++) begin
         if (deq_hit[queue]) begin
-          assert (shadow[queue].size() > 0 && shadow[queue][0] == cache[queue])
+          assert (shadow[queue].size() > 0 && shadow[queue][0] == head_fixed[queue])
           else $error("queue %0d dequeued out of order", queue);
           if (shadow[queue].size() > 0) void'(shadow[queue].pop_front());
         end

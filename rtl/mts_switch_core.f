@@ -48,6 +48,7 @@ mts_ingress_parser.sv
 mts_lookup.sv
 mts_port.sv
 mts_ptp_clock.sv
+mts_queue_heads.sv
 mts_queue_mgr.sv
 mts_ram_1r1w.sv
 mts_ram_sp.sv

@@ -1,4 +1,4 @@
-// Queue manager checks: one tracked descriptor per queue leaves at its position, and
+// Queue manager checks: one tracked descriptor per queue leaves at its position, corrected, and
 // used plus reserved stays within the queue limit
 module mts_queue_mgr_sva
   import mts_pkg::*;
@@ -13,7 +13,7 @@ module mts_queue_mgr_sva
     input logic        [NUM_QUEUES-1:0] enq_hit,
     input logic        [NUM_QUEUES-1:0] deq_hit,
     input descriptor_t                  enq_desc,
-    input descriptor_t                  cache          [NUM_QUEUES],
+    input descriptor_t                  head           [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] used           [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] level          [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] cfg_queue_limit[ NUM_PORTS][NumTc]
@@ -58,8 +58,8 @@ module mts_queue_mgr_sva
 
     // Leaves as the dequeue of its position
     assert property (@(posedge clk) disable iff (!rst_n || flush_clear)
-                     tracking && deq_hit[queue] && ahead == '0 |-> cache[queue] == tracked)
-    else $error("queue %0d: descriptor %h left out of order as %h", queue, tracked, cache[queue]);
+                     tracking && deq_hit[queue] && ahead == '0 |-> head[queue] == tracked)
+    else $error("queue %0d: descriptor %h left out of order as %h", queue, tracked, head[queue]);
 
     // Still held while tracked
     assert property (@(posedge clk) disable iff (!rst_n || flush_clear)
@@ -86,7 +86,7 @@ bind mts_queue_mgr mts_queue_mgr_sva #(
     .enq_hit        (enq_hit),
     .deq_hit        (deq_hit),
     .enq_desc       (enq_desc),
-    .cache          (cache),
+    .head           (head_fixed),
     .used           (used),
     .level          (level),
     .cfg_queue_limit(cfg_queue_limit)

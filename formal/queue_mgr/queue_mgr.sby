@@ -13,7 +13,7 @@ depth 44
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -G NUM_PORTS=2 -G QUEUE_DEPTH=2 --top queue_mgr_props mts_pkg.sv hsiao_ideal.sv mts_ram_pkg.sv mts_ram_sp.sv mts_ecc_codec.sv mts_ecc_ram_sp.sv mts_queue_mgr.sv queue_mgr_props.sv
+read_slang -D SYNTHESIS -G NUM_PORTS=2 -G QUEUE_DEPTH=2 --top queue_mgr_props mts_pkg.sv hsiao_ideal.sv mts_ram_pkg.sv mts_ram_sp.sv mts_ecc_codec.sv mts_ecc_ram_sp.sv mts_tmr_vote.sv mts_tmr_copy.sv mts_tmr_reg.sv mts_queue_heads.sv mts_queue_mgr.sv queue_mgr_props.sv
 prep -top queue_mgr_props
 
 [files]
@@ -23,5 +23,10 @@ prep -top queue_mgr_props
 ../../rtl/mts_ram_sp.sv
 ../../rtl/mts_ecc_codec.sv
 ../../rtl/mts_ecc_ram_sp.sv
+../../rtl/mts_tmr_vote.sv
+../../rtl/mts_tmr_copy.sv
+../../rtl/mts_tmr_reg.sv
+../../rtl/mts_hsiao_table.svh
+../../rtl/mts_queue_heads.sv
 ../../rtl/mts_queue_mgr.sv
 queue_mgr_props.sv

@@ -1,4 +1,7 @@
 ../../../rtl/mts_pkg.sv
+../../../rtl/mts_tmr_vote.sv
+../../../rtl/mts_tmr_copy.sv
+../../../rtl/mts_tmr_reg.sv
 ../../../rtl/mts_egress_select.sv
 ../../../rtl/mts_egress_reader.sv
 ../../../rtl/mts_egress.sv

@@ -6,7 +6,11 @@
 ../../../rtl/mts_ram_pkg.sv
 ../../../rtl/mts_ram_sp.sv
 ../../../rtl/mts_ecc_codec.sv
+../../../rtl/mts_tmr_vote.sv
+../../../rtl/mts_tmr_copy.sv
+../../../rtl/mts_tmr_reg.sv
 ../../../rtl/mts_ecc_ram_sp.sv
+../../../rtl/mts_queue_heads.sv
 ../../../rtl/mts_queue_mgr.sv
 tb_queue_mgr.sv
 ../../bind/mts_queue_mgr_sva.sv

@@ -81,7 +81,6 @@ module queue_mgr_harness
   // Reference model: queues of descriptor numbers, reservations per queue
   typedef struct {
     descriptor_t desc;
-    bit direct;
     int poison;
   } entry_t;
 
@@ -96,13 +95,13 @@ module queue_mgr_harness
   int missing[NUM_PORTS][NumTc];
   bit dequeued_last[NUM_PORTS][NumTc];
   enqueue_t to_enqueue[$];
+  descriptor_t recent_taken[$];
   logic [MaxPorts-1:0] expected_grant;
   logic [TcW-1:0] grant_tc;
   bit grant_due;
   bit grant_check;
   logic [MaxPorts-1:0] checked_grant;
   int since_reset;
-  int singles_dropped;
   int serial;
   int cycle;
 
@@ -122,8 +121,12 @@ module queue_mgr_harness
   int flush_hold;
   bit flush_wanted;
 
-  // Traffic phases: ports drain slowly, then fast
+  // Traffic phases: ports drain slowly, then fast. An egress port takes at most one copy per
+  // minimum frame time, 36 cycles on XGMII, and this rate serves both variants. A faster drain
+  // would ask the ring for more reads than its one port gives, since every take costs a read.
+  localparam int TakeGap = 35;
   int drain_odds[NUM_PORTS];
+  int take_gap  [NUM_PORTS];
 
   function automatic descriptor_t make_desc();
     descriptor_t desc;
@@ -137,8 +140,6 @@ module queue_mgr_harness
   task automatic clear_model();
     for (int port = 0; port < int'(NUM_PORTS); port++)
       for (int tc = 0; tc < int'(NumTc); tc++) begin
-        foreach (model[port][tc][index])
-        if (model[port][tc][index].poison == 1 && !model[port][tc][index].direct) singles_dropped++;
         model[port][tc].delete();
         reserved[port][tc] = 0;
         missing[port][tc] = 0;
@@ -165,7 +166,6 @@ module queue_mgr_harness
     grant_due = 0;
     grant_check = 0;
     since_reset = 0;
-    singles_dropped = 0;
     clear_model();
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
       // Some ports get small limits, so the queue limit is hit often
@@ -173,6 +173,7 @@ module queue_mgr_harness
       cfg_queue_limit[port][tc] = port % 3 == 1 ? QueueCntW'(3 + tc % 2) :
             port % 3 == 2 && tc == 7 ? QueueCntW'(QUEUE_DEPTH + 9) : QueueCntW'(QUEUE_DEPTH);
       drain_odds[port] = 4;
+      take_gap[port]   = 0;
     end
   end
 
@@ -180,6 +181,13 @@ module queue_mgr_harness
     cycle <= cycle + 1;
 
     if (!rst_n) begin
+      // Events still owed when the reset came are lost with it
+      if (singles_seen > singles_expected) begin
+        $error("corrected descriptors %0d before the reset, model %0d", singles_seen,
+               singles_expected);
+        errors++;
+      end
+      singles_expected = singles_seen;
       clear_model();
       resv_valid <= 1'b0;
       resv_ret_valid <= 1'b0;
@@ -271,15 +279,27 @@ module queue_mgr_harness
 
       // Injection: held until done, which comes two edges after the enqueue that carried it
       if (inj_done) begin
+        // The copy may already have been taken, since a head loaded from the enqueue is valid
+        // at once, and its ring word is then read back after the take.
         if (enq_history[1].fired && inj_pending != 0) begin
-          int last;
-          last = model[enq_history[1].port][enq_history[1].tc].size() - 1;
-          if (last >= 0 && model[enq_history[1].port][enq_history[1].tc][last].desc ==
-              enq_history[1].desc) begin
-            model[enq_history[1].port][enq_history[1].tc][last].poison = inj_pending;
-            if (inj_pending == 2 && !model[enq_history[1].port][enq_history[1].tc][last].direct)
-              double_outstanding = 1;
+          bit found;
+          found = 0;
+          for (
+              int index = 0; index < model[enq_history[1].port][enq_history[1].tc].size(); index++
+          ) begin
+            if (model[enq_history[1].port][enq_history[1].tc][index].desc == enq_history[1].desc)
+            begin
+              model[enq_history[1].port][enq_history[1].tc][index].poison = inj_pending;
+              found = 1;
+            end
           end
+          foreach (recent_taken[index]) begin
+            if (!found && recent_taken[index] == enq_history[1].desc) begin
+              if (inj_pending == 1) singles_expected++;
+              found = 1;
+            end
+          end
+          if (found && inj_pending == 2) double_outstanding = 1;
         end
         inj_pending = 0;
         inj_req <= 1'b0;
@@ -298,7 +318,6 @@ module queue_mgr_harness
       if (enq_valid && enq_ready) begin
         entry_t entry;
         entry.desc   = enq_desc;
-        entry.direct = model[enq_port][enq_tc].size() == 0;
         entry.poison = 0;
         model[enq_port][enq_tc].push_back(entry);
         reserved[enq_port][enq_tc]--;
@@ -320,7 +339,9 @@ module queue_mgr_harness
         if (deq_valid[port]) begin
           entry_t entry;
           entry = model[port][deq_tc[port]].pop_front();
-          if (entry.poison == 1 && !entry.direct) singles_expected++;
+          if (entry.poison == 1) singles_expected++;
+          recent_taken.push_back(entry.desc);
+          if (recent_taken.size() > 16) void'(recent_taken.pop_front());
           dequeued_last[port][deq_tc[port]] = 1;
           dequeued++;
         end
@@ -389,7 +410,10 @@ module queue_mgr_harness
         drain_odds[port] = stop ? 4 : $urandom_range(0, 1) == 0 ? 16 : 100;
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
         deq_valid[port] <= 1'b0;
-        if (!flush_active && !flush_wanted && $urandom_range(0, drain_odds[port]) == 0) begin
+        if (take_gap[port] > 0) take_gap[port]--;
+        if (!flush_active && !flush_wanted && take_gap[port] == 0 && $urandom_range(
+                0, drain_odds[port]
+            ) == 0) begin
           int start;
           start = $urandom_range(0, NumTc - 1);
           for (int step = 0; step < int'(NumTc); step++) begin
@@ -398,6 +422,7 @@ module queue_mgr_harness
             if (head_valid[port][tc] && !dequeued_last[port][tc]) begin
               deq_valid[port] <= 1'b1;
               deq_tc[port] <= TcW'(tc);
+              take_gap[port] = TakeGap;
               break;
             end
           end
@@ -432,16 +457,344 @@ module queue_mgr_harness
     for (int port = 0; port < int'(NUM_PORTS); port++)
     for (int tc = 0; tc < int'(NumTc); tc++) left += model[port][tc].size() + reserved[port][tc];
     if (left != 0) $error("%0d slots still held at the end", left);
-    if (singles_seen < singles_expected || singles_seen > singles_expected + singles_dropped)
-      $error(
-          "corrected descriptors %0d, model %0d to %0d",
-          singles_seen,
-          singles_expected,
-          singles_expected + singles_dropped
-      );
-    return left != 0 || singles_seen < singles_expected ||
-        singles_seen > singles_expected + singles_dropped;
+    if (singles_seen != singles_expected)
+      $error("corrected descriptors %0d, model %0d", singles_seen, singles_expected);
+    return left != 0 || singles_seen != singles_expected;
   endfunction
+endmodule
+
+// Directed upsets in waiting heads, of the bus variant. Expected counts follow the read rule: a
+// copy counts one ECC_CORRECTED at its take if its head word or its ring word, read once, had a
+// single-bit error, and a waiting head with two flipped bits counts one uncorrectable and asks for
+// a flush without ever being shown.
+module queue_mgr_upsets
+  import mts_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS   = BusNumPorts,
+    parameter int unsigned QUEUE_DEPTH = BusQueueDepth
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output int   errors,
+    output bit   done
+);
+  localparam int unsigned NumQueues = NUM_PORTS * NumTc;
+  localparam int ActionBit = 0;
+  localparam int LengthBit = $bits(rtag_action_e);
+  localparam int CellBit = LengthBit + LenW;
+  localparam int CheckBit = DescriptorW;
+
+  typedef enum int {
+    FieldLength,
+    FieldAction,
+    FieldCell,
+    FieldCheck
+  } field_e;
+
+  logic resv_valid;
+  logic [TcW-1:0] resv_tc;
+  logic [MaxPorts-1:0] resv_mask;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MaxPorts-1:0] resv_grant;
+  logic [QueueCntW-1:0] queue_level[NUM_PORTS][NumTc];
+  logic init_done;
+  logic inj_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic enq_valid;
+  logic enq_ready;
+  logic [PortW-1:0] enq_port;
+  logic [TcW-1:0] enq_tc;
+  descriptor_t enq_desc;
+  logic head_valid[NUM_PORTS][NumTc];
+  descriptor_t head_desc[NUM_PORTS][NumTc];
+  logic deq_valid[NUM_PORTS];
+  logic [TcW-1:0] deq_tc[NUM_PORTS];
+  logic [QueueCntW-1:0] cfg_queue_limit[NUM_PORTS][NumTc];
+  logic flush_active;
+  logic flush_clear;
+  logic flush_req;
+  logic evt_ecc_single;
+  logic evt_ecc_double;
+
+  mts_queue_mgr #(
+      .NUM_PORTS  (NUM_PORTS),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .resv_valid     (resv_valid),
+      .resv_tc        (resv_tc),
+      .resv_mask      (resv_mask),
+      .resv_grant     (resv_grant),
+      .resv_ret_valid (1'b0),
+      .resv_ret_tc    ('0),
+      .resv_ret_mask  ('0),
+      .enq_valid      (enq_valid),
+      .enq_ready      (enq_ready),
+      .enq_port       (enq_port),
+      .enq_tc         (enq_tc),
+      .enq_desc       (enq_desc),
+      .head_valid     (head_valid),
+      .head_desc      (head_desc),
+      .deq_valid      (deq_valid),
+      .deq_tc         (deq_tc),
+      .cfg_queue_limit(cfg_queue_limit),
+      .queue_level    (queue_level),
+      .flush_active   (flush_active),
+      .flush_clear    (flush_clear),
+      .flush_req      (flush_req),
+      .init_done      (init_done),
+      .evt_ecc_single (evt_ecc_single),
+      .evt_ecc_double (evt_ecc_double),
+      .inj_req        (1'b0),
+      .inj_double     (1'b0),
+      .inj_done       (inj_done)
+  );
+
+  int singles;
+  int doubles;
+  int flush_requests;
+  int serial;
+
+  always @(posedge clk) begin
+    if (evt_ecc_single) singles++;
+    if (evt_ecc_double) doubles++;
+    if (flush_req) flush_requests++;
+  end
+
+  function automatic int field_bit(field_e field, int index);
+    case (field)
+      FieldLength: return LengthBit + index % LenW;
+      FieldAction: return ActionBit + index % $bits(rtag_action_e);
+      FieldCell: return CellBit + index % CellW;
+      default: return CheckBit + index % 6;
+    endcase
+  endfunction
+
+  function automatic descriptor_t next_desc();
+    descriptor_t desc;
+    serial++;
+    desc.head = CellW'(serial * 37);
+    desc.length = LenW'(64 + serial * 13);
+    desc.rtag_action = rtag_action_e'(serial % 3);
+    return desc;
+  endfunction
+
+  task automatic fail(string text);
+    $error("%s", text);
+    errors++;
+  endtask
+
+  task automatic reserve(int port, int tc, int count);
+    repeat (count) begin
+      @(negedge clk);
+      resv_valid = 1'b1;
+      resv_tc = TcW'(tc);
+      resv_mask = MaxPorts'(1) << port;
+      @(negedge clk);
+      resv_valid = 1'b0;
+    end
+  endtask
+
+  task automatic enqueue(int port, int tc, descriptor_t desc);
+    @(negedge clk);
+    enq_valid = 1'b1;
+    enq_port = PortW'(port);
+    enq_tc = TcW'(tc);
+    enq_desc = desc;
+    while (!enq_ready) @(negedge clk);
+    @(negedge clk);
+    enq_valid = 1'b0;
+  endtask
+
+  task automatic wait_head(int port, int tc);
+    int waited = 0;
+    while (!head_valid[port][tc] && waited < 50) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!head_valid[port][tc]) fail($sformatf("queue %0d.%0d: no head", port, tc));
+  endtask
+
+  // Selection sees the head unchanged for a while
+  task automatic watch_head(int port, int tc, descriptor_t desc, int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (!head_valid[port][tc] || head_desc[port][tc] != desc)
+        fail($sformatf(
+             "queue %0d.%0d shows %p, valid %b, expected %p",
+             port,
+             tc,
+             head_desc[port][tc],
+             head_valid[port][tc],
+             desc
+             ));
+    end
+  endtask
+
+  // Take in the next cycle, then keep the port quiet for as long as selection would
+  task automatic take(int port, int tc, descriptor_t desc);
+    if (!head_valid[port][tc] || head_desc[port][tc] != desc)
+      fail($sformatf("queue %0d.%0d taken as %p, expected %p", port, tc, head_desc[port][tc], desc
+           ));
+    deq_valid[port] = 1'b1;
+    deq_tc[port] = TcW'(tc);
+    @(negedge clk);
+    deq_valid[port] = 1'b0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic flip_head(int port, int tc, int bit_index);
+    dut.u_heads.flip_head_bit(port * NumTc + tc, bit_index);
+  endtask
+
+  task automatic flip_ring(int port, int tc, int slot, int bit_index);
+    dut.u_ring.flip_bit((port * NumTc + tc) * QUEUE_DEPTH + slot % QUEUE_DEPTH, bit_index);
+  endtask
+
+  task automatic expect_counts(string name, int single_start, int double_start, int flush_start,
+                               int single_delta, int double_delta);
+    repeat (40) @(negedge clk);
+    if (singles - single_start != single_delta || doubles - double_start != double_delta ||
+        (flush_requests != flush_start) != (double_delta != 0))
+      fail($sformatf(
+           "%s: corrected %0d, uncorrected %0d, flush requests %0d, expected %0d, %0d",
+           name,
+           singles - single_start,
+           doubles - double_start,
+           flush_requests - flush_start,
+           single_delta,
+           double_delta
+           ));
+  endtask
+
+  task automatic flush();
+    @(negedge clk);
+    flush_active = 1'b1;
+    repeat (10) @(negedge clk);
+    flush_clear = 1'b1;
+    @(negedge clk);
+    flush_clear  = 1'b0;
+    flush_active = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // One head, loaded from the enqueue or refilled behind another copy, with optional upsets in
+  // its head word and its ring word before or after it reaches the head
+  task automatic head_case(string name, int port, int tc, bit refilled, int head_bits[$],
+                           int ring_bit, bit ring_late, bit flip_late, int single_delta,
+                           int double_delta);
+    descriptor_t first;
+    descriptor_t desc;
+    int slot;
+    int single_start;
+    int double_start;
+    int flush_start;
+    slot  = int'(dut.tail_ptr[port*NumTc+tc]);
+    first = next_desc();
+    desc  = next_desc();
+    if (refilled) begin
+      reserve(port, tc, 2);
+      enqueue(port, tc, first);
+      enqueue(port, tc, desc);
+      // The ring write lands a few cycles after the enqueue
+      repeat (4) @(negedge clk);
+      if (ring_bit >= 0 && !ring_late) flip_ring(port, tc, slot + 1, ring_bit);
+      wait_head(port, tc);
+      take(port, tc, first);
+      slot++;
+    end else begin
+      reserve(port, tc, 1);
+      enqueue(port, tc, desc);
+    end
+    wait_head(port, tc);
+    repeat (30) @(negedge clk);
+    single_start = singles;
+    double_start = doubles;
+    flush_start  = flush_requests;
+    if (ring_bit >= 0 && (ring_late || !refilled)) flip_ring(port, tc, slot, ring_bit);
+    if (!flip_late) foreach (head_bits[i]) flip_head(port, tc, head_bits[i]);
+
+    if (double_delta != 0) begin
+      #0;
+      if (head_valid[port][tc]) fail($sformatf("%s: head with two flips shown", name));
+      repeat (5) @(negedge clk);
+      if (head_valid[port][tc]) fail($sformatf("%s: head with two flips shown", name));
+      expect_counts(name, single_start, double_start, flush_start, single_delta, double_delta);
+      flush();
+      if (head_valid[port][tc] || dut.used[port*NumTc+tc] != '0)
+        fail($sformatf("%s: queue not cleared by the flush", name));
+      return;
+    end
+
+    watch_head(port, tc, desc, 20);
+    if (flip_late) begin
+      foreach (head_bits[i]) flip_head(port, tc, head_bits[i]);
+      #0;
+    end
+    take(port, tc, desc);
+    expect_counts(name, single_start, double_start, flush_start, single_delta, double_delta);
+  endtask
+
+  initial begin
+    string kind;
+    int bits[$];
+    int none[$];
+    int number;
+    errors = 0;
+    done = 0;
+    serial = 0;
+    singles = 0;
+    doubles = 0;
+    flush_requests = 0;
+    resv_valid = 1'b0;
+    enq_valid = 1'b0;
+    flush_active = 1'b0;
+    flush_clear = 1'b0;
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      deq_valid[port] = 1'b0;
+      deq_tc[port] = '0;
+      for (int tc = 0; tc < int'(NumTc); tc++) cfg_queue_limit[port][tc] = QueueCntW'(QUEUE_DEPTH);
+    end
+    @(posedge rst_n);
+    wait (init_done);
+
+    // One flip in every field, of a head from the enqueue and of a refilled one, long before
+    // the take or in the cycle before it
+    number = 0;
+    for (int refilled = 0; refilled < 2; refilled++) begin
+      for (int field = 0; field < 4; field++) begin
+        for (int late = 0; late < 2; late++) begin
+          kind = $sformatf(
+              "%s head, field %0d, %s",
+              refilled ? "refilled" : "enqueued",
+              field,
+              late ? "before the take" : "before selection"
+          );
+          bits = '{field_bit(field_e'(field), number * 5)};
+          head_case(kind, number % NUM_PORTS, number % NumTc, refilled, bits, -1, 0, late, 1, 0);
+          number++;
+        end
+      end
+    end
+
+    // Ring word flips: read back after the take for a head from the enqueue, carried into a
+    // refilled head when it comes before the refill, and never read when it comes after
+    head_case("ring flip under an enqueued head", 1, 2, 0, none, 3, 0, 0, 1, 0);
+    head_case("ring and head flips of one enqueued copy", 2, 3, 0, '{LengthBit + 1}, 5, 0, 0, 1, 0);
+    head_case("ring flip before the refill", 3, 4, 1, none, 7, 0, 0, 1, 0);
+    head_case("ring flip after the refill", 4, 5, 1, none, 9, 1, 0, 0, 0);
+    head_case("ring flip before the refill and a head flip", 5, 6, 1, '{CellBit + 2}, 11, 0, 0, 0,
+              1);
+
+    // Two flips in one waiting head
+    head_case("double flip in an enqueued head", 6, 7, 0, '{LengthBit, CellBit}, -1, 0, 0, 0, 1);
+    head_case("double flip in a refilled head", 7, 0, 1, '{ActionBit, CheckBit + 1}, -1, 0, 0, 0,
+              1);
+
+    $display("head upsets: %0d cases, %0d errors", number + 7, errors);
+    done = 1;
+  end
 endmodule
 
 module tb_queue_mgr;
@@ -481,9 +834,19 @@ module tb_queue_mgr;
       .errors  (payload_errors)
   );
 
+  int upset_errors;
+  bit upsets_done;
+
+  queue_mgr_upsets upsets (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .errors(upset_errors),
+      .done  (upsets_done)
+  );
+
   // Watchdog
   initial begin
-    #400000;
+    #500000;
     $fatal(1, "watchdog: test did not finish");
   end
 
@@ -502,7 +865,9 @@ module tb_queue_mgr;
 
     // Drain
     stop <= 1'b1;
-    repeat (4000) @(posedge clk);
+    repeat (24000) @(posedge clk);
+    if (!upsets_done || upset_errors != 0)
+      $fatal(1, "head upsets: %0d errors, finished %b", upset_errors, upsets_done);
     if (bus.check_end() || payload.check_end() || bus_errors != 0 || payload_errors != 0)
       $fatal(1, "errors: bus %0d, payload %0d", bus_errors, payload_errors);
     if (bus_dequeued < 1000 || payload_dequeued < 1000 || bus_flushes == 0 || payload_flushes == 0)
