@@ -6,6 +6,34 @@ package mts_tb_upset_pkg;
   int address;
   int bit_index;
   bit found;
+
+  // Fields of a waiting queue head, for site 11
+  typedef enum int {
+    HeadLength,
+    HeadRtagAction,
+    HeadCell,
+    HeadCheck
+  } head_field_e;
+
+  localparam int HeadSite = 11;
+  int head_port;
+  int head_class;
+  head_field_e head_field;
+
+  // flip_head(port, class, field, bit) flips bit (modulo the field width) of one field of the
+  // head word of the queue (port, class), on a falling clock edge, and returns after the next
+  // one. The head keeps the flipped bit until its copy is taken or it is replaced.
+  task automatic flip_head(int port, int traffic_class, head_field_e field, int field_bit);
+    site = HeadSite;
+    head_port = port;
+    head_class = traffic_class;
+    head_field = field;
+    bit_index = field_bit;
+    fork
+      @(done);
+      ->request;
+    join
+  endtask
 endpackage
 
 // Bound into mts_switch_core, so the instance names below resolve upwards in whichever variant
@@ -15,6 +43,17 @@ module mts_tb_upset_sites;
 
   function automatic int code_width(int data_width);
     return data_width + (data_width <= 11 ? 5 : data_width <= 26 ? 6 : data_width <= 57 ? 7 : 8);
+  endfunction
+
+  // Head words hold the descriptor (cell, length, R-TAG action from the top bit down) with the
+  // six check bits above it
+  function automatic int head_bit(head_field_e field, int index);
+    case (field)
+      HeadRtagAction: return index % $bits(mts_pkg::rtag_action_e);
+      HeadLength: return $bits(mts_pkg::rtag_action_e) + index % mts_pkg::LenW;
+      HeadCell: return $bits(mts_pkg::rtag_action_e) + mts_pkg::LenW + index % mts_pkg::CellW;
+      default: return mts_pkg::DescriptorW + index % 6;
+    endcase
   endfunction
 
   initial begin
@@ -69,6 +108,14 @@ module mts_tb_upset_sites;
               ~u_gates.u_store.u_read_pipe.gen_copy[2].u_copy.state[
               bit_index % u_gates.u_store.u_read_pipe.gen_copy[2].u_copy.WIDTH];
           @(negedge u_gates.clk);
+        end
+        HeadSite: begin
+          // One bit of one waiting head word, flipped on a falling edge like site 9
+          @(negedge u_queue_mgr.clk);
+          u_queue_mgr.u_heads.flip_head_bit(
+              (head_port % u_queue_mgr.NUM_PORTS) * mts_pkg::NumTc + head_class % mts_pkg::NumTc,
+              head_bit(head_field, bit_index));
+          @(negedge u_queue_mgr.clk);
         end
         default: found = 0;
       endcase
