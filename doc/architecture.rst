@@ -265,6 +265,46 @@ once its stages and queue are empty, and the rebuild then writes a zero word to 
 release whose count word has a double-bit error writes and splices nothing either, and starts the
 flush.
 
+Queues
+~~~~~~
+
+``mts_queue_mgr`` keeps one descriptor ring per queue in a single SECDED RAM with one port, and
+the head of every queue in flops, so that transmission selection never waits for a RAM read. The
+RAM port serves the init walk, then read-backs, then enqueue writes, then refills.
+
+Every head waits as a ring code word, the 23-bit descriptor with its six Hsiao check bits. A head
+that enters an empty queue is encoded from the enqueue, just as the ring encodes its write. A
+refill keeps the raw word that the ring returns, error and all, which we rebuild from the raw data
+and the syndrome. Each head word has its own decoder in ``mts_queue_heads``, and selection and the
+take only ever see the corrected output. One upset in a waiting head therefore changes no choice,
+no byte and no cell pointer. A head whose word is uncorrectable is hidden from selection in the same
+cycle, withdrawn at the next edge and counted, and it starts a flush. Its queue stays stalled
+until the flush clears it.
+
+The take is where the specification counts the descriptor as read, so that is where we decode the
+head word once more and count its error. A head that came from the enqueue was never read from
+the ring, so its take also asks for a read-back of its ring word, and the take counts once with the
+worse of the two results. Every enqueued descriptor is then read from the ring exactly once, and a
+ring upset counts the same whether or not its copy met an empty queue. For example, an injected
+check bit error in the descriptor of a copy that enters an empty queue is found by its read-back.
+Takes of several ports can meet in one cycle, so the events are summed into a register and sent
+to the counters one a cycle.
+
+Each port has one read-back slot. Read-backs go round robin ahead of every other access, so a slot
+is issued within eight cycles, and a port takes at most once in eight cycles because selection
+holds for seven cycles after each commit. A read-back also goes ahead of the enqueue, which waits
+a cycle with ``enq_ready`` low, so the slot just freed by the take cannot be rewritten before it is
+read. Every take costs the port one read, a refill or a read-back. At the worst frame rate the port
+is busy in about 0.44 of the cycles on the payload variant (four minimum frames per 36 cycles, each
+with three enqueue writes and at most one take per port) and 0.18 on the bus variant.
+
+The flags that mark a head from the enqueue are held in three copies, since a flipped flag would
+add or drop a read-back and its count. In ``mts_egress_select`` the length and R-TAG action of each
+head are registered for the fit pipeline in three copies with a vote, because a plain register
+there would again let one upset change a fit. The valid bit of each head, the ring pointers and
+counts, and the later fit stages, which hold values derived from the head for one cycle, are plain
+flops.
+
 FRER
 ~~~~
 
@@ -279,7 +319,7 @@ Egress
 
 ``mts_egress`` commits to a frame only when the previous copy's last word has left the reader, so
 it never decides a whole frame ahead. It chooses from the head cache in ``mts_queue_mgr``, which
-keeps the length and R-TAG action of every queue head in flops, so no RAM read sits in the decision.
+keeps every queue head in flops as a checked code word, so no RAM read sits in the decision.
 The fit check adds its backlog, kept as a duration that counts down with the clock, to the current
 time and the frame's wire time, and compares the sum with the close time of the class. Holding the
 backlog as a duration rather than an absolute time means a clock step cannot freeze the port.

@@ -1022,12 +1022,31 @@ DESCRIPTOR  one for every enqueued copy           when the egress port takes the
 ==========  ====================================  =================================================
 
 For example, a broadcast frame from port 0 of the bus variant has seven copies, so its frame
-information word is read seven times and each of its seven descriptors once. A descriptor is not
-read while it waits in its queue, whether or not it is the head, because transmission selection
-takes the length and R-TAG action of every head from flops. A copy discarded during a transmit
-reset (DROP_LINK_DOWN) reads its descriptor and no frame information. A copy still queued when a
-flush clears the queues reads neither, and a copy that a flush cuts reads its frame information at
-most once.
+information word is read seven times and each of its seven descriptors once. A copy discarded
+during a transmit reset (DROP_LINK_DOWN) reads its descriptor and no frame information. A copy
+still queued when a flush clears the queues reads neither, and a copy that a flush cuts reads its
+frame information at most once.
+
+The head of every queue waits in flops as a DESCRIPTOR code word with its check bits. A descriptor
+that enters an empty queue is encoded into the head from the enqueue. A descriptor that becomes
+the head behind an earlier copy is copied into the head from its ring word as stored, with any
+error in it. Transmission selection takes the length and R-TAG action of every head corrected, and
+this neither counts nor changes the head. The read of the rule is made at the take. The head word
+is checked, and for a descriptor that entered an empty queue its ring word is read as well. The
+read counts once, for the worse of the two words. So a single-bit upset counts one ECC_CORRECTED
+at the take of its copy when it hits:
+
+* the head flops while the copy waits there, or
+* the ring word before the copy became the head behind an earlier copy, or
+* the ring word at any time before the take, when the copy entered an empty queue.
+
+An upset in the ring word after the copy was copied into the head is never seen. In every case
+the copy is selected and sent as if there were no upset. A head word with an uncorrectable error
+is never selected. It counts one ECC_UNCORRECTED when it is found, starts a flush, and its copy is
+then a copy still queued. An uncorrectable ring word found by the read at a take counts in the same
+way and starts a flush, which cuts that copy. A count reaches ECC_CORRECTED or ECC_UNCORRECTED
+within 24 cycles of the take, and one cycle later for each other DESCRIPTOR event still waiting to
+be counted.
 
 TMR
 ~~~

@@ -359,18 +359,26 @@ buffer              1,171  1,171                           1,171
 link                140    140                             140
 frame info          12     12                              12
 reference count     12     12                              12
-descriptor ring     12     7                               7
+descriptor ring     12     12                              12
 ==================  =====  ==============================  ===============
 
-The descriptor count falls short of the rule, so top_upsets_held and top_payload_upsets_held
-fail and are listed in dv/known_failures.txt. The held frames run apart from the blind flips so
-that top_upsets passes and its coverage is counted. The queue manager keeps the whole head descriptor of every queue
-in flops. A descriptor enqueued into an empty queue goes straight into those flops and is never
-read from the ring, and every other descriptor is read when it becomes the head, not at its
-commit. The held frames fill five queues, so five of the twelve flipped descriptors are never
-read. A freed chain goes back to the free list with its links as they are, so the flipped links
-are read again when later frames take those cells. In the same run LINK ended at 280, twice the
-flips, matching the reads at the pins.
+top_payload_upsets_held gave 12 flips, reads and counts for the descriptor ring as well. The held
+frames fill five queues, so five of the twelve descriptors entered an empty queue and are read
+back from the ring at their take, and the other seven are read by their refill after the flip. A
+freed chain goes back to the free list with its links as they are, so the flipped links are read
+again when later frames take those cells. In the same run LINK ended at 280, twice the flips,
+matching the reads at the pins.
+
+Upsets in the queue heads themselves are flipped in the queue manager's unit test, by the queue
+manager's own flip task, which site 11 of the upset sites (``flip_head``) also calls. Each of the
+four fields (length, R-TAG action, cell and check bits) is flipped in a head that entered an empty
+queue and in a refilled head, once 20 cycles before the take, with the head checked at the
+selection outputs every cycle, and once in the cycle before the take. Each must count one
+ECC_CORRECTED and leave the head as enqueued. Further cases flip the ring word under a head from
+the enqueue (one count), both words of such a copy (one count), the ring word before a refill (one
+count) and after it (none), a ring flip together with a head flip of a refilled head (one
+uncorrectable error and a flush), and two bits of a waiting head of each kind, which must never be
+shown, count one uncorrectable error and request a flush.
 
 top_scrub_writes uses the same probes for finding 8 of the design review. It flips an FDB way and
 a gate control list admin entry just after a scrub read, and aims a new write at the cycles around
