@@ -63,7 +63,7 @@ module mts_queue_mgr
 
   localparam int unsigned FillLatency = 4;
   localparam int unsigned DescCheckW = DescriptorW <= 26 ? 6 : 7;
-  localparam int unsigned EventW = $clog2(NumQueues + NUM_PORTS + 2) + 1;
+  localparam int unsigned EventW = $clog2(NUM_PORTS + 2) + 1;
   localparam int unsigned OwedW = EventW + 3;
 
   // A limit above the ring depth acts as the depth
@@ -193,9 +193,14 @@ module mts_queue_mgr
     else resv_grant <= grant;
   end
 
-  // A waiting head with an uncorrectable word leaves selection at once and is withdrawn in the
-  // next edge. A head taken in the same cycle is counted by its take instead.
+  // A waiting head with an uncorrectable word leaves selection at once, and the lowest of them is
+  // withdrawn and counted at the next edge. A head taken in the same cycle is counted by its take.
+  logic withdraw;
+  logic [QueueIdxW-1:0] withdraw_queue;
+
   assign head_bad = cached & head_double & ~deq_hit;
+  assign withdraw = |head_bad;
+  assign withdraw_queue = lowest_of(head_bad);
 
   // Heads loaded from the enqueue, whose ring word has not been read yet. The flags are held in
   // three copies because a flipped flag would add or lose a ring read and its count.
@@ -425,7 +430,7 @@ module mts_queue_mgr
         if (deq_hit[queue]) begin
           cached[queue] <= 1'b0;
           fill_wait[queue] <= used[queue] > QueueCntW'(1) || enq_hit[queue];
-        end else if (head_bad[queue]) begin
+        end else if (withdraw && withdraw_queue == QueueIdxW'(queue)) begin
           cached[queue] <= 1'b0;
         end else if (enq_direct[queue]) begin
           cached[queue] <= 1'b1;
@@ -515,16 +520,12 @@ module mts_queue_mgr
       flush_req <= 1'b0;
     end else begin
       single_add <= EventW'($countones(take_single)) + EventW'(check_single);
-      double_add <= EventW'($countones(
-          take_double
-      )) + EventW'($countones(
-          head_bad
-      )) + EventW'(check_double);
+      double_add <= EventW'($countones(take_double)) + EventW'(withdraw) + EventW'(check_double);
       owed_single <= owed_single + OwedW'(single_add) - OwedW'(owed_single != '0);
       owed_double <= owed_double + OwedW'(double_add) - OwedW'(owed_double != '0);
       evt_ecc_single <= owed_single != '0;
       evt_ecc_double <= owed_double != '0;
-      flush_req <= |take_double || |head_bad || check_double;
+      flush_req <= |take_double || withdraw || check_double;
     end
   end
 

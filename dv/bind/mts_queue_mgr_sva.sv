@@ -1,5 +1,5 @@
-// Queue manager checks: one tracked descriptor per queue leaves at its position, corrected, and
-// used plus reserved stays within the queue limit
+// Queue manager checks: one tracked descriptor per queue leaves at its position, corrected, used
+// plus reserved stays within the queue limit, and every head from the enqueue is read back once
 module mts_queue_mgr_sva
   import mts_pkg::*;
 #(
@@ -16,8 +16,27 @@ module mts_queue_mgr_sva
     input descriptor_t                  head           [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] used           [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] level          [NUM_QUEUES],
-    input logic        [ QueueCntW-1:0] cfg_queue_limit[ NUM_PORTS][NumTc]
+    input logic        [ QueueCntW-1:0] cfg_queue_limit[ NUM_PORTS][NumTc],
+    input logic        [ NUM_PORTS-1:0] take_unread,
+    input logic                         check_issue,
+    input logic        [     PortW-1:0] check_port,
+    input logic        [ NUM_PORTS-1:0] check_pending
 );
+
+  // A take of a head from the enqueue has its read-back issued within NUM_PORTS cycles, and an
+  // issue always serves a port that owes one
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
+    logic issued;
+
+    assign issued = check_issue && check_port == PortW'(port);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     take_unread[port] |=> ##[0:NUM_PORTS-1] issued)
+    else $error("port %0d: read-back not issued in time", port);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) check_issue |-> check_pending[check_port])
+  else $error("read-back issued for port %0d, which owes none", check_port);
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : gen_queue
     logic                        tracking;
@@ -89,5 +108,9 @@ bind mts_queue_mgr mts_queue_mgr_sva #(
     .head           (head_fixed),
     .used           (used),
     .level          (level),
-    .cfg_queue_limit(cfg_queue_limit)
+    .cfg_queue_limit(cfg_queue_limit),
+    .take_unread    (take_unread),
+    .check_issue    (check_issue),
+    .check_port     (check_port),
+    .check_pending  (check_pending)
 );
