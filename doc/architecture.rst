@@ -278,7 +278,7 @@ refill keeps the raw word that the ring returns, error and all, which we rebuild
 and the syndrome. Each head word has its own decoder in ``mts_queue_heads``, and selection and the
 take only ever see the corrected output. One upset in a waiting head therefore changes no choice,
 no byte and no cell pointer. A head whose word is uncorrectable is hidden from selection in the same
-cycle, withdrawn at the next edge and counted, and it starts a flush. Its queue stays stalled
+cycle, then withdrawn and counted (one a cycle, lowest queue first), and it starts a flush. Its queue stays stalled
 until the flush clears it.
 
 The take is where the specification counts the descriptor as read, so that is where we decode the
