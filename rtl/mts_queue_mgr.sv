@@ -65,6 +65,7 @@ module mts_queue_mgr
   localparam int unsigned DescCheckW = DescriptorW <= 26 ? 6 : 7;
   localparam int unsigned EventW = $clog2(NUM_PORTS + 2) + 1;
   localparam int unsigned OwedW = EventW + 3;
+  localparam int unsigned CheckPortW = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
 
   // A limit above the ring depth acts as the depth
   function automatic logic [QueueCntW-1:0] limit_of(input logic [QueueCntW-1:0] limit);
@@ -89,11 +90,11 @@ module mts_queue_mgr
     return index[0];
   endfunction
 
-  function automatic logic [PortW-1:0] lowest_port(input logic [NUM_PORTS-1:0] bits);
-    logic [PortW-1:0] index;
+  function automatic logic [CheckPortW-1:0] lowest_port(input logic [NUM_PORTS-1:0] bits);
+    logic [CheckPortW-1:0] index;
     index = '0;
     for (int port = int'(NUM_PORTS) - 1; port >= 0; port--) begin
-      if (bits[port]) index = PortW'(port);
+      if (bits[port]) index = CheckPortW'(port);
     end
     return index;
   endfunction
@@ -255,13 +256,13 @@ module mts_queue_mgr
   logic [NUM_PORTS-1:0] check_pending;
   logic [RingAddrW-1:0] check_addr[NUM_PORTS];
   logic [1:0] check_head[NUM_PORTS];
-  logic [PortW-1:0] check_port;
-  logic [PortW-1:0] check_last;
+  logic [CheckPortW-1:0] check_port;
+  logic [CheckPortW-1:0] check_last;
   logic [NUM_PORTS-1:0] check_after_last;
 
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++)
-    check_after_last[port] = check_pending[port] && PortW'(port) > check_last;
+    check_after_last[port] = check_pending[port] && CheckPortW'(port) > check_last;
   end
 
   assign check_issue = |check_pending && !initializing;
@@ -322,7 +323,6 @@ module mts_queue_mgr
   logic [FillLatency-1:0] fill_valid;
   logic [QueueIdxW-1:0] fill_queue[FillLatency];
   logic [FillLatency-1:0] check_valid;
-  logic [PortW-1:0] check_stage_port[FillLatency];
   logic [1:0] check_stage_head[FillLatency];
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -348,18 +348,15 @@ module mts_queue_mgr
       check_valid <= '0;
       for (int stage = 0; stage < int'(FillLatency); stage++) begin
         fill_queue[stage] <= '0;
-        check_stage_port[stage] <= '0;
         check_stage_head[stage] <= '0;
       end
     end else begin
       fill_valid <= flush_clear ? '0 : {fill_valid[FillLatency-2:0], refill_issue};
       check_valid <= {check_valid[FillLatency-2:0], check_issue};
       fill_queue[0] <= refill_queue;
-      check_stage_port[0] <= check_port;
       check_stage_head[0] <= check_head[check_port];
       for (int stage = 1; stage < int'(FillLatency); stage++) begin
         fill_queue[stage] <= fill_queue[stage-1];
-        check_stage_port[stage] <= check_stage_port[stage-1];
         check_stage_head[stage] <= check_stage_head[stage-1];
       end
     end
@@ -577,7 +574,7 @@ module mts_queue_mgr
     assert property (@(posedge clk) disable iff (!rst_n) dequeue |-> head_ok)
     else $error("dequeue of an invalid head at port %0d", port);
 
-    assert property (@(posedge clk) disable iff (!rst_n) dequeue && owed |-> check_issue && check_port == PortW'(port))
+    assert property (@(posedge clk) disable iff (!rst_n) dequeue && owed |-> check_issue && check_port == CheckPortW'(port))
     else $error("port %0d took again before its read-back was issued", port);
   end
 

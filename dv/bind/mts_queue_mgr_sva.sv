@@ -5,7 +5,8 @@ module mts_queue_mgr_sva
 #(
     parameter  int unsigned NUM_PORTS   = 8,
     parameter  int unsigned QUEUE_DEPTH = 32,
-    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NumTc
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NumTc,
+    localparam int unsigned PORT_W      = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -19,7 +20,7 @@ module mts_queue_mgr_sva
     input logic        [ QueueCntW-1:0] cfg_queue_limit[ NUM_PORTS][NumTc],
     input logic        [ NUM_PORTS-1:0] take_unread,
     input logic                         check_issue,
-    input logic        [     PortW-1:0] check_port,
+    input logic        [    PORT_W-1:0] check_port,
     input logic        [ NUM_PORTS-1:0] check_pending
 );
 
@@ -28,7 +29,7 @@ module mts_queue_mgr_sva
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
     logic issued;
 
-    assign issued = check_issue && check_port == PortW'(port);
+    assign issued = check_issue && check_port == PORT_W'(port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      take_unread[port] |=> ##[0:NUM_PORTS-1] issued)

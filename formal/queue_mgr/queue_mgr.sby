@@ -7,7 +7,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 44
+depth 45
 
 [engines]
 smtbmc bitwuzla
