@@ -1037,10 +1037,10 @@ read counts once, for the worse of the two words. So a single-bit upset counts o
 at the take of its copy when it hits:
 
 * the head flops while the copy waits there, or
-* the ring word before the copy became the head behind an earlier copy, or
+* the ring word before it was read into the head behind an earlier copy, or
 * the ring word at any time before the take, when the copy entered an empty queue.
 
-An upset in the ring word after the copy was copied into the head is never seen. In every case
+An upset in the ring word after that read is never seen. In every case
 the copy is selected and sent as if there were no upset. A head word with an uncorrectable error
 is never selected. It counts one ECC_UNCORRECTED when it is found, starts a flush, and its copy is
 then a copy still queued. An uncorrectable ring word found by the read at a take counts in the same
@@ -1138,6 +1138,11 @@ FIFOs, the MACs, and the control flops of the ingress, lookup, admission, egress
 An upset there can drop, duplicate, delay or misroute a frame, change a counter or a register, or
 stall a port until a reset. The R-TAG insertion, the correctionField adder and the FCS generator
 come after the FCS check, so an upset in them can send a wrong field with a good FCS.
+
+The waiting queue heads are hardened as DESCRIPTOR code words (see ECC), and so are the length
+and R-TAG action of each head as transmission selection registers them for its fit check. The
+valid bit of each head, the ring pointers and counts, and the later stages of the fit check are
+not.
 
 Some parts of the hardened blocks are shared by their copies. The set and offset values of a PTP
 command and the delayed increment feed all three clock copies, so an upset there shifts all three

@@ -92,7 +92,7 @@ enough to matter:
 =========  =================================================================  ==========
 Proof      Event covered                                                      Reached at
 =========  =================================================================  ==========
-queue_mgr  The tagged descriptor leaves behind one that was queued before it  step 43
+queue_mgr  The tagged descriptor leaves behind one that was queued before it  step 44
 cell_mgr   The frame holding the tracked cell is released to zero             step 27
 cell_mgr   Two releases are taken in adjacent cycles                          step 24
 frer       The slow table answers the last operation                          step 84
@@ -105,7 +105,8 @@ gate_ctrl  RESYNC is still set 43 cycles after a time step                    st
 =========  =================================================================  ==========
 
 The queue manager depth is short because the solver time grows steeply after about ten cycles
-of traffic. The lookup, admission and egress depths are set in the same way, one or two cycles
+of traffic. Its cover event lies one cycle later than before the heads were protected, because the
+read-back of the first copy's ring word now goes to the RAM ahead of the refill of the tagged one. The lookup, admission and egress depths are set in the same way, one or two cycles
 past their cover event, because each further cycle made the solver time grow by half or more. The longer
 unit tests, with the same rules bound in, carry the rest.
 
@@ -140,7 +141,7 @@ Proofs
        of its queue, is held until then, and never leaves again. Used plus reserved never exceeds
        the queue limit.
      - smtbmc bitwuzla
-     - 44 cycles (12 after the ring init)
+     - 45 cycles (13 after the ring init)
      - pass
      - 134 s
    * - cell_mgr (16 cells, 1 port)
