@@ -3,7 +3,7 @@
 // used slot by an enqueue. Every queue head waits in flops as a ring code word with its check
 // bits, and is corrected on its way to transmission selection, so egress chooses without a RAM
 // read and no single upset in a waiting head reaches a choice or a take. The take decodes the
-// head once more and counts its error; a head that entered an empty queue also has its ring word
+// head once more and counts its error. A head that entered an empty queue also has its ring word
 // read back after the take, so every enqueued descriptor is read from the ring exactly once.
 module mts_queue_mgr
   import mts_pkg::*;
