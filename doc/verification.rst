@@ -143,7 +143,7 @@ Proofs
      - smtbmc bitwuzla
      - 45 cycles (13 after the ring init)
      - pass
-     - 134 s
+     - 969 s at a load average of about 55
    * - cell_mgr (16 cells, 1 port)
      - A tracked cell is granted only while it is in no open, ended or admitted frame. The count of
        an admitted frame reaches zero only after its last release, exactly once, and within 6
