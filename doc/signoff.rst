@@ -56,7 +56,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 ``mts_buffer``        3,658   27,492      496 / 0   63 / 0   651 / 0   17 / 0   0    all     proved       192 + 12     ``make pnr``
 ``mts_cell_mgr``      16,124  11,580      90 / 0    56 / 0   434 / 0   20 / 0   0    all     proved       673 + 12     ``make pnr``
-``mts_queue_mgr``     19,881  6,040       548 / 0   54 / 0   974 / 0   13 / 0   0    all     proved       444 + 14     ``make pnr``
+``mts_queue_mgr``     31,286  7,522       166 / 0   52 / 0   742 / 0   18 / 0   0    all     proved       1,337 + 111  ``make pnr``
 ``mts_egress``        13,466  1,902       465 / 0   32 / 0   908 / 0   21 / 0   0    all     proved       211 + 7      ``make pnr``
 ``mts_ptp_clock``     95,572  12,675      140 / 0   49 / 0   442 / 0   18 / 0   0    all     proved       835 + 51     ``make pnr``
 ``mts_frer``          53,461  8,330       614 / 0   48 / 0   694 / 0   20 / 0   0    all     proved       627 + 25     ``make pnr``
