@@ -38,7 +38,7 @@ A unit passes when all of these hold:
 Nothing is relaxed to get there. The config adds a 10 ps hold margin during repair, and the core is
 square at 45% utilization unless a tall macro or the pin count needs a larger one
 (``pnr/utilization.awk``). The queue manager's 2048x39 RAM is 167 um tall, for example, so its core
-is 187 um wide at 16% utilization.
+is 187 um wide at 21% utilization.
 
 Results
 -------
