@@ -1,11 +1,12 @@
-// Queue manager checks: one tracked descriptor per queue leaves at its position, and
-// used plus reserved stays within the queue limit
+// Queue manager checks: one tracked descriptor per queue leaves at its position, corrected, used
+// plus reserved stays within the queue limit, and every head from the enqueue is read back once
 module mts_queue_mgr_sva
   import mts_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS   = 8,
     parameter  int unsigned QUEUE_DEPTH = 32,
-    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NumTc
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NumTc,
+    localparam int unsigned PORT_W      = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -13,11 +14,30 @@ module mts_queue_mgr_sva
     input logic        [NUM_QUEUES-1:0] enq_hit,
     input logic        [NUM_QUEUES-1:0] deq_hit,
     input descriptor_t                  enq_desc,
-    input descriptor_t                  cache          [NUM_QUEUES],
+    input descriptor_t                  head           [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] used           [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] level          [NUM_QUEUES],
-    input logic        [ QueueCntW-1:0] cfg_queue_limit[ NUM_PORTS][NumTc]
+    input logic        [ QueueCntW-1:0] cfg_queue_limit[ NUM_PORTS][NumTc],
+    input logic        [ NUM_PORTS-1:0] take_unread,
+    input logic                         check_issue,
+    input logic        [    PORT_W-1:0] check_port,
+    input logic        [ NUM_PORTS-1:0] check_pending
 );
+
+  // A take of a head from the enqueue has its read-back issued within NUM_PORTS cycles, and an
+  // issue always serves a port that owes one
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
+    logic issued;
+
+    assign issued = check_issue && check_port == PORT_W'(port);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     take_unread[port] |=> ##[0:NUM_PORTS-1] issued)
+    else $error("port %0d: read-back not issued in time", port);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) check_issue |-> check_pending[check_port])
+  else $error("read-back issued for port %0d, which owes none", check_port);
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : gen_queue
     logic                        tracking;
@@ -58,8 +78,8 @@ module mts_queue_mgr_sva
 
     // Leaves as the dequeue of its position
     assert property (@(posedge clk) disable iff (!rst_n || flush_clear)
-                     tracking && deq_hit[queue] && ahead == '0 |-> cache[queue] == tracked)
-    else $error("queue %0d: descriptor %h left out of order as %h", queue, tracked, cache[queue]);
+                     tracking && deq_hit[queue] && ahead == '0 |-> head[queue] == tracked)
+    else $error("queue %0d: descriptor %h left out of order as %h", queue, tracked, head[queue]);
 
     // Still held while tracked
     assert property (@(posedge clk) disable iff (!rst_n || flush_clear)
@@ -86,8 +106,12 @@ bind mts_queue_mgr mts_queue_mgr_sva #(
     .enq_hit        (enq_hit),
     .deq_hit        (deq_hit),
     .enq_desc       (enq_desc),
-    .cache          (cache),
+    .head           (head_fixed),
     .used           (used),
     .level          (level),
-    .cfg_queue_limit(cfg_queue_limit)
+    .cfg_queue_limit(cfg_queue_limit),
+    .take_unread    (take_unread),
+    .check_issue    (check_issue),
+    .check_port     (check_port),
+    .check_pending  (check_pending)
 );
