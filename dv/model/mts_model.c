@@ -40,6 +40,7 @@ struct stream_state {
   int take_any;
   uint32_t last_pass;
   uint64_t counters[MTS_STREAM_COUNTERS];
+  int uncorrectable;
 };
 
 struct frame_state {
@@ -73,6 +74,9 @@ static uint64_t counters[MTS_MAX_PORTS][MTS_COUNTERS];
 static uint64_t ram_single[MTS_RAMS];
 static uint64_t ram_double[MTS_RAMS];
 static uint64_t tmr_corrections[MTS_TMRS];
+static uint64_t flush_count;
+static uint64_t flush_lost;
+static uint32_t int_status;
 static int free_cells;
 static int quota_used[MTS_MAX_PORTS];
 static uint64_t admissions;
@@ -163,6 +167,9 @@ void mts_model_init(int which) {
   memset(ram_single, 0, sizeof ram_single);
   memset(ram_double, 0, sizeof ram_double);
   memset(tmr_corrections, 0, sizeof tmr_corrections);
+  flush_count = 0;
+  flush_lost = 0;
+  int_status = 0;
   admissions = 0;
   clear_tables();
   clear_flight();
@@ -258,16 +265,33 @@ void mts_stream_config(int stream, int generation, int recovery, int algorithm, 
   state->history_length = history_length < 1 ? 1 : history_length > 32 ? 32 : history_length;
   state->reset_timeout = (uint32_t)reset_timeout;
   state->rtag_mask = rtag_mask;
+  /* A WRITE repairs an uncorrectable entry with the state that a RESET gives */
+  if (state->uncorrectable) {
+    state->uncorrectable = 0;
+    state->take_any = 1;
+    state->history = 0;
+    state->recovered_sequence = 0xffff;
+    state->next_sequence = 0;
+    state->last_pass = 0;
+    memset(state->counters, 0, sizeof state->counters);
+  }
 }
 
+/* A RESET of an uncorrectable entry writes nothing, so the entry stays bad */
 void mts_stream_reset(int stream) {
   struct stream_state *state = &streams[stream & (MTS_STREAMS - 1)];
+  if (state->uncorrectable) return;
   state->take_any = 1;
   state->history = 0;
   state->recovered_sequence = 0xffff;
   state->next_sequence = 0;
   memset(state->counters, 0, sizeof state->counters);
 }
+
+/* An entry with an uncorrectable error counts as no stream until a WRITE */
+void mts_stream_poison(int stream) { streams[stream & (MTS_STREAMS - 1)].uncorrectable = 1; }
+
+int mts_stream_uncorrectable(int stream) { return streams[stream & (MTS_STREAMS - 1)].uncorrectable; }
 
 long long mts_stream_counter(int stream, int which) {
   return (long long)streams[stream & (MTS_STREAMS - 1)].counters[which];
@@ -491,6 +515,7 @@ static int pending_push(int handle) {
 
 static void drop(int port, int reason) {
   counters[port][MTS_COUNT_DROP_BASE + reason]++;
+  if (reason == MTS_DROP_FLUSH) flush_lost++;
   last_drop_reason = reason;
 }
 
@@ -569,6 +594,7 @@ int mts_rx_end(int port, int receive_error, long long now) {
   int sequence = header.sequence;
   int sequenced = header.rtag;
   struct stream_state *stream = entry && entry->stream_valid ? &streams[entry->stream] : NULL;
+  if (stream && stream->uncorrectable) stream = NULL;
   if (stream && header.rtag && stream->recovery && !recover(stream, header.sequence, (uint64_t)now)) {
     drop(port, MTS_DROP_FRER);
     return 0;
@@ -684,6 +710,15 @@ void mts_rx_cut(int port, int bytes) {
   rx_length[port] = 0;
 }
 
+/* A frame under reception when a flush starts is handed to the core whole and dropped there */
+void mts_rx_flushed(int port) {
+  int length = rx_length[port] > MTS_MAX_FRAME + 1 ? MTS_MAX_FRAME + 1 : rx_length[port];
+  counters[port][MTS_COUNT_RX_FRAMES]++;
+  counters[port][MTS_COUNT_RX_BYTES] += (uint64_t)length;
+  drop(port, MTS_DROP_FLUSH);
+  rx_length[port] = 0;
+}
+
 void mts_rx_reset(int port, int asserted) {
   port_config[port].rx_reset = asserted;
   rx_length[port] = 0;
@@ -705,3 +740,35 @@ void mts_upset_ram(int ram, int bits) {
 }
 
 void mts_upset_tmr(int which) { tmr_corrections[which]++; }
+
+/* Interrupt status, the sources that the model follows */
+#define MTS_INT_ECC_CORRECTED 0x001u
+#define MTS_INT_ECC_UNCORRECTED 0x002u
+#define MTS_INT_FLUSH_DONE 0x004u
+
+int mts_int_status(void) { return (int)int_status; }
+void mts_int_clear(int bits) { int_status &= ~(uint32_t)bits; }
+
+/*
+ * One read that found an error in a protected RAM. An uncorrectable one has the effect of its RAM:
+ * the copy goes out aborted (buffer), the entry misses (FDB, stream) or a flush starts. The
+ * caller settles the copies and the entry, and reports the flush with mts_flush_done.
+ */
+void mts_ecc_read(int ram, int uncorrectable) {
+  if (uncorrectable) {
+    ram_double[ram]++;
+    int_status |= MTS_INT_ECC_UNCORRECTED;
+  } else {
+    ram_single[ram]++;
+    int_status |= MTS_INT_ECC_CORRECTED;
+  }
+}
+
+/* The end of a flush: the buffer is empty again, with every queued or cut copy counted lost */
+void mts_flush_done(void) {
+  flush_count++;
+  int_status |= MTS_INT_FLUSH_DONE;
+}
+
+long long mts_flush_count(void) { return (long long)flush_count; }
+long long mts_flush_lost(void) { return (long long)flush_lost; }

@@ -36,6 +36,18 @@ int mts_gate_check(int port, int traffic_class, long long start, long long wire,
                    long long slack);
 long long mts_gate_earliest(int port, int traffic_class, long long from, long long need,
                             long long horizon);
+void mts_fdb_poison(long long address, int vid);
+void mts_stream_poison(int stream);
+int mts_stream_uncorrectable(int stream);
+void mts_rx_flushed(int port);
+void mts_ecc_read(int ram, int uncorrectable);
+void mts_flush_done(void);
+long long mts_flush_count(void);
+long long mts_flush_lost(void);
+int mts_int_status(void);
+void mts_int_clear(int bits);
+long long mts_ram_single(int ram);
+long long mts_ram_double(int ram);
 
 static int passed;
 static int failed;
@@ -501,6 +513,78 @@ static void test_gates(void) {
   CHECK(mts_gate_earliest(2, 1, 30200, 1000, 100000) == 40100);
 }
 
+/* Uncorrectable FDB and stream entries, frames cut by a flush, and the error interrupts */
+static void test_uncorrectable(void) {
+  unsigned char frame[2100];
+  start_model(MTS_VARIANT_BUS);
+
+  /* A bad FDB way misses, the frame floods, and a new INSERT takes the way again */
+  mts_fdb_insert(0x0a0000000009ll, 0, 0x02, 0, 0);
+  mts_fdb_poison(0x0a0000000009ll, 0);
+  mts_ecc_read(MTS_RAM_FDB, 1);
+  make_frame(frame, 0x0a0000000009ull, 0, 0, 0x0800, 100, 1);
+  CHECK(receive(0, frame, 100, 0) == 7);
+  drain();
+  CHECK(mts_fdb_insert(0x0a0000000009ll, 0, 0x02, 0, 0) == MTS_FDB_INSERTED);
+  CHECK(receive(0, frame, 100, 0) == 1);
+  drain();
+  CHECK(mts_ram_double(MTS_RAM_FDB) == 1 && mts_int_status() == 0x2);
+
+  /* A bad stream entry is no stream: neither recovered nor stripped */
+  mts_fdb_insert(0x0a0000000007ll, 0, 0x06, 1, 3);
+  mts_stream_config(3, 0, 1, MTS_RECOVERY_VECTOR, 8, 0, 0x00);
+  mts_stream_poison(3);
+  tagged(frame, 0);
+  frame[5] = 0x07;
+  unsigned fcs = reference_crc(frame, 76);
+  for (int i = 0; i < 4; i++) frame[76 + i] = (unsigned char)(fcs >> (8 * i));
+  for (int i = 0; i < 2; i++) {
+    CHECK(receive(0, frame, 80, 0) == 2);
+    int handle = mts_next_copy();
+    CHECK(mts_model_copy(handle)->length == 80 && mts_model_copy(handle)->rtag_action == MTS_RTAG_KEEP);
+    mts_copy_retire(handle, 0);
+    drain();
+  }
+  CHECK(mts_stream_counter(3, MTS_STREAM_PASSED) == 0);
+
+  /* RESET leaves it bad, WRITE repairs it with the state of a RESET */
+  mts_stream_reset(3);
+  CHECK(mts_stream_uncorrectable(3));
+  mts_stream_config(3, 0, 1, MTS_RECOVERY_VECTOR, 8, 0, 0x00);
+  CHECK(!mts_stream_uncorrectable(3));
+  CHECK(receive(0, frame, 80, 0) == 2);
+  int stripped = mts_next_copy();
+  CHECK(mts_model_copy(stripped)->length == 74);
+  mts_copy_retire(stripped, 0);
+  CHECK(receive(0, frame, 80, 0) == 0 && mts_last_drop() == MTS_DROP_FRER);
+  CHECK(mts_stream_counter(3, MTS_STREAM_PASSED) == 1 && mts_stream_counter(3, MTS_STREAM_DISCARDED) == 1);
+  drain();
+
+  /* A buffer read error aborts the copy, which still counts in TX_FRAMES */
+  make_frame(frame, 0x0a0000000009ull, 0, 0, 0x0800, 300, 2);
+  CHECK(receive(0, frame, 300, 0) == 1);
+  mts_ecc_read(MTS_RAM_BUFFER, 1);
+  mts_copy_retire(mts_next_copy(), 3);
+  CHECK(mts_counter(1, MTS_COUNT_DROP_BASE + MTS_DROP_UNCORRECTABLE) == 1);
+  CHECK(mts_counter(1, MTS_COUNT_TX_FRAMES) == 6);
+
+  /* A flush: one frame cut under reception, two copies lost from the queues */
+  mts_int_clear(0x7);
+  CHECK(receive(2, frame, 300, 0) == 1);
+  make_frame(frame, 0xffffffffffffull, 0, 0, 0x0800, 1000, 3);
+  mts_rx_start(3);
+  for (int i = 0; i < 1000; i++) mts_rx_byte(3, frame[i]);
+  mts_rx_flushed(3);
+  mts_ecc_read(MTS_RAM_DESCRIPTOR, 1);
+  mts_copy_retire(mts_next_copy(), 2);
+  mts_flush_done();
+  CHECK(mts_counter(3, MTS_COUNT_DROP_BASE + MTS_DROP_FLUSH) == 1);
+  CHECK(mts_counter(3, MTS_COUNT_RX_FRAMES) == 1 && mts_counter(3, MTS_COUNT_RX_BYTES) == 1000);
+  CHECK(mts_counter(1, MTS_COUNT_DROP_BASE + MTS_DROP_FLUSH) == 1);
+  CHECK(mts_flush_count() == 1 && mts_flush_lost() == 2 && mts_free_cells() == MTS_CELLS);
+  CHECK(mts_int_status() == 0x6);
+}
+
 int main(void) {
   start_model(MTS_VARIANT_BUS);
   test_crc();
@@ -512,6 +596,7 @@ int main(void) {
   test_frer();
   test_stamps();
   test_gates();
+  test_uncorrectable();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
