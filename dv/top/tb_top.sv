@@ -365,6 +365,8 @@ module tb_top;
 
   `include "mts_tb_plan_cover.svh"
 
+  `include "mts_tb_error_tests.svh"
+
   // The checkers run in a process of their own, so a test's wait fork never waits for them
   bit built;
   initial begin
@@ -385,6 +387,7 @@ module tb_top;
     run_review_test(test_name, found);
     if (!found) run_payload_test(test_name, found);
     if (!found) run_cover_test(test_name, found);
+    if (!found) run_error_test(test_name, found);
     if (!found) run_test(test_name);
     finish();
   end
