@@ -388,6 +388,93 @@ to 31 idle bytes between them, where a bus pair has 12 or 13, so they run a litt
 rate. The three payload runs pass under both simulators, and top_payload_upsets_held fails under
 both on the same descriptor count as top_upsets_held.
 
+Uncorrectable errors and drop reasons
+-------------------------------------
+
+The tests in dv/top/mts_tb_error_tests.svh put a double-bit error into every protected RAM under
+traffic, once through INJ_ECC with DOUBLE set and once by flipping two bits of a word at its upset
+site, and drop every drop reason at every port. Scrubbing is turned off, so every read of a bad
+table word comes from a frame or a command, and INT_MASK enables ECC_UNCORRECTED and FLUSH_DONE
+onto ``irq``. After each step the test compares ECC_CORRECTED and ECC_UNCORRECTED of every RAM,
+FLUSH_COUNT, FLUSH_LOST, bits 2 to 0 of INT_STATUS and the ``irq`` pin with the model, then clears
+the bits and checks that ``irq`` falls. The end of every test compares all port and queue drop
+counters with the model, as every top-level test does.
+
+A second monitor on every transmit port keeps the frames that leave aborted, beside the
+scoreboard's own, so that each one can be matched to the copy it stands for. A copy aborted for
+an uncorrectable buffer read must carry the copy's bytes with the inverse of its FCS. A flip of two
+data bits may change the bytes of one buffer word, and the FCS is then the inverse of the one over
+the bytes sent. A copy cut by a flush must be a prefix of its copy followed by eight zero bytes and
+an FCS.
+
+The buffer-management RAMs are tested on five unicast frames of 600 bytes held behind closed gates
+at port 2, with the error in the third. The INJ_ECC runs arm the injection just before that frame,
+so the next write of the RAM is the frame's own. The flip runs log the words that the frame writes
+at the macro pins and flip bits 0 and 1 of one of them (the first, or for the buffer one from the
+middle of the frame). When the gates open, the copies before the faulty one leave intact, a flush
+follows the read that finds the error, and the rest count in DROP_FLUSH. The test also reads
+STATUS until FLUSH_BUSY has risen and fallen, and then FREE_CELLS, which must be 1,024, and sends
+frames between every pair of ports afterwards, which must all arrive.
+
+==============================  ============================================================================
+Test (bus and payload)          What it checks
+==============================  ============================================================================
+top_uncorrectable_buffer_fdb    A held frame with copies at ports 2 and 3 whose first buffer word (INJ_ECC)
+                                or a middle word (flip) is bad: both copies leave aborted and count in
+                                DROP_UNCORRECTABLE and TX_FRAMES, and the reads seen at the pins equal the
+                                count. An FDB entry made bad by its INSERT (INJ_ECC) or by a flip of way 0:
+                                three frames to its key flood, READ misses, READ_INDEX sets DOUBLE, and a
+                                new INSERT takes the bad way again, after which the key hits.
+top_uncorrectable_stream        A stream entry made bad by its WRITE (INJ_ECC) or by a flip of lane 0: R-TAG
+                                frames, duplicates included, pass unchanged as frames of no stream. READ,
+                                RESET and WRITE set DOUBLE, RESET leaves the entry bad, and WRITE repairs it
+                                with the state of a RESET, after which recovery discards a duplicate.
+top_uncorrectable_count_info    FRAME_INFO, read after the commit of the faulty copy, and REFCOUNT, read at
+                                its release. Two copies leave intact before a FRAME_INFO flush and three
+                                before a REFCOUNT flush.
+top_uncorrectable_chain         LINK, read as the faulty copy crosses into its second cell, and DESCRIPTOR,
+                                read at the faulty copy's commit. Two copies leave intact, and the faulty
+                                one is cut.
+top_drop_reasons                At every port: FCS error, receive error, runt, oversize, no destination (a
+                                key behind the ingress port), quota (PORT_QUOTA of 0), FRER (a number sent
+                                twice on one stream), buffer full (the buffer filled exactly by 2,000-byte
+                                frames held at every port, then one frame from every port), link down
+                                (every transmit domain in reset while two broadcasts arrive) and an
+                                uncorrectable buffer read (an INJ_ECC error in the first word of a broadcast
+                                from port 0 and one from port 1).
+top_drop_flush                  CMD.FLUSH written while every port receives a 2,000-byte frame and sends
+                                one, so each port drops a frame at admission and cuts a copy on the line.
+==============================  ============================================================================
+
+Each test ran once in the simulator of ``make test`` (``make test-NAME``) in both variants. Buffer,
+FDB, stream table and every drop reason but flush behave as specified in both, and every count and
+interrupt matched the model wherever the run got that far. The FRAME_INFO and REFCOUNT runs pass in
+the bus variant. These cases fail and are listed in dv/known_failures.txt:
+
+- A RESET or WRITE of a bad stream entry leaves STREAM_STATUS.DOUBLE at 0, although both reads
+  count in ECC_UNCORRECTED and the WRITE repairs the entry. READ sets it.
+- A copy cut by a flush goes out at its full length, with zero bytes from the cut on and the
+  inverse of the FCS over them. After a LINK error the whole copy is zero. Expected is the prefix
+  already read, eight zero bytes and an FCS.
+- A DESCRIPTOR error in the third held copy cuts the second copy in the bus variant and loses the
+  first two in the payload variant. The descriptor is to be read at the commit of its own copy, when
+  the copy before it has been read out whole.
+- In the payload variant a FRAME_INFO error of the third copy also loses the second, and a REFCOUNT
+  error loses the third, though each lost copy had been read out of the buffer whole and nothing of
+  it was on the line yet. The spec cuts only the copy that is being read. Either the spec should
+  say that a copy waiting in the transmit path with nothing sent is dropped, or the design should
+  send it.
+- A frame under reception when a flush starts adds only the bytes received before the cut to
+  RX_BYTES (536 of 2,000 in the bus run), a figure that depends on timing. The spec counts the
+  length of every frame handed to the core, and says nothing of a flush cut, where it does say
+  that a receive reset cut adds nothing. The model counts the whole length.
+
+The model gained the behaviour that these tests need, each from doc/interface.rst: a stream
+entry with an uncorrectable error counts as no stream until a WRITE repairs it, a RESET of it
+changes nothing, a frame cut at admission by a flush counts in RX_FRAMES, RX_BYTES and DROP_FLUSH,
+and the flush count, the frames lost and the three interrupt bits follow the errors. Its own tests
+cover each rule (``make test-model``).
+
 Coverage
 --------
 
