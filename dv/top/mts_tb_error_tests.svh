@@ -125,8 +125,11 @@ function automatic bit aborted_copy(const ref byte unsigned expected[$],
   end
   if (first >= 0 && (word_bytes == 0 || last - first >= word_bytes)) return 0;
   fcs = frame_fcs(seen);
-  return fcs == ~ethernet_crc(expected, length - 4) || first >= 0 && fcs == ~ethernet_crc(
-      seen, length - 4);
+  return fcs == ~ethernet_crc(
+      expected, length - 4
+  ) || first >= 0 && fcs == ~ethernet_crc(
+      seen, length - 4
+  );
 endfunction
 
 // A copy cut by a flush: the bytes already read, eight zero bytes and an FCS, sent aborted
@@ -191,12 +194,20 @@ task automatic check_error_state(string step);
   for (int ram = 0; ram < EccRams; ram++) begin
     apb_driver.read(RegEccCorrected + RegEccStride * 16'(ram), value);
     if (value != 32'(mts_ram_single(ram)))
-      $error("%0s: %0s ECC_CORRECTED %0d, model %0d", step, EccRamName[ram], value, mts_ram_single(
-             ram));
+      $error(
+          "%0s: %0s ECC_CORRECTED %0d, model %0d", step, EccRamName[ram], value, mts_ram_single(ram)
+      );
     apb_driver.read(RegEccUncorrected + RegEccStride * 16'(ram), value);
     if (value != 32'(mts_ram_double(ram)))
-      $error("%0s: %0s ECC_UNCORRECTED %0d, model %0d", step, EccRamName[ram], value,
-             mts_ram_double(ram));
+      $error(
+          "%0s: %0s ECC_UNCORRECTED %0d, model %0d",
+          step,
+          EccRamName[ram],
+          value,
+          mts_ram_double(
+              ram
+          )
+      );
   end
   apb_driver.read(RegFlushCount, value);
   if (value != 32'(mts_flush_count()))
@@ -207,12 +218,21 @@ task automatic check_error_state(string step);
   expected_status = mts_int_status();
   apb_driver.read(RegIntStatus, value);
   if ((value & FollowedInterrupts) != 32'(expected_status))
-    $error("%0s: INT_STATUS %03x, model %03x in bits 2:0", step, value & FollowedInterrupts,
-           expected_status);
+    $error(
+        "%0s: INT_STATUS %03x, model %03x in bits 2:0",
+        step,
+        value & FollowedInterrupts,
+        expected_status
+    );
   @(posedge clk);
   if (irq !== ((expected_status & ErrorInterrupts) != 0))
-    $error("%0s: irq %b with INT_STATUS %03x and INT_MASK %03x", step, irq, expected_status,
-           ErrorInterrupts);
+    $error(
+        "%0s: irq %b with INT_STATUS %03x and INT_MASK %03x",
+        step,
+        irq,
+        expected_status,
+        ErrorInterrupts
+    );
 
   // Clear the bits, and irq falls a cycle after INT_STATUS
   apb_driver.write(RegIntStatus, FollowedInterrupts);
@@ -240,7 +260,7 @@ bit error_set_used[128];
 function automatic bit [47:0] unused_key(bit [47:0] from);
   bit [47:0] key = from;
   for (int port = 0; port < NumPorts; port++)
-    error_set_used[mts_fdb_hash(longint'(station(port)), 0)] = 1;
+  error_set_used[mts_fdb_hash(longint'(station(port)), 0)] = 1;
   error_set_used[mts_fdb_hash(longint'(48'hFFFF_FFFF_FFFF), 0)] = 1;
   while (error_set_used[mts_fdb_hash(longint'(key), 0)]) key++;
   error_set_used[mts_fdb_hash(longint'(key), 0)] = 1;
@@ -272,8 +292,8 @@ task automatic await_flush(string step, longint limit_cycles);
     if (status[StatusFlushBusy] && busy_from < 0) busy_from = cycles;
     if (!status[StatusFlushBusy] && busy_from >= 0) break;
     if (cycles - start > limit_cycles) begin
-      $error("%0s: %0s within %0d cycles", step, busy_from < 0 ? "FLUSH_BUSY never seen" :
-                 "FLUSH_BUSY still set", limit_cycles);
+      $error("%0s: %0s within %0d cycles", step,
+             busy_from < 0 ? "FLUSH_BUSY never seen" : "FLUSH_BUSY still set", limit_cycles);
       return;
     end
   end
@@ -291,8 +311,8 @@ task automatic traffic_resumes(int seed);
     automatic int ingress = port;
     fork
       for (int i = 0; i < 2; i++)
-      send(ingress, make_frame(station((ingress + 1) % NumPorts), 64 + 700 * i, 0, 0,
-                               8'(seed + 2 * ingress + i)));
+      send(ingress, make_frame(
+           station((ingress + 1) % NumPorts), 64 + 700 * i, 0, 0, 8'(seed + 2 * ingress + i)));
     join_none
   end
   wait fork;
@@ -327,11 +347,11 @@ task automatic held_run(string step, int ram, bit flip, bit [47:0] destination, 
     // Admission writes the frame information, the count and the descriptors after the end
     #(2us);
     if (flip) begin
-      int probe[$];
+      int probe  [$];
       int address[$];
-      int which[$];
+      int which  [$];
       int chosen;
-      int words[$];
+      int words  [$];
       mts_tb_probe_pkg::logging = 0;
       logged_words(probe, address, which);
       foreach (which[k]) if (which[k] == ram) words.push_back(k);
@@ -370,12 +390,19 @@ task automatic buffer_error(bit flip);
   for (int port = 2; port <= 3; port++) begin
     mts_ecc_read(EccBuffer, 1);
     if (settled[port] != 1 || intact[port] != HeldRunFrames - 1)
-      $error("%0s: port %0d sent %0d copies intact and %0d aborted, expected %0d and 1", step,
-             port, intact[port], settled[port], HeldRunFrames - 1);
+      $error(
+          "%0s: port %0d sent %0d copies intact and %0d aborted, expected %0d and 1",
+          step,
+          port,
+          intact[port],
+          settled[port],
+          HeldRunFrames - 1
+      );
   end
   if (flip && pin_reads != 2)
     $error("%0s: %0d reads of the flipped word at the pins, expected 2", step, pin_reads);
-  if (scoreboard.outstanding()) $error("%0s: %0d copies never left", step, scoreboard.outstanding());
+  if (scoreboard.outstanding())
+    $error("%0s: %0d copies never left", step, scoreboard.outstanding());
   check_error_state(step);
 endtask
 
@@ -398,8 +425,12 @@ task automatic management_error(int ram, bit flip);
   $display("%0s: %0d copies intact, %0d cut on the line, %0d reads of the flipped word", step,
            intact[2], cuts[2], pin_reads);
   if (intact[2] != expected_intact)
-    $error("%0s: %0d copies sent intact before the flush, expected %0d", step, intact[2],
-           expected_intact);
+    $error(
+        "%0s: %0d copies sent intact before the flush, expected %0d",
+        step,
+        intact[2],
+        expected_intact
+    );
   if (cuts[2] > 1) $error("%0s: %0d copies cut on the line, expected at most 1", step, cuts[2]);
   if (flip && pin_reads != 1)
     $error("%0s: %0d reads of the flipped word at the pins, expected 1", step, pin_reads);
@@ -450,7 +481,8 @@ task automatic fdb_error(bit flip);
   fdb_command(FdbRead, key, 0, status);
   if (!status[FdbNotFound]) $error("%0s: READ of the bad key found it", step);
   fdb_command(FdbReadIndex, key, set << 2, status);
-  if (!status[FdbStatusDouble]) $error("%0s: READ_INDEX of set %0d way 0 without DOUBLE", step, set);
+  if (!status[FdbStatusDouble])
+    $error("%0s: READ_INDEX of set %0d way 0 without DOUBLE", step, set);
   mts_ecc_read(EccFdb, 1);
   mts_ecc_read(EccFdb, 1);
 
@@ -458,8 +490,8 @@ task automatic fdb_error(bit flip);
   switch_config.fdb_insert(key, 0, 1 << 2);
   mts_ecc_read(EccFdb, 1);
   apb_driver.read(RegFdbIndex, status);
-  if (status[8:0] != 9'(set << 2)) $error("%0s: INSERT wrote index %03x, expected set %0d way 0",
-                                          step, status[8:0], set);
+  if (status[8:0] != 9'(set << 2))
+    $error("%0s: INSERT wrote index %03x, expected set %0d way 0", step, status[8:0], set);
   send(1, make_frame(key, 200, 0, 0, 8'h8F));
   drain();
   check_error_state({step, ", commands"});
@@ -674,7 +706,7 @@ endtask
 // port 1, so every port sends an aborted copy
 task automatic drops_uncorrectable();
   int settled[MaxPorts];
-  int total[MaxPorts];
+  int total  [MaxPorts];
   scoreboard.lossy = 1;
   foreach (total[port]) total[port] = 0;
   for (int ingress = 0; ingress < 2; ingress++) begin
@@ -691,8 +723,12 @@ task automatic drops_uncorrectable();
   scoreboard.lossy = 0;
   for (int port = 0; port < NumPorts; port++)
     if (total[port] != (port < 2 ? 1 : 2))
-      $error("port %0d: %0d copies aborted for the buffer errors, expected %0d", port,
-             total[port], port < 2 ? 1 : 2);
+      $error(
+          "port %0d: %0d copies aborted for the buffer errors, expected %0d",
+          port,
+          total[port],
+          port < 2 ? 1 : 2
+      );
   if (scoreboard.outstanding())
     $error("buffer errors: %0d copies never left", scoreboard.outstanding());
   check_error_state("uncorrectable at every port");
@@ -743,8 +779,8 @@ task automatic drops_flush();
   #(2us);
   settle_flush_cuts(cuts);
   for (int port = 0; port < NumPorts; port++)
-    if (cuts[port] != 1) $error("port %0d: %0d copies cut on the line by the flush, expected 1",
-                                port, cuts[port]);
+    if (cuts[port] != 1)
+      $error("port %0d: %0d copies cut on the line by the flush, expected 1", port, cuts[port]);
   scoreboard.retire_lost();
   scoreboard.lossy = 0;
   check_error_state("flush at every port");
