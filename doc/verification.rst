@@ -475,6 +475,11 @@ changes nothing, a frame cut at admission by a flush counts in RX_FRAMES, RX_BYT
 and the flush count, the frames lost and the three interrupt bits follow the errors. Its own tests
 cover each rule (``make test-model``).
 
+With these tests the double-bit bins of the buffer and the FDB, the uncorrectable egress drop and
+every drop reason at every port are no longer waived. The double-bit bin of the stream table and
+the flush bins of both reason-by-port crosses stay waived, because only the known failures above
+reach them at every port, and the counts of a failed run are left out.
+
 Coverage
 --------
 
