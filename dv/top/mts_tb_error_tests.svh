@@ -734,10 +734,18 @@ task automatic drops_uncorrectable();
   check_error_state("uncorrectable at every port");
 endtask
 
-// Wait for the first /S/ or SFD of a port's next frame
-task automatic wait_line_start(int port);
-  if (VARIANT == 0) @(posedge gmii_tx_en[port]);
-  else @(posedge tx_clk[port] iff xgmii_txc[port][0] && xgmii_txd[port][7:0] == 8'hFB);
+// Wait until a frame has started on every transmit line. One process watches every line,
+// because an event control on a task argument misbehaves under Verilator when several processes
+// call the task at once.
+task automatic wait_every_line_start();
+  bit [MaxPorts-1:0] started = '0;
+  while (started != MaxPorts'((1 << NumPorts) - 1)) begin
+    @(posedge clk);
+    for (int port = 0; port < NumPorts; port++)
+    if (VARIANT == 0 ? gmii_tx_en[port] === 1'b1 :
+        xgmii_txc[port][0] === 1'b1 && xgmii_txd[port][7:0] == 8'hFB)
+      started[port] = 1'b1;
+  end
 endtask
 
 // A flush written while every port receives a long frame and sends one, so each port loses a
@@ -760,17 +768,7 @@ task automatic drops_flush();
       end
     join_none
   end
-  fork
-    begin
-      for (int port = 0; port < NumPorts; port++) begin
-        automatic int egress = port;
-        fork
-          wait_line_start(egress);
-        join_none
-      end
-      wait fork;
-    end
-  join
+  wait_every_line_start();
   #(frame_time / 4);
   apb_driver.write(RegCommand, 1);
   await_flush("flush at every port", 20_000);
