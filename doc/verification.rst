@@ -475,6 +475,15 @@ changes nothing, a frame cut at admission by a flush counts in RX_FRAMES, RX_BYT
 and the flush count, the frames lost and the three interrupt bits follow the errors. Its own tests
 cover each rule (``make test-model``).
 
+The bus-variant tests also ran under Verilator, each by its run target of ``make coverage``
+(``make -j3 BUILD/coverage/run/NAME.dat``). top_drop_reasons, top_uncorrectable_buffer_fdb and
+top_uncorrectable_count_info passed, and top_uncorrectable_stream, top_uncorrectable_chain and
+top_drop_flush failed on the same cases as in the simulator of ``make test``. Their per-run counts
+show every reason-by-port bin of both drop crosses hit but the flush bins, every egress port with a
+dropped copy, and the double-bit bins of the buffer, FDB, frame information and reference count.
+The payload-variant build was stopped for time on a loaded machine, so the payload tests have not
+run under Verilator, and ``make coverage`` has not been run as a whole.
+
 With these tests the double-bit bins of the buffer and the FDB, the uncorrectable egress drop and
 every drop reason at every port are no longer waived. The double-bit bin of the stream table and
 the flush bins of both reason-by-port crosses stay waived, because only the known failures above
