@@ -167,10 +167,6 @@ module mts_gmii_rx
       .tail_word    (tail_word),
       .abort_pending(abort_pending),
       .abort_first  (abort_first),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // A new frame never waits for the queue here, so its room flag stays open.
-      .out_free     (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .overflow     (overflow),
       .push_tail    (push_tail),
       .push_abort   (push_abort),

@@ -2,8 +2,10 @@
 //
 // A frame's last word can follow a full word by one cycle, so the MAC writes into two words of
 // its own ahead of the receive FIFO. A word that finds both taken is an overflow, which the MAC
-// turns into an abort. A held tail word (an oversize cut byte or a spilled last word) and then a
-// held abort go in whenever the MAC has no word of its own to write.
+// turns into an abort. A held tail word (an oversize cut byte or a spilled last word) goes in as
+// soon as there is room, and a word of the next frame that comes while it still waits is an
+// overflow too, so the frames never interleave. A held abort goes in when the MAC has no word of
+// its own to write.
 module mts_rx_queue
   import mts_pkg::*;
 (
@@ -22,7 +24,6 @@ module mts_rx_queue
     input  rx_word_t tail_word,
     input  logic     abort_pending,
     input  logic     abort_first,
-    output logic     out_free,
     output logic     overflow,
     output logic     push_tail,
     output logic     push_abort,
@@ -36,14 +37,15 @@ module mts_rx_queue
   logic     [1:0] queue_count;
   logic           push;
   rx_word_t       push_word;
+  logic           out_free;
 
   assign out_free   = queue_count != 2'd2 || fifo_ready;
-  assign overflow   = emit && !out_free;
-  assign push_tail  = !emit && tail_pending && out_free;
+  assign overflow   = emit && (!out_free || tail_pending);
+  assign push_tail  = tail_pending && out_free;
   assign push_abort = !emit && !tail_pending && abort_pending && out_free;
 
   always_comb begin
-    push = link_up && (push_tail || push_abort || (emit && out_free));
+    push = link_up && (push_tail || push_abort || (emit && !overflow));
     push_word = emit_word;
     if (push_tail) begin
       push_word = tail_word;
@@ -92,6 +94,21 @@ module mts_rx_queue
     @(posedge rx_clk) disable iff (!rx_rst_n) queue_count <= 2'd2;
   endproperty
 
+  // Frames never interleave: a first word follows exactly a last word
+  logic pushed_in_frame;
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) pushed_in_frame <= 1'b0;
+    else if (!link_up) pushed_in_frame <= 1'b0;
+    else if (push) pushed_in_frame <= !push_word.last;
+  end
+
+  property p_frames_whole;
+    @(posedge rx_clk) disable iff (!rx_rst_n || !link_up) push |-> push_word.first == !pushed_in_frame;
+  endproperty
+
+  a_frames_whole :
+  assert property (p_frames_whole);
   a_push_room :
   assert property (p_push_room);
   a_count_bound :

@@ -2,8 +2,9 @@
 //
 // We accept a start in lane 0 or lane 4 and take the frame bytes lane by lane up to the terminate,
 // so a lane-4 start is realigned by four bytes into the 64-bit receive FIFO words. One cycle of
-// look-ahead tells whether the next cycle terminates in lane 0, so every word knows whether it is
-// the last. Status, backpressure and link handling follow the GMII MAC.
+// look-ahead tells whether the next cycle ends the frame in lane 0, so every word knows whether it
+// is the last. A start is taken in the same cycle as the end of the frame before it, which keeps
+// every frame at the shortest gap. Status, backpressure and link handling follow the GMII MAC.
 module mts_xgmii_rx
   import mts_pkg::*;
 (
@@ -67,24 +68,25 @@ module mts_xgmii_rx
     return d[8*index+:8];
   endfunction
 
-  // Lane decode of the current cycle
+  // Lane decode of this cycle and the next
   //
-  // Only /T/ ends a frame, or a run of IdleRun idles, which we take as a lost /T/. Any other
-  // control character, and a shorter run of idles, stands in place of data bytes and makes the
-  // frame a receive error. The run can reach into the next cycle, so we look for it in both.
+  // A frame ends at /T/, or where its /T/ was lost: before a run of IdleRun idles, or before the
+  // idles (if any) that lead straight up to a /S/ in lane 0 or 4. Any other control character,
+  // and a shorter run of idles, stands in place of a data byte and makes the frame a receive
+  // error. lost_end[8] is the lost /T/ that ends the frame at the next cycle's lane 0.
   localparam int unsigned IdleRun = 8;
+  localparam int unsigned Window = 16;
 
-  logic        start0;
-  logic        start4;
-  logic        line_idle;
-  logic [ 3:0] end_lane;
-  logic        ends_here;
-  logic        ends_bad;
-  logic        error_lane;
-  logic [15:0] idle_lane;
-  logic [ 7:0] run_start;
-  logic        next_terminate;
-  logic        next_run;
+  logic              start0;
+  logic              start4;
+  logic              line_idle;
+  logic [       3:0] end_lane;
+  logic              ends_here;
+  logic              ends_bad;
+  logic [Window-1:0] idle_lane;
+  logic [Window-1:0] start_lane;
+  logic [       8:0] lost_end;
+  logic              next_terminate;
 
   assign start0 = cur_c == 8'h01 && lane(cur_d, 0) == Start && cur_d[63:8] == {Sfd, {6{Preamble}}};
   assign start4 = cur_c[7:4] == 4'h1 && lane(
@@ -94,31 +96,41 @@ module mts_xgmii_rx
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      idle_lane[i]   = cur_c[i] && lane(cur_d, i) == Idle_;
-      idle_lane[i+8] = next_c[i] && lane(next_d, i) == Idle_;
+      idle_lane[i]    = cur_c[i] && lane(cur_d, i) == Idle_;
+      idle_lane[i+8]  = next_c[i] && lane(next_d, i) == Idle_;
+      start_lane[i]   = i % 4 == 0 && cur_c[i] && lane(cur_d, i) == Start;
+      start_lane[i+8] = i % 4 == 0 && next_c[i] && lane(next_d, i) == Start;
     end
-    for (int i = 0; i < 8; i++) run_start[i] = &idle_lane[i+:IdleRun];
+  end
+
+  always_comb begin : lost_terminate
+    logic idles_so_far;
+    for (int i = 0; i <= 8; i++) begin
+      lost_end[i]  = &idle_lane[i+:IdleRun];
+      idles_so_far = 1'b1;
+      for (int j = i; j < i + int'(IdleRun); j++) begin
+        if (start_lane[j] && idles_so_far) lost_end[i] = 1'b1;
+        idles_so_far = idles_so_far && idle_lane[j];
+      end
+    end
   end
 
   assign next_terminate = next_c[0] && lane(next_d, 0) == Terminate;
-  assign next_run = &idle_lane[15:8];
 
   always_comb begin
-    end_lane   = 4'd8;
-    ends_bad   = 1'b0;
-    error_lane = 1'b0;
-    line_idle  = 1'b0;
+    end_lane  = 4'd8;
+    ends_bad  = 1'b0;
+    line_idle = 1'b0;
     for (int i = 7; i >= 0; i--) begin
       if (cur_c[i] && lane(cur_d, i) == Terminate) begin
         end_lane = 4'(i);
         ends_bad = 1'b0;
-      end else if (run_start[i]) begin
+      end else if (lost_end[i]) begin
         end_lane = 4'(i);
         ends_bad = 1'b1;
       end
     end
     for (int i = 0; i < 8; i++) begin
-      if (cur_c[i] && 4'(i) < end_lane) error_lane = 1'b1;
       if (cur_c[i] && (lane(cur_d, i) == Terminate || lane(cur_d, i) == Idle_)) line_idle = 1'b1;
     end
   end
@@ -148,8 +160,9 @@ module mts_xgmii_rx
 
   logic                lookahead_end;
   logic                end_bad;
+  logic                error_lane;
 
-  assign lookahead_end = !ends_here && (next_terminate || next_run);
+  assign lookahead_end = !ends_here && (next_terminate || lost_end[8]);
 
   always_comb begin
     chunk = lane4_first ? {32'd0, cur_d[63:32]} : cur_d;
@@ -161,6 +174,12 @@ module mts_xgmii_rx
     if (oversize_end) begin
       chunk_count = 4'(MaxBytes + 1'b1 - byte_count);
       frame_end   = 1'b1;
+    end
+
+    // Only the bytes kept count, so nothing after an oversize cut makes a receive error
+    error_lane = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      if (cur_c[i] && 4'(i) < (lane4_first ? 4'd4 : 4'd0) + chunk_count) error_lane = 1'b1;
     end
   end
 
@@ -232,7 +251,6 @@ module mts_xgmii_rx
   end
 
   // Output queue
-  logic out_free;
   logic overflow;
   logic push_spill;
   logic push_abort;
@@ -247,7 +265,6 @@ module mts_xgmii_rx
       .tail_word    (spill_word),
       .abort_pending(abort_pending),
       .abort_first  (abort_first),
-      .out_free     (out_free),
       .overflow     (overflow),
       .push_tail    (push_spill),
       .push_abort   (push_abort),
@@ -255,6 +272,16 @@ module mts_xgmii_rx
       .fifo_ready   (fifo_ready),
       .fifo_word    (fifo_word)
   );
+
+  // New frame
+  //
+  // A start is refused in the cycle right after a start, which only a frame of at most four bytes
+  // without a gap can bring. That keeps the start events two cycles apart for the clock crossing.
+  logic start_taken;
+  logic start_blocked;
+
+  assign start_taken = (start0 || start4) && state != WaitIdle && !start_blocked &&
+      !abort_pending && !overflow;
 
   // Frame state machine
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
@@ -271,10 +298,12 @@ module mts_xgmii_rx
       abort_first <= 1'b0;
       spill_pending <= 1'b0;
       spill_word <= '0;
+      start_blocked <= 1'b0;
       sof_event <= 1'b0;
       sof_lane4 <= 1'b0;
     end else begin
       sof_event <= 1'b0;
+      start_blocked <= 1'b0;
 
       if (!link_up) begin
         state <= WaitIdle;
@@ -284,21 +313,7 @@ module mts_xgmii_rx
       end else begin
         unique case (state)
           WaitIdle: if (line_idle) state <= Idle;
-          Idle: begin
-            if ((start0 || start4) && !abort_pending && (!spill_pending || out_free)) begin
-              state <= Data;
-              sof_event <= 1'b1;
-              sof_lane4 <= start4;
-              lane4_first <= start4;
-              acc <= '0;
-              acc_count <= '0;
-              byte_count <= '0;
-              first_written <= 1'b0;
-              error_seen <= 1'b0;
-            end else if (cur_c != '1 && !line_idle) begin
-              state <= WaitIdle;
-            end
-          end
+          Idle: ;
           Data: begin
             lane4_first <= 1'b0;
             byte_count <= total_bytes;
@@ -306,9 +321,9 @@ module mts_xgmii_rx
             if (error_lane) error_seen <= 1'b1;
             acc <= combined_count >= 4'd8 ? combined[127:64] : combined[63:0];
             acc_count <= combined_count[2:0];
-            if (frame_end) state <= oversize_end || !ends_here ? WaitIdle : Idle;
+            if (frame_end) state <= Idle;
           end
-          default:  state <= WaitIdle;
+          default: state <= WaitIdle;
         endcase
 
         // Writes, or the abort when the queue is still full
@@ -317,17 +332,29 @@ module mts_xgmii_rx
             abort_pending <= 1'b1;
             abort_first   <= emit_word.first;
           end
-          if (!frame_end) state <= WaitIdle;
+          if (!frame_end) state <= Idle;
         end else if (emit) begin
           first_written <= 1'b1;
           if (emit_spill) begin
             spill_pending <= 1'b1;
             spill_word <= tail_word;
           end
-        end else if (push_spill) begin
-          spill_pending <= 1'b0;
-        end else if (push_abort) begin
-          abort_pending <= 1'b0;
+        end
+        if (push_spill) spill_pending <= 1'b0;
+        if (push_abort) abort_pending <= 1'b0;
+
+        // Last so that it wins over the end of the frame before
+        if (start_taken) begin
+          state <= Data;
+          sof_event <= 1'b1;
+          sof_lane4 <= start4;
+          lane4_first <= start4;
+          acc <= '0;
+          acc_count <= '0;
+          byte_count <= '0;
+          first_written <= 1'b0;
+          error_seen <= 1'b0;
+          start_blocked <= 1'b1;
         end
       end
     end
@@ -361,8 +388,15 @@ module mts_xgmii_rx
   assert property (p_word_stable);
   a_status_on_last :
   assert property (p_status_on_last);
+  // Start events stay two cycles apart
+  property p_events_apart;
+    @(posedge rx_clk) disable iff (!rx_rst_n) sof_event |=> !sof_event;
+  endproperty
+
   a_event_after_start :
   assert property (p_event_after_start);
+  a_events_apart :
+  assert property (p_events_apart);
 `endif
 
 endmodule

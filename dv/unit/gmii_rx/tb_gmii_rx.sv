@@ -9,6 +9,7 @@ module tb_gmii_rx;
   localparam int MaxFrames = 4096;
   localparam int MaxBytes = 2100;
   localparam int EventLatency = 2;
+  localparam int MinGap = 8;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -270,6 +271,33 @@ module tb_gmii_rx;
       idle($urandom_range(1, 14));
     end
     expect_all(first, "random");
+
+    // Every kind of frame end followed by good frames, at the minimum gap of eight cycles with
+    // gmii_rx_dv low and at every shorter gap down to one cycle
+    received = 0;
+    first = sent;
+    for (int gap = 1; gap <= MinGap; gap++) begin
+      for (int kind = 0; kind < 6; kind++) begin
+        unique case (kind)
+          0: send(64 + gap, 0, -1, 7);
+          1: send(2000 + gap, 0, -1, 7);
+          2: send(40 + gap, 0, -1, 7);
+          3: send(100 + gap, 0, 30, 7);
+          4: send(100 + gap, 1, -1, 7);
+          default: send(gap - 1, 0, -1, 7);
+        endcase
+        idle(gap);
+        send(64 + $urandom_range(0, 8), 0, -1, 7);
+        idle(gap);
+        send(64 + $urandom_range(0, 8), 0, -1, $urandom_range(0, 7));
+        idle(gap);
+      end
+    end
+    for (int n = 0; n < 200; n++) begin
+      send(64, 0, -1, 7);
+      idle(MinGap);
+    end
+    expect_all(first, "minimum gap");
 
     // Light backpressure never aborts, because a word waits for eight cycles
     received = 0;

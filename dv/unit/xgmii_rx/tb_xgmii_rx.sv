@@ -8,6 +8,7 @@ module tb_xgmii_rx;
 
   localparam int MaxFrames = 4096;
   localparam int EventLatency = 3;
+  localparam int MinGap = 5;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -53,6 +54,7 @@ module tb_xgmii_rx;
   int backpressure = 0;
   int end_lanes[8];
   int start_lanes[2];
+  int follow_lanes[7][2];
   byte collected[$];
   bit in_frame = 0;
 
@@ -77,21 +79,38 @@ module tb_xgmii_rx;
     end
   end
 
+  // Lanes queued since the last /T/ (or the idle in its place), counting that lane, and the
+  // cycle of the last /S/. Both are only known while the queue has not run dry.
+  int since_end = 1 << 20;
+  int put_count = 0;
+  int last_start = -100;
+  int last_lane;
+
   function automatic void put(input int value, input int id = -1);
     lanes.push_back(value);
     lane_id.push_back(id);
+    since_end++;
+    put_count++;
   endfunction
 
-  // Queue one frame: gap lanes, start aligned to lane 0 or 4, preamble, data, terminate. The
-  // control character error_code stands in place of error_run data bytes from error_at, and a
-  // frame without terminate has an idle in place of its /T/.
+  // Queue one frame: idles until gap lanes follow the last /T/ (the /T/ counted, as the standard
+  // counts the interpacket gap) and the start lane is lane 0, lane 4 or, with either_lane, the
+  // first of the two. Then /S/, preamble, SFD, data and /T/. The control character error_code
+  // stands in place of error_run data bytes from error_at, and a frame without terminate has an
+  // idle in place of its /T/.
+  //
+  // The expected frame follows the receive rules: a frame ends at its /T/, or where its /T/ was
+  // lost, before a run of eight idles or before the idles that lead up to the next /S/ in lane 0
+  // or 4, and a /S/ in the cycle right after the cycle of a taken start is no start.
   task automatic send(input int length, input bit bad_fcs, input int error_at, input int gap,
                       input bit lane4, input int error_code = 'h1FE, input int error_run = 1,
-                      input bit terminate = 1);
+                      input bit terminate = 1, input bit either_lane = 0, input bit bare_end = 0);
     byte data[$];
     int id;
     logic [31:0] fcs;
     int kept;
+    int start_lane;
+    bit ignored;
     mac_status_e status;
 
     ref_clear();
@@ -104,30 +123,59 @@ module tb_xgmii_rx;
     for (int i = 0; i < 4 && data.size() < length; i++) data.push_back(byte'(fcs >> (8 * i)));
     while (data.size() < length) data.push_back(byte'($urandom));
 
+    // Placement of /S/. A queue that ran dry was padded to a whole cycle by the driver.
+    if (lanes.size() == 0) begin
+      since_end  = 1 << 20;
+      put_count  = (put_count + 7) / 8 * 8;
+      last_start = -100;
+    end
+    while (since_end < gap || (either_lane ? lanes.size() % 4 != 0 :
+                               lanes.size() % 8 != (lane4 ? 4 : 0)))
+      put('h107);
+    start_lane = lanes.size() % 8;
+    ignored = lanes.size() != 0 && put_count / 8 == last_start + 1;
+    if (!ignored) last_start = put_count / 8;
+    last_lane = start_lane;
+
     kept = length > MaxRxFrameBytes ? MaxRxFrameBytes + 1 : length;
-    if ((error_at >= 0 && error_at < kept) || !terminate) status = MacRxError;
+    // Without its /T/, a trailing run of idles in place of data joins the idles after the frame
+    if (!terminate && error_code == 'h107 && error_at >= 0 && error_at + error_run == length &&
+        kept == length)
+      kept = error_at;
+    // A /S/ in lane 0 or 4 in place of data ends the frame there
+    if (error_code == 'h1FB && error_at >= 0 && error_at < kept &&
+        (start_lane + 8 + error_at) % 4 == 0) begin
+      kept = error_at;
+      terminate = 1;
+    end
+    if ((error_at >= 0 && error_at < kept) || (!terminate && length <= MaxRxFrameBytes) ||
+        kept < length && error_code == 'h1FB && length <= MaxRxFrameBytes)
+      status = MacRxError;
     else if (length > MaxRxFrameBytes) status = MacOversize;
     else if (length < MinFrameBytes) status = MacRunt;
     else if (bad_fcs) status = MacFcsError;
     else status = MacOk;
 
-    id = sent++;
-    expected_status[id] = status;
-    expected_lane4[id] = lane4;
-    expected_data[id] = {};
-    for (int i = 0; i < kept; i++)
+    if (ignored) begin
+      id = -1;
+    end else begin
+      id = sent++;
+      expected_status[id] = status;
+      expected_lane4[id] = start_lane == 4;
+      expected_data[id] = {};
+      for (int i = 0; i < kept; i++)
       expected_data[id].push_back(in_error(i, error_at, error_run) ? byte'(error_code) : data[i]);
+      start_lanes[start_lane==4]++;
+    end
 
-    for (int i = 0; i < gap; i++) put('h107);
-    while (lanes.size() % 8 != (lane4 ? 4 : 0)) put('h107);
     put('h1FB, id);
     for (int i = 0; i < 6; i++) put('h055);
     put('h0D5);
     for (int i = 0; i < length; i++)
       put(in_error(i, error_at, error_run) ? error_code : int'(data[i]) & 8'hff);
     end_lanes[lanes.size()%8]++;
-    start_lanes[lane4]++;
-    put(terminate ? 'h1FD : 'h107);
+    since_end = 0;
+    if (terminate || !bare_end) put(terminate ? 'h1FD : 'h107);
     while (lanes.size() > 64) @(negedge clk);
   endtask
 
@@ -140,6 +188,7 @@ module tb_xgmii_rx;
   task automatic drain();
     while (lanes.size() != 0) @(negedge clk);
     repeat (4) @(negedge clk);
+    since_end = 1 << 20;
   endtask
 
   // Start events
@@ -311,8 +360,8 @@ module tb_xgmii_rx;
     end
 
     // Other control characters, and runs of up to seven idles, in place of data bytes in every
-    // lane: the frame runs on to its /T/. Frames whose /T/ is an idle followed by the gap end
-    // before that idle.
+    // lane: the frame runs on to its /T/, except at a /S/ in lane 0 or 4. Frames whose /T/ is an
+    // idle followed by the gap end before that idle.
     received = 0;
     first = sent;
     for (int n = 0; n < 16; n++) begin
@@ -325,6 +374,55 @@ module tb_xgmii_rx;
       send(64 + n, 0, 50, 12, n[0], 'h107, 3, 0);
     end
     expect_all(first, "control characters");
+
+    // Minimum gap after every kind of frame end, with its /T/ in every lane. The good frames that
+    // follow take the first start lane at least MinGap bytes after the /T/, which is lane 0 after
+    // a /T/ in lanes 0 to 3 and lane 4 after lanes 4 to 7.
+    received = 0;
+    first = sent;
+    for (int t = 0; t < 8; t++) begin
+      for (int kind = 0; kind < 7; kind++) begin
+        automatic bit lane4 = (t + kind) % 2 == 1;
+        automatic int offset = (t - (lane4 ? 4 : 0) + 16) % 8;
+        unique case (kind)
+          0: send(64 + offset, 0, -1, MinGap, lane4);
+          1: send(2008 + offset, 0, -1, MinGap, lane4);
+          2: send(40 + offset, 0, -1, MinGap, lane4);
+          3: send(96 + offset, 0, 30, MinGap, lane4);
+          4: send(96 + offset, 1, -1, MinGap, lane4);
+          5: send(96 + offset, 0, -1, MinGap, lane4, 'h1FE, 1, 0);
+          default: send(offset, 0, -1, MinGap, lane4);
+        endcase
+        send(64 + $urandom_range(0, 7), 0, -1, MinGap, 0, 'h1FE, 1, 1, 1);
+        follow_lanes[kind][last_lane==4]++;
+        send(64 + $urandom_range(0, 7), 0, -1, MinGap, 0, 'h1FE, 1, 1, 1);
+      end
+    end
+    for (int n = 0; n < 300; n++) send(64 + $urandom_range(0, 7), 0, -1, MinGap, 0, 'h1FE, 1, 1, 1);
+    expect_all(first, "minimum gap");
+    foreach (follow_lanes[kind]) begin
+      if (follow_lanes[kind][0] == 0 || follow_lanes[kind][1] == 0) begin
+        $error("frame end %0d: minimum gap starts in lane 0 %0d, lane 4 %0d", kind,
+               follow_lanes[kind][0], follow_lanes[kind][1]);
+        errors++;
+      end
+    end
+
+    // Below the minimum gap every frame is still taken: gaps of one to four bytes, which can put
+    // /S/ in the cycle of the /T/, and /S/ right after the last byte of a frame whose /T/ was
+    // lost. A /S/ in the cycle right after a start ends that frame but starts none.
+    received = 0;
+    first = sent;
+    for (int n = 0; n < 64; n++) begin
+      send(64 + n % 8, 0, -1, 1 + n / 16, n[0], 'h1FE, 1, 1, 1);
+      send(64 + n % 8, 0, -1, 1 + n / 16, n[0], 'h1FE, 1, 0, 1, 1);
+    end
+    for (int n = 0; n < 16; n++) begin
+      send(n % 2 == 0 ? 4 : 0, 0, -1, MinGap, n[0], 'h1FE, 1, 0, 0, 1);
+      send(100, 0, -1, 0, 0, 'h1FE, 1, 1, 1);
+      send(64 + n, 0, -1, MinGap, 0, 'h1FE, 1, 1, 1);
+    end
+    expect_all(first, "below the minimum gap");
 
     // Heavy backpressure: aborted frames, but every event gets its frame
     backpressure = 2;
