@@ -6,6 +6,7 @@
 // by order, and a PTP event message also pushes its receive timestamp.
 module mts_ingress
   import mts_pkg::*;
+  import mts_mac_pkg::RxStampDepth;
 #(
     parameter  int unsigned PORT        = 0,
     parameter  int unsigned BUF_LANES   = BusBufLanes,
@@ -150,46 +151,51 @@ module mts_ingress
       .ptp_seq_id  (parsed_ptp_seq_id)
   );
 
-  // Timestamp pairing: a start takes the oldest event, or the next one if the data came first
-  ts_capture_t ts_queue[2];
-  logic [1:0] ts_count;
-  ts_capture_t cur_ts;
+  // Timestamp pairing: a start takes the oldest event, or the next one if the data came first.
+  // The queue has room for the event of every frame that can sit between the MAC and here, so a
+  // burst of short frames never pushes into a full queue.
+  localparam int unsigned StampDepth = RxStampDepth;
+  localparam int unsigned StampW = $clog2(StampDepth);
+
+  ts_capture_t              stamp_queue [StampDepth];
+  logic        [StampW-1:0] stamp_rd;
+  logic        [StampW-1:0] stamp_wr;
+  logic        [  StampW:0] stamp_count;
+  logic                     stamp_push;
+  logic                     stamp_pop;
+  ts_capture_t              cur_ts;
+
+  function automatic logic [StampW-1:0] stamp_next(input logic [StampW-1:0] index);
+    return index == StampW'(StampDepth - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  assign stamp_pop  = start && stamp_count != '0;
+  assign stamp_push = ts_valid && (start ? stamp_count != '0 : !cur_owed);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ts_count <= '0;
-      cur_owed <= 1'b0;
+      stamp_rd    <= '0;
+      stamp_wr    <= '0;
+      stamp_count <= '0;
+      cur_owed    <= 1'b0;
     end else if (!rx_link_up) begin
-      ts_count <= '0;
-      cur_owed <= 1'b0;
+      stamp_rd    <= '0;
+      stamp_wr    <= '0;
+      stamp_count <= '0;
+      cur_owed    <= 1'b0;
     end else begin
-      if (start) begin
-        if (ts_count != 0) begin
-          ts_count <= ts_count - 1'b1 + 2'(ts_valid);
-          cur_owed <= 1'b0;
-        end else begin
-          cur_owed <= !ts_valid;
-        end
-      end else if (ts_valid) begin
-        if (cur_owed) cur_owed <= 1'b0;
-        else ts_count <= ts_count + 1'b1;
-      end
+      if (stamp_push) stamp_wr <= stamp_next(stamp_wr);
+      if (stamp_pop) stamp_rd <= stamp_next(stamp_rd);
+      stamp_count <= stamp_count + (StampW + 1)'(stamp_push) - (StampW + 1)'(stamp_pop);
+      if (start) cur_owed <= stamp_count == '0 && !ts_valid;
+      else if (ts_valid) cur_owed <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      if (ts_count != 0) begin
-        cur_ts <= ts_queue[0];
-        ts_queue[0] <= ts_queue[1];
-        if (ts_valid) ts_queue[ts_count[1]] <= ts;
-      end else begin
-        cur_ts <= ts;
-      end
-    end else if (ts_valid) begin
-      if (cur_owed) cur_ts <= ts;
-      else ts_queue[ts_count[0]] <= ts;
-    end
+    if (stamp_push) stamp_queue[stamp_wr] <= ts;
+    if (stamp_pop) cur_ts <= stamp_queue[stamp_rd];
+    else if (ts_valid && (start || cur_owed)) cur_ts <= ts;
   end
 
   // Gearbox to the buffer word; bytes past the end are zero
@@ -484,9 +490,10 @@ module mts_ingress
       fin.head <= head_cell;
       fin.tail <= tail_cell;
       fin.ncells <= ncells;
-      // A frame cut by a receive reset adds nothing to RX_BYTES, because how much of it came
-      // through before the cut depends on the clock crossing. Its ncells still frees the cells.
-      fin.length <= cut_now && !rx_link_up ? '0 : length;
+      // A frame cut by a receive reset or aborted by a full receive FIFO adds nothing to
+      // RX_BYTES, because how much of it came through before the cut depends on the clock
+      // crossing. Its ncells still frees the cells.
+      fin.length <= (cut_now && !rx_link_up) || (!cut_now && last_status == MacAborted) ? '0 : length;
       fin.ctag <= parsed_ctag;
       fin.rtag_present <= parsed_rtag;
       fin.seq <= parsed_seq;
@@ -570,10 +577,12 @@ module mts_ingress
   // Queues
   assert property (@(posedge clk) disable iff (!rst_n) stage_count <= (StageW + 1)'(StageDepth));
   assert property (@(posedge clk) disable iff (!rst_n) rsp_count <= 2'(RspDepth));
-  assert property (@(posedge clk) disable iff (!rst_n) ts_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_count <= (StampW + 1)'(StampDepth));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stamp_rd < StampW'(StampDepth) && stamp_wr < StampW'(StampDepth));
   assert property (@(posedge clk) disable iff (!rst_n) !(rsp_push && rsp_count == 2'd2 && !rsp_pop));
   assert property (@(posedge clk) disable iff (!rst_n || !rx_link_up)
-      ts_valid && ts_count == 2'd2 |-> start);
+      ts_valid && stamp_count == (StampW + 1)'(StampDepth) |-> start);
 
   // One answer per request
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> lk_outstanding != '0);

@@ -1,4 +1,4 @@
-// Transmit MAC word and the fixed latencies of the port-side units
+// Transmit MAC word, the fixed latencies of the port-side units and the receive stamp depth
 package mts_mac_pkg;
 
   // The port latencies are named here for the time base and the documents; not every build reads them.
@@ -17,6 +17,12 @@ package mts_mac_pkg;
   // from the cycle carrying /S/, and a lane-4 start has its SFD 3.2 ns later than a lane-0 start.
   localparam int unsigned GmiiRxSfdToEvent = 2;
   localparam int unsigned XgmiiRxStartToEvent = 3;
+
+  // Receive frames that can have raised their start event before the ingress takes their first
+  // word: one for each word of the receive FIFO (RX_FIFO_DEPTH of mts_port) and of the MAC's own
+  // two-word queue, one for a held tail or abort word, and the frame the MAC is receiving.
+  localparam int unsigned RxFifoWords = 8;
+  localparam int unsigned RxStampDepth = RxFifoWords + 4;
 
   // Port clock cycles from the MAC's pull of a frame's first word to its SFD on the transmit pins
   localparam int unsigned GmiiTxPullToSfd = 8;

@@ -1,6 +1,7 @@
 // Unit testbench of the ingress, both buffer word widths, with neighbour stubs and a frame model
 module ingress_harness
   import mts_pkg::*;
+  import mts_mac_pkg::RxStampDepth;
 #(
     parameter int unsigned PORT = 3,
     parameter int unsigned BUF_LANES = BusBufLanes,
@@ -131,6 +132,10 @@ module ingress_harness
   bit link_cut_now;
   int events_sent;
   int starts_taken;
+  int events_ahead;
+  int event_rate;
+  int stamps_ahead;
+  int stamps_pushed;
   logic [BufW-1:0] memory[logic [AddrW-1:0]];
   logic [CellW-1:0] free_cells[$];
 
@@ -315,10 +320,10 @@ module ingress_harness
   // Start-of-frame events: in order, at most two ahead of the starts taken, sometimes late
   always @(posedge clk) begin
     ts_valid <= 1'b0;
-    if (rst_n && rx_link_up && stamps.size() > 0 && events_sent < starts_taken + 2 &&
+    if (rst_n && rx_link_up && stamps.size() > 0 && events_sent < starts_taken + events_ahead &&
         $urandom_range(
             99
-        ) < 30) begin
+        ) < event_rate) begin
       ts_valid <= 1'b1;
       ts <= stamps.pop_front();
       events_sent++;
@@ -441,8 +446,8 @@ module ingress_harness
         if (item.cut) drop = DropRxError;
         else if (drop == DropNone && item.denied)
           drop = item.deny_quota ? DropQuota : DropBufferFull;
-        // A frame cut by the link carries no bytes for RX_BYTES
-        if (item.cut) length = 0;
+        // A frame cut by the link, or aborted by a full receive FIFO, carries no bytes for RX_BYTES
+        if (item.cut || item.frame.status == MacAborted) length = 0;
         drops_seen[rec.drop]++;
         records_checked++;
         if (rec.port !== PortW'(PORT)) fail("record port");
@@ -557,11 +562,17 @@ module ingress_harness
     rst_n <= 1'b1;
   endtask
 
+  // Stamps of the frames to come, stamps_ahead of the frame being sent, so events can run that
+  // far ahead of the data
   task automatic run_frames(input int count);
     repeat (count) begin
       frame_t frame = build_frame(frames_sent);
-      stamps.push_back('{ptp: '{ns: TimeNsW'(frames_sent), frac: StampFracW'(frames_sent)},
-                       res: ResStampW'(frames_sent * 7 + 3)});
+      if (stamps.size() == 0 && stamps_pushed < frames_sent) stamps_pushed = frames_sent;
+      while (stamps_pushed <= frames_sent + stamps_ahead) begin
+        stamps.push_back('{ptp: '{ns: TimeNsW'(stamps_pushed), frac: StampFracW'(stamps_pushed)},
+                         res: ResStampW'(stamps_pushed * 7 + 3)});
+        stamps_pushed++;
+      end
       to_send.push_back(frame);
       frames_sent++;
       send_frame(frame);
@@ -600,6 +611,10 @@ module ingress_harness
     ready_rate = 80;
     gap_rate = 20;
     link_cut_now = 0;
+    events_ahead = 2;
+    event_rate = 30;
+    stamps_ahead = 0;
+    stamps_pushed = 0;
     rx_valid = 0;
     rx_word = '0;
     rx_link_up = 1;
@@ -631,8 +646,21 @@ module ingress_harness
     gap_rate   = 0;
     deny_rate  = 30;
     run_frames(300);
-    deny_rate  = 0;
+    deny_rate = 0;
     ready_rate = 80;
+
+    // Events of every frame that fits between the MAC and the ingress ahead of the data, as a
+    // burst of short frames at the minimum gap can bring them
+    events_ahead = RxStampDepth;
+    stamps_ahead = RxStampDepth;
+    event_rate = 100;
+    run_frames(300);
+    repeat (50) @(posedge clk);
+    if (int'(dut.stamp_count) != RxStampDepth)
+      fail($sformatf("only %0d events ahead of the frames", dut.stamp_count));
+    events_ahead = 2;
+    stamps_ahead = 0;
+    event_rate   = 30;
 
     // Disabled port: frames go without a record
     cfg_enable <= 0;
