@@ -7,7 +7,10 @@ module ingress_harness
     parameter int unsigned BUF_LANES = BusBufLanes,
     parameter int unsigned CELL_WORDS = BusCellWords,
     parameter int unsigned SLOTS = 16,
-    parameter int unsigned FRAMES = 1500
+    parameter int unsigned FRAMES = 1500,
+    // Core cycles in which the line brings a 64-byte frame at the minimum receive gap: 73 byte
+    // times on GMII with the SFD alone, 80 on XGMII with its start lane rounding
+    parameter real LINE_CYCLES = 73.0 * 8.0 * 0.5333
 ) (
     input  logic clk,
     output logic done,
@@ -133,6 +136,7 @@ module ingress_harness
   int events_sent;
   int starts_taken;
   int events_ahead;
+  int fixed_size;
   int event_rate;
   int stamps_ahead;
   int stamps_pushed;
@@ -172,7 +176,10 @@ module ingress_harness
     else if (pick < 6) frame.status = MacRxError;
     else if (pick < 7) frame.status = MacAborted;
     size = $urandom_range(99) < 70 ? $urandom_range(64, 200) : $urandom_range(64, 2000);
-    if ($urandom_range(99) < 3) begin
+    if (fixed_size != 0) begin
+      size = fixed_size;
+      frame.status = MacOk;
+    end else if ($urandom_range(99) < 3) begin
       size = $urandom_range(1, 63);
       frame.status = MacRunt;
     end else if ($urandom_range(99) < 2) begin
@@ -615,6 +622,7 @@ module ingress_harness
     event_rate = 30;
     stamps_ahead = 0;
     stamps_pushed = 0;
+    fixed_size = 0;
     rx_valid = 0;
     rx_word = '0;
     rx_link_up = 1;
@@ -661,6 +669,28 @@ module ingress_harness
     events_ahead = 2;
     stamps_ahead = 0;
     event_rate   = 30;
+
+    // Shortest frames offered back to back with the neighbours always ready: the ingress must
+    // take them faster than the line brings them at the minimum gap
+    begin
+      int  first_cycle;
+      real per_frame;
+      ready_rate = 100;
+      gap_rate   = 0;
+      fixed_size = 64;
+      event_rate = 100;
+      run_frames(10);
+      first_cycle = cycle;
+      run_frames(200);
+      per_frame = real'(cycle - first_cycle) / 200.0;
+      $display("port %0d: 64-byte frames taken every %0.1f cycles, line brings one every %0.1f",
+               PORT, per_frame, LINE_CYCLES);
+      if (per_frame >= LINE_CYCLES) fail("ingress slower than the line at the minimum gap");
+      fixed_size = 0;
+      event_rate = 30;
+      ready_rate = 80;
+      gap_rate   = 20;
+    end
 
     // Disabled port: frames go without a record
     cfg_enable <= 0;
@@ -756,7 +786,8 @@ module tb_ingress;
       .PORT(3),
       .BUF_LANES(BusBufLanes),
       .CELL_WORDS(BusCellWords),
-      .SLOTS(16)
+      .SLOTS(16),
+      .LINE_CYCLES(73.0 * 8.0 * 0.5333)
   ) u_bus (
       .clk   (clk),
       .done  (bus_done),
@@ -767,7 +798,8 @@ module tb_ingress;
       .PORT(1),
       .BUF_LANES(PayloadBufLanes),
       .CELL_WORDS(PayloadCellWords),
-      .SLOTS(8)
+      .SLOTS(8),
+      .LINE_CYCLES(80.0 * 0.8 * 0.5333)
   ) u_payload (
       .clk   (clk),
       .done  (payload_done),
