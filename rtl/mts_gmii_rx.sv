@@ -3,8 +3,8 @@
 // We find the SFD after the preamble, pack the frame bytes into 64-bit receive FIFO words with the
 // FCS kept, and give the frame's status on its last word. A full FIFO ends the frame as aborted
 // and the rest of it is dropped, but a frame whose start event was raised always gets a first
-// and a last word. While the link is down, and until the line has been idle once after that, we
-// ignore the line.
+// and a last word. A frame that starts while an abort still waits is ignored. While the link is
+// down, and until the line has been idle once after that, we ignore the line.
 module mts_gmii_rx
   import mts_pkg::*;
 (
@@ -96,7 +96,7 @@ module mts_gmii_rx
   logic oversize_end;
 
   assign frame_start = rx_dv && rxd == Sfd
-      && (state == Preamble_ || (state == Idle && !abort_pending && !tail_pending));
+      && (state == Preamble_ || (state == Idle && !abort_pending));
   assign data_byte = state == Data && rx_dv;
   assign oversize_end = data_byte && byte_count == MaxBytes;
   assign frame_end = (state == Data && !rx_dv) || oversize_end;
@@ -206,7 +206,7 @@ module mts_gmii_rx
           // Every byte up to the first SFD counts as preamble
           Idle: begin
             if (rx_dv) begin
-              if (abort_pending || tail_pending) state <= WaitIdle;
+              if (abort_pending) state <= WaitIdle;
               else if (rxd == Sfd) state <= Data;
               else state <= Preamble_;
             end
@@ -252,7 +252,6 @@ module mts_gmii_rx
             abort_pending <= 1'b1;
             abort_first   <= emit_word.first;
           end
-          tail_pending <= 1'b0;
           if (state == Data && !frame_end) state <= WaitIdle;
         end else if (emit) begin
           if (split_oversize) begin
@@ -261,11 +260,9 @@ module mts_gmii_rx
             tail_byte <= rxd;
           end
           first_written <= 1'b1;
-        end else if (push_tail) begin
-          tail_pending <= 1'b0;
-        end else if (push_abort) begin
-          abort_pending <= 1'b0;
         end
+        if (push_tail) tail_pending <= 1'b0;
+        if (push_abort) abort_pending <= 1'b0;
       end
     end
   end
