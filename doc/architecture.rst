@@ -124,6 +124,57 @@ double-bit one marks the copy bad, which then leaves with an abort code.
 Pipelines
 ---------
 
+Receive
+~~~~~~~
+
+The receive MACs run in their port's receive clock and hand 64-bit words with first, last and a
+status into the receive FIFO, through a two-word queue of their own (``mts_rx_queue``). A frame's
+last word can follow a full word by one cycle, which is why the queue has two words. The XGMII MAC
+decodes each cycle together with the next one, so it knows one cycle ahead whether the frame ends
+in lane 0 of the next cycle, and every word goes out already marked as the last or not. A lane-4
+start is realigned by four bytes, and a frame that ends with more than eight bytes in hand leaves a
+spilled last word, which goes in the cycle after.
+
+The short gaps of IEEE 802.3 shape the XGMII MAC. With a 5-byte gap, a /T/ in lane 3 is followed by
+/S/ in lane 0 of the next cycle, so the MAC must be ready for a new start in the very next cycle
+after an end. We therefore look for a start in every cycle in which no frame is under way, and also
+in the cycle that ends the frame before, where the start's own check needs only the lanes above the
+end. A /S/ in lane 0 or 4 also ends the frame under way, because a /S/ can only come from the PHY
+after it lost the /T/. Without this rule a frame whose /T/ was lost and that was followed by fewer
+than eight idles took in the next frame's preamble and data as error bytes. The two cycles of decode
+window are enough to find the idles that lead up to a /S/, since a run of eight idles ends the frame
+anyway.
+
+Every start raises the start-of-frame event, which crosses to the core as a toggle, and every event
+is followed by exactly one first word in the FIFO, even when the frame is aborted. The toggle needs
+about four core cycles to be seen, so two events must be at least that far apart. We refuse a start
+in the cycle right after a start, which only a frame of at most four bytes with no gap can bring, so
+events are at least two receive cycles (12.8 ns) apart. On GMII a start needs the SFD and at least
+one cycle with ``gmii_rx_dv`` low before it, so events are at least two cycles (16 ns) apart.
+
+A spilled word (or the cut byte of an oversize frame on GMII) waits in the MAC until the queue has
+room. If the next frame's first word comes while it still waits, that word is taken as an overflow
+and the new frame is aborted, so frames never interleave in the FIFO. This happens only under
+backpressure, never at line rate.
+
+The rates at the minimum gap are these. The bus variant's shortest line time of a 64-byte frame is
+73 byte times (584 ns, 311 core cycles) and the payload variant's is 80 byte times (64 ns, 34.1
+core cycles), 8 or 9 FIFO words. The CDC FIFO takes at most one word per receive cycle and the core
+reads one per core cycle. The ingress takes a 64-byte frame every 128 core cycles on the bus
+variant, bound by its write slot in the 16-slot wheel, and every 17.7 core cycles on the payload
+variant, measured by the ingress unit test with its neighbours always ready. The only frames that
+come faster than the ingress takes them are payload fragments of at most three bytes back to back
+at the minimum gap, one every 6.8 core cycles against the 8 cycles of the write slot, so a long run
+of them fills the FIFO, and frames are then aborted as the specification says.
+
+The ingress pairs each first word with its event by order, and events can run ahead of the data by
+as many frames as fit between the MAC and the ingress. That is one per word of the receive FIFO and
+of the MAC's queue, one held word and the frame the MAC is receiving, 12 in all
+(``RxStampDepth`` in ``mts_mac_pkg``). The pairing queue has that many entries, so a burst of short
+frames never pushes an event into a full queue. A shorter queue would not do: 1-word frames at the
+minimum gap behind a slow record could overrun it, and every later frame would then take the
+timestamp of the frame after it.
+
 Ingress and lookup
 ~~~~~~~~~~~~~~~~~~
 

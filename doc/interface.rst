@@ -556,14 +556,17 @@ The GMII receive MAC takes the bytes during which ``gmii_rx_dv`` is high. Every 
 including the first 0xD5 is preamble and SFD, and the frame starts with the next byte. A burst
 without an SFD is ignored. The XGMII receive MAC takes a frame that starts with /S/ (0xFB with its
 control bit) in lane 0 or lane 4, followed by six preamble bytes and the SFD, and ends at /T/ (0xFD)
-in any lane. A start in another lane is ignored until the line is idle.
+in any lane. A start in another lane, or one without its six preamble bytes and SFD, is ignored
+together with the rest of its frame.
 
 Inside an XGMII frame, any control character other than /T/ stands in place of one data byte. It
-counts in L, makes the frame a receive error, and the frame runs on to its /T/. The one exception is
-a run of eight or more idles (0x07 with their control bits), which means that the /T/ was lost. The
-frame then ends before the first idle of the run, also as a receive error. For example, a 100-byte
-frame with an idle in place of byte 30 is received as 100 bytes with a receive error, and so is a
-100-byte frame whose /T/ was replaced by an idle ahead of the usual gap.
+counts in L, makes the frame a receive error, and the frame runs on to its /T/. There are two
+exceptions, and both mean that the /T/ was lost: a run of eight or more idles (0x07 with their
+control bits), and a /S/ in lane 0 or lane 4. The frame then ends before the first idle of the run,
+or before the /S/ and the idles right ahead of it, also as a receive error. A /S/ that ends a frame
+this way starts the next frame as usual. For example, a 100-byte frame with an idle in place of
+byte 30 is received as 100 bytes with a receive error, and so is a 100-byte frame whose /T/ was
+replaced by an idle, whether eight idles or a shorter gap and the next /S/ follow it.
 
 The frame length L counts the bytes from the destination address through the FCS. Frames of 64 to
 2,000 bytes are accepted. The MAC hands every frame to the core with one status, chosen in this
@@ -581,10 +584,60 @@ OK             none of the above
 =============  ========================================================  =============
 
 Every frame handed to the core counts in RX_FRAMES and its length in RX_BYTES (2,001 for a cut
-frame). A frame cut by a receive reset counts in RX_FRAMES and DROP_RX_ERROR but adds nothing to
-RX_BYTES, because the number of its bytes that reached the core before the cut depends on the timing
-of the clock crossing. A frame that starts while PORT_CTRL.ENABLE of its port is 0, before
-INIT_DONE, or during a flush is discarded whole and counts nowhere.
+frame). Only the first 2,001 bytes of an oversize frame are checked, so an error or a lost /T/ after
+them leaves its status at oversize. A frame cut by a receive reset counts in RX_FRAMES and
+DROP_RX_ERROR but adds nothing to RX_BYTES, because the number of its bytes that reached the core
+before the cut depends on the timing of the clock crossing. A frame that starts while
+PORT_CTRL.ENABLE of its port is 0, before INIT_DONE, or during a flush is discarded whole and counts
+nowhere.
+
+Receive gap
+~~~~~~~~~~~
+
+The gap between two received frames is counted in bytes as IEEE 802.3 counts the interpacket gap,
+from the byte after the last FCS byte to the byte before the first preamble byte. On GMII it is the
+number of cycles with ``gmii_rx_dv`` low. On XGMII the /T/ (or the idle in place of a lost /T/) is
+the first byte of the gap and /S/ is the first preamble byte, so the gap is the number of lanes from
+the /T/ up to the lane before the /S/, idles and any other control characters included. IEEE 802.3
+clause 4.4.2 lets a receiver see the gap shrink to 64 bit times at 1 Gb/s and 40 bit times at
+10 Gb/s, and these are the minimum receive gaps of the switch:
+
+========================  ============  ========================================================
+Variant                   Minimum gap   Shortest line time of a 64-byte frame at that gap
+========================  ============  ========================================================
+``mts_switch_bus``        8 bytes       73 bytes with the SFD as the whole preamble, 80 with a
+                                        full one
+``mts_switch_payload``    5 bytes       80 bytes (ten XGMII cycles), for frames of 64 to 67
+                                        bytes
+========================  ============  ========================================================
+
+Because /S/ can only be in lane 0 or lane 4, the shortest legal gap after a /T/ in lane t is
+8 - t bytes up to a /S/ in lane 0 of the next cycle for t from 0 to 3, and 12 - t bytes up to a /S/
+in lane 4 of the next cycle for t from 4 to 7. Both are 5 to 8 bytes. For example, after a /T/ in
+lane 6, a /S/ in lane 4 of the next cycle makes a gap of 6 (the /T/ and the idles of lanes 7 and 0
+to 3), while a /S/ in lane 0 of that cycle would make a gap of 2, below the minimum.
+
+At the minimum gap or above it, every frame is received with its status, length, timestamp and
+counters as given above, on every port at once and whatever the frame before it was: good, runt,
+oversize, receive error, FCS error or lost /T/.
+
+Below the minimum gap the MACs still separate the frames, but the rate is not guaranteed:
+
+- The GMII MAC needs ``gmii_rx_dv`` low for at least one cycle between two frames. Without it the
+  two bursts are one frame to the MAC, with the second preamble and SFD as data.
+- The XGMII MAC takes a frame at any gap, also with /S/ in the cycle of the /T/, and with /S/ right
+  after the last data byte of a frame whose /T/ was lost. The one exception is a /S/ in the cycle
+  right after the cycle of the /S/ that started the frame under way, which only a frame of at most
+  four bytes and no gap can bring. That /S/ ends the frame under way as a lost /T/ but starts no
+  frame, so the frame behind it is ignored and counts nowhere.
+
+Each port holds ten receive words of 8 bytes between the line and the core. Runs of frames shorter
+than 64 bytes at the minimum gap, and traffic below it, can arrive faster than the core takes them.
+A word finds no room when these ten words are taken, and also when it is the first word of a frame
+and the last word of the frame before still waits for room. Its frame is then cut and handed to the
+core as a receive error (RX_FRAMES and DROP_RX_ERROR) that adds nothing to RX_BYTES. A frame that
+starts before the end of a cut frame has found room is ignored and counts nowhere. No frame is cut
+as long as every gap is at least the minimum and no two frames in a row are shorter than 64 bytes.
 
 Parsing
 ~~~~~~~

@@ -862,7 +862,28 @@ character other than /E/, so RX_BYTES added only the bytes before an idle that s
 data byte. The MAC now follows the rule for control characters under Receive in doc/interface.rst.
 The xgmii_rx unit test sends idles, runs of up to seven idles and other control characters in place
 of data bytes in every lane, and frames whose /T/ is an idle.
-The spec gives no minimum gap between received frames, and the driver always leaves 12 idle bytes.
 A probe run of top_payload_length_edges with gaps down to 5 bytes lost 4 of the frames that
-followed oversize frames, while with 8 bytes or more every frame was received. The payload tests
+followed oversize frames, while with 8 bytes or more every frame was received. The specification
+now gives the minimum receive gap (Receive gap in the interface specification), and the MACs were
+changed to meet it.
+
+The top-level drivers leave 12 idle bytes unless a test sets ``ifg_bytes`` of the GMII or XGMII
+driver class, which no test of ``make test`` does, so the gap rules are tested in the unit tests.
+gmii_rx sends each kind of frame end (good, oversize, runt, receive error, FCS error and a fragment)
+followed by two good frames, at every gap from 1 to 8 cycles, and then 200 64-byte frames at the
+minimum gap. xgmii_rx sends the same kinds and a lost /T/ at the minimum gap of 5 bytes, with the
+/T/ of the ending frame in every lane, so the good frames that follow start in lane 0 and in
+lane 4. It adds 300 frames of 64 to 71 bytes at the minimum gap, gaps of 1 to 4 bytes, a /S/ right
+after the last byte of a frame whose /T/ was lost, and a /S/ in the cycle after a start, which must
+start no frame. Expected frames come from the test's own lane stream. The MAC as it was before
+lost 6 of the 468 frames of the minimum-gap phase and merged every frame whose /T/ was lost with
+the frame after it. A probe with the drivers' gap set to 5 bytes (XGMII) and 8 bytes (GMII), not
+part of ``make test``, passed top_payload_line_rate_64, top_line_rate_64,
+top_payload_length_edges and top_payload_xgmii_errors with every frame matched.
+
+The ingress unit test offers 64-byte frames back to back with its neighbours always ready. The
+payload ingress took one every 17.7 cycles against 34.1 at the minimum gap, and the bus ingress one
+every 128.0 cycles against 311.4. It also runs 300 frames with the start events 12 frames ahead of
+the data, which fills the timestamp pairing queue, and an ingress with a 4-entry queue fails it on
+its queue assertion. The payload tests
 were not yet run in ``make coverage``.
