@@ -1,12 +1,16 @@
 // Unit testbench of the ingress, both buffer word widths, with neighbour stubs and a frame model
 module ingress_harness
   import mts_pkg::*;
+  import mts_mac_pkg::RxStampDepth;
 #(
     parameter int unsigned PORT = 3,
     parameter int unsigned BUF_LANES = BusBufLanes,
     parameter int unsigned CELL_WORDS = BusCellWords,
     parameter int unsigned SLOTS = 16,
-    parameter int unsigned FRAMES = 1500
+    parameter int unsigned FRAMES = 1500,
+    // Core cycles in which the line brings a 64-byte frame at the minimum receive gap: 73 byte
+    // times on GMII with the SFD alone, 80 on XGMII with its start lane rounding
+    parameter real LINE_CYCLES = 73.0 * 8.0 * 0.5333
 ) (
     input  logic clk,
     output logic done,
@@ -131,6 +135,11 @@ module ingress_harness
   bit link_cut_now;
   int events_sent;
   int starts_taken;
+  int events_ahead;
+  int fixed_size;
+  int event_rate;
+  int stamps_ahead;
+  int stamps_pushed;
   logic [BufW-1:0] memory[logic [AddrW-1:0]];
   logic [CellW-1:0] free_cells[$];
 
@@ -167,7 +176,10 @@ module ingress_harness
     else if (pick < 6) frame.status = MacRxError;
     else if (pick < 7) frame.status = MacAborted;
     size = $urandom_range(99) < 70 ? $urandom_range(64, 200) : $urandom_range(64, 2000);
-    if ($urandom_range(99) < 3) begin
+    if (fixed_size != 0) begin
+      size = fixed_size;
+      frame.status = MacOk;
+    end else if ($urandom_range(99) < 3) begin
       size = $urandom_range(1, 63);
       frame.status = MacRunt;
     end else if ($urandom_range(99) < 2) begin
@@ -315,10 +327,10 @@ module ingress_harness
   // Start-of-frame events: in order, at most two ahead of the starts taken, sometimes late
   always @(posedge clk) begin
     ts_valid <= 1'b0;
-    if (rst_n && rx_link_up && stamps.size() > 0 && events_sent < starts_taken + 2 &&
+    if (rst_n && rx_link_up && stamps.size() > 0 && events_sent < starts_taken + events_ahead &&
         $urandom_range(
             99
-        ) < 30) begin
+        ) < event_rate) begin
       ts_valid <= 1'b1;
       ts <= stamps.pop_front();
       events_sent++;
@@ -441,8 +453,8 @@ module ingress_harness
         if (item.cut) drop = DropRxError;
         else if (drop == DropNone && item.denied)
           drop = item.deny_quota ? DropQuota : DropBufferFull;
-        // A frame cut by the link carries no bytes for RX_BYTES
-        if (item.cut) length = 0;
+        // A frame cut by the link, or aborted by a full receive FIFO, carries no bytes for RX_BYTES
+        if (item.cut || item.frame.status == MacAborted) length = 0;
         drops_seen[rec.drop]++;
         records_checked++;
         if (rec.port !== PortW'(PORT)) fail("record port");
@@ -557,11 +569,17 @@ module ingress_harness
     rst_n <= 1'b1;
   endtask
 
+  // Stamps of the frames to come, stamps_ahead of the frame being sent, so events can run that
+  // far ahead of the data
   task automatic run_frames(input int count);
     repeat (count) begin
       frame_t frame = build_frame(frames_sent);
-      stamps.push_back('{ptp: '{ns: TimeNsW'(frames_sent), frac: StampFracW'(frames_sent)},
-                       res: ResStampW'(frames_sent * 7 + 3)});
+      if (stamps.size() == 0 && stamps_pushed < frames_sent) stamps_pushed = frames_sent;
+      while (stamps_pushed <= frames_sent + stamps_ahead) begin
+        stamps.push_back('{ptp: '{ns: TimeNsW'(stamps_pushed), frac: StampFracW'(stamps_pushed)},
+                         res: ResStampW'(stamps_pushed * 7 + 3)});
+        stamps_pushed++;
+      end
       to_send.push_back(frame);
       frames_sent++;
       send_frame(frame);
@@ -600,6 +618,11 @@ module ingress_harness
     ready_rate = 80;
     gap_rate = 20;
     link_cut_now = 0;
+    events_ahead = 2;
+    event_rate = 30;
+    stamps_ahead = 0;
+    stamps_pushed = 0;
+    fixed_size = 0;
     rx_valid = 0;
     rx_word = '0;
     rx_link_up = 1;
@@ -631,8 +654,43 @@ module ingress_harness
     gap_rate   = 0;
     deny_rate  = 30;
     run_frames(300);
-    deny_rate  = 0;
+    deny_rate = 0;
     ready_rate = 80;
+
+    // Events of every frame that fits between the MAC and the ingress ahead of the data, as a
+    // burst of short frames at the minimum gap can bring them
+    events_ahead = RxStampDepth;
+    stamps_ahead = RxStampDepth;
+    event_rate = 100;
+    run_frames(300);
+    repeat (50) @(posedge clk);
+    if (int'(dut.stamp_count) != RxStampDepth)
+      fail($sformatf("only %0d events ahead of the frames", dut.stamp_count));
+    events_ahead = 2;
+    stamps_ahead = 0;
+    event_rate   = 30;
+
+    // Shortest frames offered back to back with the neighbours always ready: the ingress must
+    // take them faster than the line brings them at the minimum gap
+    begin
+      int  first_cycle;
+      real per_frame;
+      ready_rate = 100;
+      gap_rate   = 0;
+      fixed_size = 64;
+      event_rate = 100;
+      run_frames(10);
+      first_cycle = cycle;
+      run_frames(200);
+      per_frame = real'(cycle - first_cycle) / 200.0;
+      $display("port %0d: 64-byte frames taken every %0.1f cycles, line brings one every %0.1f",
+               PORT, per_frame, LINE_CYCLES);
+      if (per_frame >= LINE_CYCLES) fail("ingress slower than the line at the minimum gap");
+      fixed_size = 0;
+      event_rate = 30;
+      ready_rate = 80;
+      gap_rate   = 20;
+    end
 
     // Disabled port: frames go without a record
     cfg_enable <= 0;
@@ -728,7 +786,8 @@ module tb_ingress;
       .PORT(3),
       .BUF_LANES(BusBufLanes),
       .CELL_WORDS(BusCellWords),
-      .SLOTS(16)
+      .SLOTS(16),
+      .LINE_CYCLES(73.0 * 8.0 * 0.5333)
   ) u_bus (
       .clk   (clk),
       .done  (bus_done),
@@ -739,7 +798,8 @@ module tb_ingress;
       .PORT(1),
       .BUF_LANES(PayloadBufLanes),
       .CELL_WORDS(PayloadCellWords),
-      .SLOTS(8)
+      .SLOTS(8),
+      .LINE_CYCLES(80.0 * 0.8 * 0.5333)
   ) u_payload (
       .clk   (clk),
       .done  (payload_done),
