@@ -92,6 +92,12 @@ static int pending[MAX_COPIES];
 static int pending_head;
 static int pending_tail;
 
+/* Copies of each queue in enqueue order, the head first */
+#define QUEUE_SLOTS 256
+static int queue_order[MTS_MAX_PORTS][MTS_CLASSES][QUEUE_SLOTS];
+static int queue_first[MTS_MAX_PORTS][MTS_CLASSES];
+static int queue_count[MTS_MAX_PORTS][MTS_CLASSES];
+
 /* Receive assembly */
 static uint8_t rx_bytes[MTS_MAX_PORTS][MTS_MAX_FRAME + 64];
 static int rx_length[MTS_MAX_PORTS];
@@ -146,6 +152,8 @@ static void clear_flight(void) {
   frame_free_count = MAX_FRAMES;
   pending_head = pending_tail = 0;
   memset(queue_used, 0, sizeof queue_used);
+  memset(queue_first, 0, sizeof queue_first);
+  memset(queue_count, 0, sizeof queue_count);
   memset(quota_used, 0, sizeof quota_used);
   free_cells = MTS_CELLS;
   memset(rx_length, 0, sizeof rx_length);
@@ -616,6 +624,15 @@ int mts_rx_end(int port, int receive_error, long long now) {
     copy->ptp_message_type = edited.ptp_message_type;
     copy->ptp_sequence_id = edited.ptp_sequence_id;
     copy->ingress_stamp = 0;
+    int *count_of = &queue_count[egress][traffic_class];
+    copy->entered_empty = *count_of == 0;
+    copy->is_head = copy->entered_empty;
+    copy->taken = 0;
+    copy->head_bits = 0;
+    copy->ring_bits = 0;
+    queue_order[egress][traffic_class][(queue_first[egress][traffic_class] + *count_of) % QUEUE_SLOTS] =
+        handle;
+    (*count_of)++;
     queue_used[egress][traffic_class]++;
     frames[frame].copies++;
     pending_push(handle);
@@ -646,12 +663,81 @@ int mts_copy_rtag_action(int handle) { return copies[handle]->rtag_action; }
 long long mts_copy_admission(int handle) { return (long long)copies[handle]->admission; }
 
 /*
+ * Descriptor reads. The head of each queue waits as a code word of its own. A copy that enters an
+ * empty queue is encoded into the head from the enqueue, and its ring word is read again at the
+ * take. A later copy is copied into the head from its ring word, with any error in it, once the
+ * copy ahead of it has been taken. The take counts once, for the worse of the words it checks.
+ */
+static void queue_remove(struct mts_copy *copy, int handle) {
+  int egress = copy->egress;
+  int traffic_class = copy->traffic_class;
+  int first = queue_first[egress][traffic_class];
+  int count = queue_count[egress][traffic_class];
+  int at = -1;
+  for (int i = 0; i < count; i++)
+    if (queue_order[egress][traffic_class][(first + i) % QUEUE_SLOTS] == handle) at = i;
+  if (at < 0) return;
+  for (int i = at; i > 0; i--)
+    queue_order[egress][traffic_class][(first + i) % QUEUE_SLOTS] =
+        queue_order[egress][traffic_class][(first + i - 1) % QUEUE_SLOTS];
+  queue_first[egress][traffic_class] = (first + 1) % QUEUE_SLOTS;
+  queue_count[egress][traffic_class] = count - 1;
+  if (count > 1) {
+    struct mts_copy *next = copies[queue_order[egress][traffic_class][queue_first[egress][traffic_class]]];
+    next->is_head = 1;
+  }
+}
+
+int mts_queue_head(int port, int traffic_class) {
+  if (!queue_count[port][traffic_class & 7]) return -1;
+  return queue_order[port][traffic_class & 7][queue_first[port][traffic_class & 7]];
+}
+
+/* Returns the bits that the read of the take found, 0, 1 or 2 for uncorrectable */
+int mts_copy_taken(int handle) {
+  struct mts_copy *copy = copies[handle];
+  if (copy->taken) return 0;
+  copy->taken = 1;
+  int bits = copy->head_bits;
+  if (copy->entered_empty && copy->ring_bits > bits) bits = copy->ring_bits;
+  if (bits > 2) bits = 2;
+  if (bits == 1) ram_single[MTS_RAM_DESCRIPTOR]++;
+  if (bits == 2 && copy->head_bits < 2) ram_double[MTS_RAM_DESCRIPTOR]++;
+  queue_remove(copy, handle);
+  return bits;
+}
+
+/*
+ * One upset of bits in the head flops of a waiting copy, or in its ring word. A ring word upset is
+ * never seen once the copy has been copied into the head. A head word that becomes uncorrectable
+ * counts at once and is never taken. Returns 1 when the upset makes the head word uncorrectable.
+ */
+int mts_descriptor_upset(int handle, int site, int bits) {
+  struct mts_copy *copy = copies[handle];
+  if (site == MTS_DESCRIPTOR_HEAD || (!copy->entered_empty && !copy->is_head)) {
+    int before = copy->head_bits;
+    copy->head_bits += bits;
+    if (before < 2 && copy->head_bits >= 2) {
+      ram_double[MTS_RAM_DESCRIPTOR]++;
+      return 1;
+    }
+  } else if (copy->entered_empty) {
+    copy->ring_bits += bits;
+  }
+  return 0;
+}
+
+/*
  * The scoreboard retires a copy when it leaves the port (sent) or is discarded by a transmit
  * reset (link down) or a flush. The queue slot and, with the last copy, the cells come back.
  */
 void mts_copy_retire(int handle, int outcome) {
   struct mts_copy *copy = copies[handle];
   struct frame_state *frame = &frames[copy->frame_id];
+  if (outcome == 2)
+    queue_remove(copy, handle);
+  else
+    mts_copy_taken(handle);
   queue_used[copy->egress][copy->traffic_class]--;
   if (outcome == 0) {
     counters[copy->egress][MTS_COUNT_TX_FRAMES]++;

@@ -148,7 +148,17 @@ struct mts_copy {
   int ptp_message_type;
   int ptp_sequence_id;
   uint64_t ingress_stamp;
+  /* Descriptor protection: the head word and the ring word, and the bits flipped in each */
+  int entered_empty;
+  int is_head;
+  int taken;
+  int head_bits;
+  int ring_bits;
 };
+
+/* Where a descriptor upset lands */
+#define MTS_DESCRIPTOR_HEAD 0
+#define MTS_DESCRIPTOR_RING 1
 
 /* Library API */
 void mts_model_init(int variant);

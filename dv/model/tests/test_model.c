@@ -36,6 +36,11 @@ int mts_gate_check(int port, int traffic_class, long long start, long long wire,
                    long long slack);
 long long mts_gate_earliest(int port, int traffic_class, long long from, long long need,
                             long long horizon);
+int mts_queue_head(int port, int traffic_class);
+int mts_copy_taken(int handle);
+int mts_descriptor_upset(int handle, int site, int bits);
+long long mts_ram_single(int ram);
+long long mts_ram_double(int ram);
 
 static int passed;
 static int failed;
@@ -501,6 +506,47 @@ static void test_gates(void) {
   CHECK(mts_gate_earliest(2, 1, 30200, 1000, 100000) == 40100);
 }
 
+/* Descriptor reads with protected heads: one count per take, for the worse of its words */
+static void test_descriptors(void) {
+  unsigned char frame[128];
+  int handle[4];
+  start_model(MTS_VARIANT_BUS);
+  mts_fdb_insert(0x0a0000000002ll, 0, 1 << 1, 0, 0);
+  for (int i = 0; i < 3; i++) {
+    make_frame(frame, 0x0a0000000002ull, 0, 0, 0x88b5, 100 + i, i);
+    CHECK(receive(0, frame, 100 + i, 0) == 1);
+    handle[i] = mts_next_copy();
+  }
+  CHECK(mts_queue_head(1, 0) == handle[0]);
+
+  /* Head and ring word of a copy from an empty queue count once, a ring word before its refill
+     counts, and one after its refill never does */
+  CHECK(mts_descriptor_upset(handle[0], MTS_DESCRIPTOR_HEAD, 1) == 0);
+  CHECK(mts_descriptor_upset(handle[0], MTS_DESCRIPTOR_RING, 1) == 0);
+  CHECK(mts_descriptor_upset(handle[1], MTS_DESCRIPTOR_RING, 1) == 0);
+  CHECK(mts_copy_taken(handle[0]) == 1);
+  mts_copy_retire(handle[0], 0);
+  CHECK(mts_ram_single(MTS_RAM_DESCRIPTOR) == 1);
+  CHECK(mts_queue_head(1, 0) == handle[1]);
+  mts_copy_retire(handle[1], 0);
+  CHECK(mts_ram_single(MTS_RAM_DESCRIPTOR) == 2);
+  CHECK(mts_queue_head(1, 0) == handle[2]);
+  CHECK(mts_descriptor_upset(handle[2], MTS_DESCRIPTOR_RING, 1) == 0);
+  mts_copy_retire(handle[2], 0);
+  CHECK(mts_ram_single(MTS_RAM_DESCRIPTOR) == 2 && mts_queue_head(1, 0) == -1);
+
+  /* Two bits in one head count one uncorrectable error at once, and the flush reads nothing */
+  make_frame(frame, 0x0a0000000002ull, 0, 0, 0x88b5, 64, 9);
+  CHECK(receive(0, frame, 64, 0) == 1);
+  handle[3] = mts_next_copy();
+  CHECK(mts_descriptor_upset(handle[3], MTS_DESCRIPTOR_HEAD, 1) == 0);
+  CHECK(mts_descriptor_upset(handle[3], MTS_DESCRIPTOR_HEAD, 1) == 1);
+  CHECK(mts_ram_double(MTS_RAM_DESCRIPTOR) == 1);
+  mts_copy_retire(handle[3], 2);
+  CHECK(mts_ram_double(MTS_RAM_DESCRIPTOR) == 1 && mts_ram_single(MTS_RAM_DESCRIPTOR) == 2);
+  CHECK(mts_counter(1, MTS_COUNT_DROP_BASE + MTS_DROP_FLUSH) == 1 && mts_free_cells() == MTS_CELLS);
+}
+
 int main(void) {
   start_model(MTS_VARIANT_BUS);
   test_crc();
@@ -512,6 +558,7 @@ int main(void) {
   test_frer();
   test_stamps();
   test_gates();
+  test_descriptors();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
