@@ -5,6 +5,7 @@
 mts_tb_upset_sites.sv
 mts_tb_ram_probe.sv
 mts_tb_known.sv
+mts_tb_bounds.sv
 ../bind/mts_gate_ctrl_sva.sv
 mts_tb_if.sv
 mts_tb_pkg.sv

@@ -170,6 +170,62 @@ module tb_top;
       .evt_tmr_gate        (evt_tmr_gate)
   );
 
+  // Egress latency and chain return probes
+`ifndef MTS_NETLIST
+  bind mts_egress_select mts_tb_select_probe u_select_probe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .commit        (commit),
+      .commit_discard(commit_discard)
+  );
+
+  bind mts_csr_counters mts_tb_flush_probe #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_flush_probe (
+      .clk         (clk),
+      .evt_tx_flush(evt_tx_flush),
+      .evt_flush   (evt_flush)
+  );
+
+  bind mts_cell_mgr mts_tb_return_probe #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_return_probe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_first (alloc_first),
+      .alloc_ack   (alloc_ack),
+      .alloc_ok    (alloc_ok),
+      .alloc_cell  (alloc_cell),
+      .admit_fire  (admit_valid && admit_ready),
+      .admit_head  (admit_head),
+      .admit_refcnt(admit_refcnt),
+      .free_fire   (free_valid && free_ready),
+      .free_offer  (free_valid),
+      .free_head   (free_head),
+      .free_ncells (free_ncells),
+      .free_port   (free_port),
+      .rel_valid   (rel_valid),
+      .rel_ready   (rel_ready),
+      .rel_head    (rel_head),
+      .cells_used  (cells_used),
+      .flush_active(flush_active)
+  );
+`endif
+
+  mts_tb_egress_latency #(
+      .NUM_PORTS(NumPorts),
+      .XGMII(VARIANT != 0),
+      .LIMIT(VARIANT == 0 ? 512ns : 256ns),
+      .LINE_GAP(VARIANT == 0 ? 96ns : 12.8ns)
+  ) u_egress_latency (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tx_rst_n  (tx_rst_n),
+      .gmii_tx_en(gmii_tx_en),
+      .xgmii_txd (xgmii_txd),
+      .xgmii_txc (xgmii_txc)
+  );
+
   `include "mts_tb_upsets.svh"
 
   // Environment
@@ -365,6 +421,8 @@ module tb_top;
 
   `include "mts_tb_plan_cover.svh"
 
+  `include "mts_tb_bound_tests.svh"
+
   // The checkers run in a process of their own, so a test's wait fork never waits for them
   bit built;
   initial begin
@@ -385,6 +443,7 @@ module tb_top;
     run_review_test(test_name, found);
     if (!found) run_payload_test(test_name, found);
     if (!found) run_cover_test(test_name, found);
+    if (!found) run_bound_test(test_name, found);
     if (!found) run_test(test_name);
     finish();
   end
