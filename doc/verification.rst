@@ -396,6 +396,81 @@ to 31 idle bytes between them, where a bus pair has 12 or 13, so they run a litt
 rate. The three payload runs pass under both simulators, and top_payload_upsets_held fails under
 both on the same descriptor count as top_upsets_held.
 
+Hardening and bounds
+--------------------
+
+These top-level tests run in both variants (the payload ones as top_payload_NAME) and check every
+frame and counter against the model.
+
+=================  ==========================================================================
+Test               What it checks
+=================  ==========================================================================
+top_head_upsets    Eleven unicast frames wait behind closed gates on two ports (5 and 6, or 2
+                   and 3), in queues of classes 0, 1, 4, 6 and 7. Single bits are flipped
+                   through ``flip_head`` in the length, R-TAG action, cell and check bits of
+                   heads that came from the enqueue, in the ring words under two of them, and in
+                   ring words of later copies before their refill. Once the gates open, three
+                   refilled heads are flipped while the copy ahead of them is on the line, and
+                   one ring word after its refill, which must never count. The model follows
+                   the read rule (ECC in the interface specification) and gives 10 corrections
+                   at the takes, which DESCRIPTOR ECC_CORRECTED must equal, with no
+                   uncorrectable error, no flush, every copy intact and FREE_CELLS back to
+                   1,024. A second round flips two bits of one head with three copies queued.
+                   It must count one ECC_UNCORRECTED, run one flush that adds the three queued
+                   copies to DROP_FLUSH and FLUSH_LOST, and leave the switch forwarding.
+top_rx_gap         Every port sends bursts to its partner port at the minimum receive gap (8
+                   idle bytes on GMII, 5 on XGMII, with a lane 4 start wherever lane 0 would
+                   leave more). Each burst puts an oversize frame, a runt, a receive error, an
+                   FCS error and, on XGMII, a lost /T/ right ahead of a good frame. GMII frames
+                   carry preambles of 7 bytes, 1 byte or none, and the short frames of 64 to 71
+                   bytes put the /T/ in every lane, so both start lanes follow at the minimum
+                   gap. No frame may be lost or merged, and every counter must match.
+top_cell_return    Two ports send frames of 1,000 bytes (2,000 in the payload variant), each
+                   multicast to one pair of the other ports, behind gates that open at once.
+                   The pairs send frames of one length in step, so the last releases of several
+                   frames are offered in the same cycles, while the released ports receive
+                   short frames toward the two senders, every fifth with a bad FCS. A probe
+                   bound into the cell manager measures each return of the senders' chains from
+                   the offer of the last release to CELLS_USED showing the cells back, and
+                   fails the test past ``CELL_RETURN_MAX``.
+=================  ==========================================================================
+
+Every top-level test also checks ``EGRESS_LATENCY_MAX``. A probe bound into each transmission
+selection notes the cycle of the fit check of every copy sent (``SELECT_LATENCY`` cycles before its
+dequeue), and a checker on the transmit pins takes the time to its first preamble byte, the rising
+``gmii_tx_en`` or /S/ in lane 0. A copy that is checked while the copy ahead of it is still on the
+line leaves back to back, so its time runs from the later of its check and the free line (the end
+of the copy ahead plus 12 idle bytes). A concurrent assertion fails when a copy waits past the
+bound on a free line, and a flush event of a port forgets the copies it cuts.
+
+The figures below are the worst seen in one run of each target.
+
+==========================================  ==============  ============================
+Target                                      Worst latency   Copies checked on a busy
+                                                            line, worst from the check
+==========================================  ==============  ============================
+``make test-top_line_rate_64``              413.9 ns        1,208, 445.9 ns
+``make test-top_line_rate_1518``            413.6 ns        88, 444.5 ns
+``make test-top_payload_line_rate_64``      203.0 ns        1,724, 219.0 ns
+``make test-top_payload_line_rate_1518``    212.3 ns        108, 225.9 ns
+``make test-top_rx_gap``                    445.1 ns        129, 1,769.0 ns
+``make test-top_payload_rx_gap``            212.3 ns        284, 295.7 ns
+``make test-top_payload_head_upsets``       213.3 ns        12, 289.7 ns
+``make test-top_payload_cell_return``       213.9 ns        210, 302.5 ns
+==========================================  ==============  ============================
+
+Note that the table of bounds in the interface specification states ``EGRESS_LATENCY_MAX`` from the
+fit check alone. Read that way, it does not hold for a copy that waits in its queue behind a copy on
+the line. The egress commits to it once the last word of the copy ahead has left the buffer, which
+on GMII is up to about 1.9 us before the line is free, and on XGMII up to about 300 ns. In the
+line-rate tests each copy is checked at its admission, and there every copy starts within the
+bound of its check.
+
+top_payload_cell_return measured 16 returns of the two senders, the longest 11 cycles with at most
+one admit or free offered in between, against the 64 cycles of ``CELL_RETURN_MAX``. The probe reads
+the return from CELLS_USED of the sender, which allocates nothing while its chains return. FREE_CELLS
+also moves with the allocations of the other ports, so its part of the bound is not measured.
+
 Coverage
 --------
 
@@ -876,7 +951,8 @@ now gives the minimum receive gap (Receive gap in the interface specification), 
 changed to meet it.
 
 The top-level drivers leave 12 idle bytes unless a test sets ``ifg_bytes`` of the GMII or XGMII
-driver class, which no test of ``make test`` does, so the gap rules are tested in the unit tests.
+driver class, which top_rx_gap and top_payload_rx_gap do (Hardening and bounds). The gap rules
+below the minimum are tested in the unit tests.
 gmii_rx sends each kind of frame end (good, oversize, runt, receive error, FCS error and a fragment)
 followed by two good frames, at every gap from 1 to 8 cycles, and then 200 64-byte frames at the
 minimum gap. xgmii_rx sends the same kinds and a lost /T/ at the minimum gap of 5 bytes, with the

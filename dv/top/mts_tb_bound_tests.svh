@@ -100,7 +100,7 @@ localparam int HeadDoubleClass = 3;
 task automatic test_head_upsets();
   int port_a = NumPorts > 4 ? 5 : 2;
   int port_b = port_a + 1;
-  longint hold_ns = VARIANT == 0 ? 150_000 : 60_000;
+  longint hold_ns = VARIANT == 0 ? 90_000 : 30_000;
   int probe[$];
   int address[$];
   int handle[HeadFrames];
@@ -329,26 +329,33 @@ task automatic test_rx_gap();
   check_cells_full();
 endtask
 
-// Chain returns near their bound. Two ports send long broadcast frames that wait behind the
-// closed gates of every other port, which then open at once, so the copies of each frame are read
-// side by side and its last releases come from many ports in the same cycles. Meanwhile the
-// released ports receive short frames toward the two senders, some with a bad FCS, so admits and
-// frees of dropped frames run between the releases. The return probe bound into the cell manager
-// measures each chain return of the two senders.
-localparam int ReturnFrames = 8;
+// Chain returns near their bound. Two ports send long frames, each multicast to one pair of the
+// other ports, that wait behind the closed gates of those ports, which then open at once. Every
+// pair sends frames of one length in step with the others, so the last releases of several
+// frames are offered in the same cycles from every pair. Meanwhile the released ports receive
+// short frames toward the two senders, some with a bad FCS, so admits and frees of dropped frames
+// run between the releases. The return probe bound into the cell manager measures each chain
+// return of the two senders.
+localparam int ReturnFrames = VARIANT == 0 ? 6 : 8;
+localparam int ReturnPairs = (NumPorts - 2) / 2;
+
+function automatic bit [47:0] return_group(int pair);
+  return 48'h0A00_0000_0C00 | 48'(pair);
+endfunction
 
 task automatic test_cell_return();
-  int mask = ((1 << NumPorts) - 1) & ~3;
   int length = VARIANT == 0 ? 1000 : 2000;
   learn_stations();
-  switch_config.fdb_insert(48'h0A00_0000_0C0C, 0, mask);
-  hold_ports(mask, VARIANT == 0 ? 100_000 : 40_000);
+  for (int pair = 0; pair < ReturnPairs; pair++)
+    switch_config.fdb_insert(return_group(pair), 0, 3 << (2 + 2 * pair));
+  hold_ports(((1 << NumPorts) - 1) & ~3, VARIANT == 0 ? 100_000 : 40_000);
   for (int port = 0; port < 2; port++) begin
     automatic int ingress = port;
     fork
       for (int i = 0; i < ReturnFrames; i++)
-      send(ingress, make_frame(48'h0A00_0000_0C0C, length - 8 * ingress, i % 8, 1,
-                               8'(16 * ingress + i)));
+      for (int pair = 0; pair < ReturnPairs; pair++)
+      send(ingress, make_frame(return_group(pair), length, i % 8, 1, 8'(64 * ingress + 8 * i + pair)
+           ));
     join_none
   end
   wait fork;
@@ -372,9 +379,13 @@ task automatic test_cell_return();
   mts_tb_return_pkg::measuring = 0;
   mts_tb_return_pkg::report(0);
   mts_tb_return_pkg::report(1);
-  if (mts_tb_return_pkg::returns[0] + mts_tb_return_pkg::returns[1] != 2 * ReturnFrames)
+  if (mts_tb_return_pkg::returns[0] + mts_tb_return_pkg::returns[1] != 2 * ReturnFrames * ReturnPairs)
     $error("%0d chain returns of the two senders measured, expected %0d",
-           mts_tb_return_pkg::returns[0] + mts_tb_return_pkg::returns[1], 2 * ReturnFrames);
+           mts_tb_return_pkg::returns[0] + mts_tb_return_pkg::returns[1],
+           2 * ReturnFrames * ReturnPairs);
+  if (mts_tb_return_pkg::worst[0] > 64 || mts_tb_return_pkg::worst[1] > 64)
+    $error("a chain return took %0d cycles, CELL_RETURN_MAX 64", mts_tb_return_pkg::worst[0] >
+           mts_tb_return_pkg::worst[1] ? mts_tb_return_pkg::worst[0] : mts_tb_return_pkg::worst[1]);
   check_cells_full();
 endtask
 
