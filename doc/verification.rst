@@ -455,7 +455,9 @@ Target                                      Worst latency   Copies checked on a 
 ``make test-top_payload_line_rate_1518``    212.3 ns        108, 225.9 ns
 ``make test-top_rx_gap``                    445.1 ns        129, 1,769.0 ns
 ``make test-top_payload_rx_gap``            212.3 ns        284, 295.7 ns
-``make test-top_payload_head_upsets``       213.3 ns        12, 289.7 ns
+``make test-top_head_upsets``               420.6 ns        12, 1,816.6 ns
+``make test-top_payload_head_upsets``       213.0 ns        12, 295.9 ns
+``make test-top_cell_return``               444.7 ns        220, 1,937.9 ns
 ``make test-top_payload_cell_return``       213.9 ns        210, 302.5 ns
 ==========================================  ==============  ============================
 
@@ -466,8 +468,9 @@ on GMII is up to about 1.9 us before the line is free, and on XGMII up to about 
 line-rate tests each copy is checked at its admission, and there every copy starts within the
 bound of its check.
 
-top_payload_cell_return measured 16 returns of the two senders, the longest 11 cycles with at most
-one admit or free offered in between, against the 64 cycles of ``CELL_RETURN_MAX``. The probe reads
+top_cell_return measured 18 returns of the two senders from three port pairs, the longest 8
+cycles, and top_payload_cell_return 16 returns from one pair, the longest 11 cycles with at most one
+admit or free offered in between, against the 64 cycles of ``CELL_RETURN_MAX``. The probe reads
 the return from CELLS_USED of the sender, which allocates nothing while its chains return. FREE_CELLS
 also moves with the allocations of the other ports, so its part of the bound is not measured.
 

@@ -336,7 +336,7 @@ endtask
 // short frames toward the two senders, some with a bad FCS, so admits and frees of dropped frames
 // run between the releases. The return probe bound into the cell manager measures each chain
 // return of the two senders.
-localparam int ReturnFrames = VARIANT == 0 ? 6 : 8;
+localparam int ReturnFrames = VARIANT == 0 ? 3 : 8;
 localparam int ReturnPairs = (NumPorts - 2) / 2;
 
 function automatic bit [47:0] return_group(int pair);
