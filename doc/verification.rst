@@ -453,7 +453,7 @@ Target                                      Worst latency   Copies checked on a 
 ``make test-top_line_rate_1518``            413.6 ns        88, 444.5 ns
 ``make test-top_payload_line_rate_64``      203.0 ns        1,724, 219.0 ns
 ``make test-top_payload_line_rate_1518``    212.3 ns        108, 225.9 ns
-``make test-top_rx_gap``                    445.1 ns        129, 1,769.0 ns
+``make test-top_rx_gap``                    445.1 ns        91, 1,769.0 ns
 ``make test-top_payload_rx_gap``            212.3 ns        284, 295.7 ns
 ``make test-top_head_upsets``               420.6 ns        12, 1,816.6 ns
 ``make test-top_payload_head_upsets``       213.0 ns        12, 295.9 ns
