@@ -3,7 +3,7 @@
 // used slot by an enqueue. Every queue head waits in flops as a ring code word with its check
 // bits, and is corrected on its way to transmission selection, so egress chooses without a RAM
 // read and no single upset in a waiting head reaches a choice or a take. The take decodes the
-// head once more and counts its error; a head that entered an empty queue also has its ring word
+// head once more and counts its error. A head that entered an empty queue also has its ring word
 // read back after the take, so every enqueued descriptor is read from the ring exactly once.
 module mts_queue_mgr
   import mts_pkg::*;
@@ -63,8 +63,9 @@ module mts_queue_mgr
 
   localparam int unsigned FillLatency = 4;
   localparam int unsigned DescCheckW = DescriptorW <= 26 ? 6 : 7;
-  localparam int unsigned EventW = $clog2(NumQueues + NUM_PORTS + 2) + 1;
+  localparam int unsigned EventW = $clog2(NUM_PORTS + 2) + 1;
   localparam int unsigned OwedW = EventW + 3;
+  localparam int unsigned CheckPortW = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
 
   // A limit above the ring depth acts as the depth
   function automatic logic [QueueCntW-1:0] limit_of(input logic [QueueCntW-1:0] limit);
@@ -89,11 +90,11 @@ module mts_queue_mgr
     return index[0];
   endfunction
 
-  function automatic logic [PortW-1:0] lowest_port(input logic [NUM_PORTS-1:0] bits);
-    logic [PortW-1:0] index;
+  function automatic logic [CheckPortW-1:0] lowest_port(input logic [NUM_PORTS-1:0] bits);
+    logic [CheckPortW-1:0] index;
     index = '0;
     for (int port = int'(NUM_PORTS) - 1; port >= 0; port--) begin
-      if (bits[port]) index = PortW'(port);
+      if (bits[port]) index = CheckPortW'(port);
     end
     return index;
   endfunction
@@ -193,9 +194,14 @@ module mts_queue_mgr
     else resv_grant <= grant;
   end
 
-  // A waiting head with an uncorrectable word leaves selection at once and is withdrawn in the
-  // next edge. A head taken in the same cycle is counted by its take instead.
+  // A waiting head with an uncorrectable word leaves selection at once, and the lowest of them is
+  // withdrawn and counted at the next edge. A head taken in the same cycle is counted by its take.
+  logic withdraw;
+  logic [QueueIdxW-1:0] withdraw_queue;
+
   assign head_bad = cached & head_double & ~deq_hit;
+  assign withdraw = |head_bad;
+  assign withdraw_queue = lowest_of(head_bad);
 
   // Heads loaded from the enqueue, whose ring word has not been read yet. The flags are held in
   // three copies because a flipped flag would add or lose a ring read and its count.
@@ -250,13 +256,13 @@ module mts_queue_mgr
   logic [NUM_PORTS-1:0] check_pending;
   logic [RingAddrW-1:0] check_addr[NUM_PORTS];
   logic [1:0] check_head[NUM_PORTS];
-  logic [PortW-1:0] check_port;
-  logic [PortW-1:0] check_last;
+  logic [CheckPortW-1:0] check_port;
+  logic [CheckPortW-1:0] check_last;
   logic [NUM_PORTS-1:0] check_after_last;
 
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++)
-    check_after_last[port] = check_pending[port] && PortW'(port) > check_last;
+    check_after_last[port] = check_pending[port] && CheckPortW'(port) > check_last;
   end
 
   assign check_issue = |check_pending && !initializing;
@@ -317,7 +323,6 @@ module mts_queue_mgr
   logic [FillLatency-1:0] fill_valid;
   logic [QueueIdxW-1:0] fill_queue[FillLatency];
   logic [FillLatency-1:0] check_valid;
-  logic [PortW-1:0] check_stage_port[FillLatency];
   logic [1:0] check_stage_head[FillLatency];
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -343,18 +348,15 @@ module mts_queue_mgr
       check_valid <= '0;
       for (int stage = 0; stage < int'(FillLatency); stage++) begin
         fill_queue[stage] <= '0;
-        check_stage_port[stage] <= '0;
         check_stage_head[stage] <= '0;
       end
     end else begin
       fill_valid <= flush_clear ? '0 : {fill_valid[FillLatency-2:0], refill_issue};
       check_valid <= {check_valid[FillLatency-2:0], check_issue};
       fill_queue[0] <= refill_queue;
-      check_stage_port[0] <= check_port;
       check_stage_head[0] <= check_head[check_port];
       for (int stage = 1; stage < int'(FillLatency); stage++) begin
         fill_queue[stage] <= fill_queue[stage-1];
-        check_stage_port[stage] <= check_stage_port[stage-1];
         check_stage_head[stage] <= check_stage_head[stage-1];
       end
     end
@@ -425,7 +427,7 @@ module mts_queue_mgr
         if (deq_hit[queue]) begin
           cached[queue] <= 1'b0;
           fill_wait[queue] <= used[queue] > QueueCntW'(1) || enq_hit[queue];
-        end else if (head_bad[queue]) begin
+        end else if (withdraw && withdraw_queue == QueueIdxW'(queue)) begin
           cached[queue] <= 1'b0;
         end else if (enq_direct[queue]) begin
           cached[queue] <= 1'b1;
@@ -515,16 +517,12 @@ module mts_queue_mgr
       flush_req <= 1'b0;
     end else begin
       single_add <= EventW'($countones(take_single)) + EventW'(check_single);
-      double_add <= EventW'($countones(
-          take_double
-      )) + EventW'($countones(
-          head_bad
-      )) + EventW'(check_double);
+      double_add <= EventW'($countones(take_double)) + EventW'(withdraw) + EventW'(check_double);
       owed_single <= owed_single + OwedW'(single_add) - OwedW'(owed_single != '0);
       owed_double <= owed_double + OwedW'(double_add) - OwedW'(owed_double != '0);
       evt_ecc_single <= owed_single != '0;
       evt_ecc_double <= owed_double != '0;
-      flush_req <= |take_double || |head_bad || check_double;
+      flush_req <= |take_double || withdraw || check_double;
     end
   end
 
@@ -576,7 +574,7 @@ module mts_queue_mgr
     assert property (@(posedge clk) disable iff (!rst_n) dequeue |-> head_ok)
     else $error("dequeue of an invalid head at port %0d", port);
 
-    assert property (@(posedge clk) disable iff (!rst_n) dequeue && owed |-> check_issue && check_port == PortW'(port))
+    assert property (@(posedge clk) disable iff (!rst_n) dequeue && owed |-> check_issue && check_port == CheckPortW'(port))
     else $error("port %0d took again before its read-back was issued", port);
   end
 
