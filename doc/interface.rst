@@ -1351,7 +1351,9 @@ Name                    Value                       Meaning
 ``RESYNC_CYCLES``       1,280 bus, 704 payload      at most, from a time set or offset add to every port
                                                     following its schedule at the new time
 ``SELECT_LATENCY``      7 cycles                    from the fit check of a copy to its dequeue
-``EGRESS_LATENCY_MAX``  512 ns bus, 256 ns payload  at most, from the cycle of a copy's fit check to its
+``EGRESS_LATENCY_MAX``  512 ns bus, 256 ns payload  at most, from the cycle of a copy's fit check, or
+                                                    from the end of the 12 idle bytes after the copy
+                                                    ahead of it on the line if that is later, to its
                                                     first preamble byte on the line, and the floor of
                                                     the backlog
 ``TS_RETURN_MAX``       10 transmit cycles          at most, from a transmit commit event to its

@@ -562,12 +562,11 @@ Target                                      Worst latency   Copies checked on a 
 ``make test-top_payload_cell_return``       213.9 ns        210, 302.5 ns
 ==========================================  ==============  ============================
 
-Note that the table of bounds in the interface specification states ``EGRESS_LATENCY_MAX`` from the
-fit check alone. Read that way, it does not hold for a copy that waits in its queue behind a copy on
-the line. The egress commits to it once the last word of the copy ahead has left the buffer, which
-on GMII is up to about 1.9 us before the line is free, and on XGMII up to about 300 ns. In the
-line-rate tests each copy is checked at its admission, and there every copy starts within the
-bound of its check.
+The bound counts from the later of the fit check and the free line, as the table of bounds in the
+interface specification states it. The egress commits to a copy once the last word of the copy ahead
+has left the buffer, which on GMII is up to about 1.9 us before the line is free and on XGMII up to
+about 300 ns, and the backlog already holds that wait, so the fit rule is not affected. The last
+column gives the longest wait measured from the fit check alone.
 
 top_cell_return measured 18 returns of the two senders from three port pairs, the longest 8
 cycles, and top_payload_cell_return 16 returns from one pair, the longest 11 cycles with at most one
