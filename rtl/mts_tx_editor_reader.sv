@@ -356,6 +356,13 @@ module mts_tx_editor_reader
   edit_info_t [1:0] info_word;
   logic [2:0] result_word;
 
+  // Entry above each one, with the new word above the last, so that no shift reads past the end
+  logic [2:0] result_above;
+  edit_word_t [EditDepth-1:0] edit_above;
+
+  assign result_above = {result_bad, result_word[2:1]};
+  assign edit_above   = {edit_in, edit_word[EditDepth-1:1]};
+
   always_ff @(posedge tx_clk or negedge tx_rst_n) begin
     if (!tx_rst_n) begin
       info_count   <= '0;
@@ -388,7 +395,7 @@ module mts_tx_editor_reader
 
     for (int i = 0; i < 3; i++) begin
       if (result_pop) begin
-        if (3'(i + 1) < result_count) result_word[i] <= result_word[i+1];
+        if (3'(i + 1) < result_count) result_word[i] <= result_above[i];
         else if (3'(i + 1) == result_count && result_push) result_word[i] <= result_bad;
       end else if (result_push && 3'(i) == result_count) begin
         result_word[i] <= result_bad;
@@ -397,7 +404,7 @@ module mts_tx_editor_reader
 
     for (int i = 0; i < EditDepth; i++) begin
       if (edit_pop) begin
-        if (i + 1 < int'(edit_count)) edit_word[i] <= edit_word[i+1];
+        if (i + 1 < int'(edit_count)) edit_word[i] <= edit_above[i];
         else if (i + 1 == int'(edit_count) && edit_push) edit_word[i] <= edit_in;
       end else if (edit_push && i == int'(edit_count)) begin
         edit_word[i] <= edit_in;
@@ -405,13 +412,20 @@ module mts_tx_editor_reader
     end
   end
 
-  assign info_head = info_word[0];
+  assign info_head   = info_word[0];
   assign result_head = result_word[0];
 
-  assign edit_head = edit_word[0];
-  assign edit_tail_last = edit_word[edit_count-1].last;
+  assign edit_head   = edit_word[0];
+
+  always_comb begin
+    edit_tail_last = 1'b0;
+    for (int i = 0; i < EditDepth; i++) begin
+      if (int'(edit_count) == i + 1) edit_tail_last = edit_word[i].last;
+    end
+  end
+
   assign reading_data = read_state == ReadData;
-  assign stored_left = stored_words - stored_index;
+  assign stored_left  = stored_words - stored_index;
 
 `ifndef SYNTHESIS
   // Queue bounds
