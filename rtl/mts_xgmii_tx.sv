@@ -76,15 +76,17 @@ module mts_xgmii_tx
   logic [ 7:0] last_c;
   logic [ 3:0] last_bytes;
   logic [ 3:0] terminate_lane;
+  logic [63:0] fcs_lanes;
 
   always_comb begin
     last_bytes = {1'b0, held.bytes_m1} + 4'd1;
+    fcs_lanes  = 64'(fcs_next) << (8 * last_bytes);
     for (int i = 0; i < 8; i++) begin
       if (4'(i) < last_bytes) begin
         last_d[8*i+:8] = held.data[8*i+:8];
         last_c[i] = 1'b0;
       end else if (4'(i) < last_bytes + 4'd4) begin
-        last_d[8*i+:8] = fcs_next[8*(i-int'(last_bytes))+:8];
+        last_d[8*i+:8] = fcs_lanes[8*i+:8];
         last_c[i] = 1'b0;
       end else if (4'(i) == last_bytes + 4'd4) begin
         last_d[8*i+:8] = aborting || held.aborted ? Error : Terminate;
