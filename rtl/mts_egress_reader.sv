@@ -376,6 +376,11 @@ module mts_egress_reader
   // Output register
   tx_meta_t meta_word;
   logic [63:0] lane_data;
+  logic [64*(2**LaneW)-1:0] stage_lanes;
+
+  // Lane select over a power of two of lanes, so that a lane count of one stays in range
+  assign stage_lanes = (64 * (2 ** LaneW))'(stage_data[stage_read]);
+  assign lane_data   = stage_lanes[64*lane+:64];
 
   always_comb begin
     meta_word = '0;
@@ -388,7 +393,6 @@ module mts_egress_reader
     meta_word.corr_offset = info.corr_offset;
     meta_word.ptp_msg_type = info.ptp_msg_type;
     meta_word.ptp_seq_id = info.ptp_seq_id;
-    lane_data = stage_data[stage_read][64*lane+:64];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -88,7 +88,8 @@ module mts_ram_sp #(
 `endif
 
   end else begin : gen_macros
-    logic [Rows-1:0][Columns*MacroWidth-1:0] row_data;
+    // Rows padded to a power of two, so that the read select stays in range
+    logic [2**RowW-1:0][Columns*MacroWidth-1:0] row_data;
     logic [Columns*MacroWidth-1:0] wide_wdata;
     logic [MacroAddrW-1:0] macro_addr;
     logic [RowW-1:0] row;
@@ -221,6 +222,10 @@ module mts_ram_sp #(
         end
 `endif
       end
+    end
+
+    for (genvar r = Rows; r < 2 ** RowW; r++) begin : gen_pad_row
+      assign row_data[r] = '0;
     end
   end
 
