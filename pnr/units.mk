@@ -22,9 +22,3 @@ PNR_PARAMETERS.mts_admission.payload := NUM_PORTS=4
 PNR_PARAMETERS.mts_csr.payload := NUM_PORTS=4 BUF_LANES=4 CELL_WORDS=4 QUEUE_DEPTH=64
 PNR_PARAMETERS.mts_gcl_store.payload := NUM_PORTS=4
 PNR_PARAMETERS.mts_gate_divider.payload := NUM_PORTS=4
-
-# The port side's RTL gives x where a unique case has no match and where the
-# editor reads its edit buffer past the last entry, in states that the design
-# never reaches. Its netlist is proved with any value accepted there, because
-# a proof that has to show those states unreachable found no answer.
-PNR_EQUIV_UNKNOWNS.mts_port := any
