@@ -34,6 +34,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Tie cells
+# Every tie load gets a tie cell of its own, so that no constant is shared
+# between TMR copies. A separation above zero stops the later repairs from
+# merging the tie cells again.
+export TIE_SEPARATION = 0.5
+
 # Repair
 # A small hold margin covers the difference between the estimate after
 # global routing and the extracted wires.
