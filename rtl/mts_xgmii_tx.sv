@@ -102,11 +102,14 @@ module mts_xgmii_tx
   // Rest of the FCS and /T/ in the next cycle
   logic [63:0] tail_d;
   logic [ 7:0] tail_c;
+  logic [63:0] tail_lanes;
+
+  assign tail_lanes = 64'(tail_fcs);
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
       if (4'(i) < tail_bytes) begin
-        tail_d[8*i+:8] = tail_fcs[8*i+:8];
+        tail_d[8*i+:8] = tail_lanes[8*i+:8];
         tail_c[i] = 1'b0;
       end else if (4'(i) == tail_bytes) begin
         tail_d[8*i+:8] = tail_abort ? Error : Terminate;
