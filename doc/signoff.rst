@@ -58,25 +58,30 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_cell_mgr``      16,124  11,580      90 / 0    56 / 0   434 / 0   20 / 0   0    all     proved       673 + 12     ``make pnr``
 ``mts_queue_mgr``     19,881  6,040       548 / 0   54 / 0   974 / 0   13 / 0   0    all     proved       444 + 14     ``make pnr``
 ``mts_egress``        13,466  1,902       465 / 0   32 / 0   908 / 0   21 / 0   0    all     proved       211 + 7      ``make pnr``
-``mts_ptp_clock``     95,572  12,675      140 / 0   49 / 0   442 / 0   18 / 0   0    all     proved       835 + 51     ``make pnr``
+``mts_ptp_clock``     95,231  12,569      150 / 0   42 / 0   447 / 0   13 / 0   0    all     proved       2349 + 131   ``make pnr``
 ``mts_frer``          53,461  8,330       614 / 0   48 / 0   694 / 0   20 / 0   0    all     proved       627 + 25     ``make pnr``
 ``mts_lookup``        48,961  9,719       304 / 0   58 / 0   536 / 0   21 / 0   0    all     proved       830 + 184    ``make pnr``
-``mts_gate_ctrl``     50,290  7,340       181 / 0   42 / 0   568 / 0   18 / 0   0    all     proved       627 + 44     ``make pnr``
+``mts_gate_ctrl``     54,113  7,511       204 / 0   43 / 0   569 / 0   16 / 0   0    all     proved       1080 + 203   ``make pnr``
 ``mts_ingress``       7,361   1,065       643 / 0   21 / 0   698 / 0   27 / 0   0    all     proved       393 + 12     ``make pnr``
 ``mts_csr``           61,731  9,342       245 / 0   43 / 0   500 / 0   25 / 0   0    all     proved       700 + 26     ``make pnr``
 ``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26     ``make pnr``
-``mts_port``          23,387  3,440       570 / 0   32 / 0   936 / 0   30 / 0   0    all     proved       369 + 36     ``make pnr``
+``mts_port``          24,242  3,487       527 / 0   35 / 0   920 / 0   29 / 0   0    all     proved       1553 + 111   ``make pnr``
 ``mts_gcl_store``     48,353  40,346      133 / 0   78 / 0   452 / 0   36 / 0   0    all     proved       848 + 30     ``make pnr``
 ``mts_gate_divider``  3,961   483         127 / 0   32 / 0   460 / 0   40 / 0   0    all     proved       619 + 20     ``make pnr``
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 
 The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
-``mts_queue_mgr``, ``mts_egress``, ``mts_frer``, ``mts_gate_ctrl``, ``mts_port`` and
-``mts_gcl_store`` are from the present RTL, and so are those of ``mts_cell_mgr``, ``mts_csr`` and
-``mts_ptp_clock``, whose RTL has not changed since they were laid out. The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut
-to one metadata word, which widened the FIFO word by the 48-bit residence stamp, and the
-``mts_gcl_store`` row from 38,895 cells when its read pipeline was triplicated. The rest predate
-the RAM wrapper refactoring and checks that synthesis does not see.
+``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_port`` are from the present RTL and config, with a
+tie cell for every tie load (see the TMR section below), and ``mts_port`` is proved under the
+strict rule for unknown values. The rows of ``mts_queue_mgr``, ``mts_egress``, ``mts_frer`` and
+``mts_gcl_store`` are from the present RTL, and so are those of ``mts_cell_mgr`` and ``mts_csr``,
+whose RTL has not changed since they were laid out, but all of these predate the tie cell setting.
+The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
+metadata word, which widened the FIFO word by the 48-bit residence stamp, and the
+``mts_gcl_store`` row from 38,895 cells when its read pipeline was triplicated. With a tie cell for
+every load the gate control grew by 3,823 cells and 171 um2 (4,680 tie cells), while the PTP
+clock, with 1,265 tie cells, came out 341 cells smaller than before. The rest predate the RAM
+wrapper refactoring and checks that synthesis does not see.
 
 Since its release path became a pipeline, the cell manager's count RAM is eight 128x64 register
 files. Each register file has a signal pin on every third M4 track along one edge, and its own M4
@@ -104,7 +109,7 @@ time.
 Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)   Target
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 ``mts_buffer``        11,887  55,502      232 / 0   67 / 0   582 / 0   8 / 0    0    all     proved       530 + 4    ``make pnr``
-``mts_cell_mgr``      13,707  11,311      142 / 0   44 / 0   459 / 0   20 / 0   38   all     proved       613 + 17   ``make pnr``
+``mts_cell_mgr``      14,043  11,329      42 / 0    54 / 0   417 / 0   23 / 0   29   all     proved       1558 + 39  ``make pnr``
 ``mts_queue_mgr``     10,793  4,835       553 / 0   56 / 0   970 / 0   18 / 0   0    all     proved       261 + 8    ``make pnr``
 ``mts_egress``        17,698  2,442       469 / 0   41 / 0   915 / 0   20 / 0   0    all     proved       244 + 12   ``make pnr``
 ``mts_ptp_clock``     49,647  6,712       210 / 0   49 / 0   470 / 0   22 / 0   0    all     proved       974 + 64   ``make pnr``
@@ -113,20 +118,21 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_csr``           35,394  5,397       272 / 0   48 / 0   520 / 0   31 / 0   0    all     proved       715 + 63   ``make pnr``
 ``mts_admission``     9,452   1,324       473 / 0   23 / 0   621 / 0   24 / 0   0    all     proved       1208 + 19  ``make pnr``
 ``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31   ``make pnr``
-``mts_port``          30,984  4,503       577 / 0   48 / 0   935 / 0   26 / 0   0    all     proved       441 + 36   ``make pnr``
+``mts_port``          31,634  4,535       573 / 0   34 / 0   938 / 0   23 / 0   0    all     proved       1663 + 97  ``make pnr``
 ``mts_gate_divider``  3,225   465         732 / 0   36 / 0   1041 / 0  38 / 0   0    all     proved       189 + 5    ``make pnr``
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 
-The cell manager, port side, queue manager, egress and gate list store rows are from the present
-RTL, and so are the register block and PTP clock rows, whose RTL has not changed since they were
-laid out. The divider row is from an earlier round. The others are from the RTL before the RAM wrapper refactoring. The
+The cell manager and port side rows are from the present RTL and config, the port side proved
+under the strict rule for unknown values. The queue manager, egress and gate list store rows are
+from the present RTL, and so are the register block and PTP clock rows, whose RTL has not changed
+since they were laid out, but these predate the tie cell setting. The divider row is from an earlier round. The others are from the RTL before the RAM wrapper refactoring. The
 port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
 macros at four ports, against twelve at eight.
 
-The payload variant's cell manager does not close. With its macro pin edges on the M5 grid it ends
+The payload variant's cell manager does not close. With its macro pin edges on the M5 grid it ended
 with 38 violations instead of 918, all at the pin edges of six of its register files. They are M5
 end-of-line and V4 cut spacing between the pin vias of neighbouring nets on the track at the pin
-edge, and 30 of the 38 involve the tie nets that hold the write mask pins high. The router stops
+edge, and 30 of the 38 involved the tie nets that held the write mask pins high. The router stops
 after four rounds, because the count at the pins no longer falls. A wider channel in front of the
 pins (``MACRO_PLACE_HALO = 5 2`` instead of ``2 2``) left 46 violations, two of them shorts that
 stopped the extraction, so it was not kept, although the bus variant routed clean with it too. In a
@@ -134,64 +140,99 @@ trial outside the flow, more calls of the detailed router on the final wires bro
 to 2 after eight calls, and three calls more left those 2, between the write mask ties of two
 pins 0.29 um apart on one register file.
 
+The third attempt gave every write mask pin a tie cell of its own, as every tie load now has, and
+runs ``pnr/route_again.tcl`` after the detailed route, which calls the router again on the
+finished wires while its count falls. The flow's own route ended with 48 violations, and the
+further calls left 40 and then 29, where the count stayed for five more calls. The 29 (24 M5
+end-of-line keep-out, 4 M5 end-of-line spacing and one V4 cut spacing) are again on the M5 tracks
+at the register files' pin edges, now between the pin vias of neighbouring data and address nets.
+Two more passes by hand on that routed design, the router's repair of the remaining markers and a
+detailed route that may leave the tracks, also ended at 29. That run is the payload row above
+(``make pnr PNR_UNITS=mts_cell_mgr.payload``, present RTL). A count RAM that needs no register
+file, for example eight banks of 128 words in flops, would add about 25,600 flops to the unit and
+was not tried.
+
 Port side equivalence
 ~~~~~~~~~~~~~~~~~~~~~
 
-The reference that the checker reads from the port side's RTL holds x in a few places. The MACs and
-the editor's reader leave a value unknown where a ``unique case`` matches no item, and the editor's
-shift queues read one entry past their end when their count is above their depth (``edit_word[4]``
-for the last of the four edit buffer entries, for example). The edit buffer's tail read
-(``edit_word[edit_count-1]``) also gives x at a count of 0. The reader's assertions keep the queues
-within their depth, and a ``unique case`` without a match is a violation in simulation. Of these
-states only the empty edit buffer is reached, and there the read is masked by ``edit_count != 0``.
+The port side is proved under the strict rule for unknown values, in which the netlist must agree
+with the RTL for every value that an x of the RTL could take. That rule passes only where the RTL
+gives no x that can reach an output, so we removed every such x from the RTL:
 
-By default the checker has the netlist agree with the RTL for every value that such an x could take.
-This holds only in the states the design reaches, so the checker must first prove the others
-unreachable, and on the port side it never got there. The transmit half alone ended without an
-answer after 3,165 s on an older layout, and again at the end of a 1,500 s budget against the
-synthesized netlist of the present RTL, with the data inputs of the last edit buffer entry
-(``edit_word[3]``) still open.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
 
-``pnr/units.mk`` therefore sets ``PNR_EQUIV_UNKNOWNS.mts_port := any``, under which an x of the RTL
-can be matched by any netlist value. This is the freedom that synthesis takes anyway. With it the
-whole port side of either variant is proved at once, from reset and with no input held, in under a
-minute (tables above). Note that the proof then says nothing about a cycle in which the RTL itself
-would show x at an output. Such an x would be a fault of the RTL, and only the four-state
-simulations would find it.
+   * - Construct
+     - Now
+   * - The shift queues of the editor's reader read one entry past their end (``edit_word[4]``,
+       ``result_word[3]``).
+     - Each entry loads from a view of the entry above it (``edit_above``, ``result_above``), with
+       the new word above the last.
+   * - The edit buffer's tail (``edit_word[edit_count-1]``) is read past the end at a count of 0.
+     - The last flag is picked by count and reads 0 at a count of 0.
+   * - The XGMII transmit MAC reads FCS bytes by a part-select that can pass the 32-bit FCS, in the
+       last and the tail cycle.
+     - The FCS is shifted into a word of eight lanes (``fcs_lanes``, ``tail_lanes``).
+   * - The egress reader's lane select passes the end at one buffer lane (bus variant).
+     - The stage word is read through a power of two of lanes (``stage_lanes``).
+   * - The RAM wrappers' row select passes the end at one row of macros.
+     - The rows are padded to a power of two with zeros.
 
-To check that the setting does not let a real fault through, we planted one in a copy of the bus
-variant's routed netlist. The inverter that carries bit 6 of the low correction sum
-(``total_low``) into the frame context's sum (``ctx_sum``) was replaced by a buffer. The checker
-reported a difference on ``phy_txd[6]`` with a trace of 130 cycles, after 620 s. That run was made
-by hand on the edited copy and is not part of ``make pnr``.
+None of these reads was reached in a state that the design gets into, so no output changed. The
+synthesis reference of every module in ``rtl/`` then holds x only as the default of a ``case``
+that an enclosing choice never takes, except for the egress select's ``high_at_limit`` read,
+which is outside the port side. With ``PNR_EQUIV_UNKNOWNS`` gone from ``pnr/units.mk``, the
+routed port side of the bus variant was proved in 111 s and that of the payload variant in 97 s,
+from reset and with no input held (``make pnr PNR_UNITS="mts_port mts_port.payload"``, tables
+above).
 
-The earlier proof in two halves, each with the other half's port reset held asserted, is no longer
-used. ``PNR_EQUIV_PARTS`` still takes such parts for a unit that needs them.
+Earlier, with those x in the RTL, the strict proof never ended. The transmit half alone stopped
+without an answer after 3,165 s, and again at the end of a 1,500 s budget with the data inputs of
+the last edit buffer entry still open, so the port side was proved with an x of the RTL open to
+any netlist value. ``PNR_EQUIV_UNKNOWNS`` and ``PNR_EQUIV_PARTS`` still take such settings for a
+unit that needs them.
 
 TMR copies after layout
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr`` counts the register copies of every TMR copy module again in the routed netlists of
 ``mts_gate_ctrl`` and ``mts_ptp_clock``, by the instance path of each copy, because the flow could
-merge what synthesis kept apart.
+merge what synthesis kept apart. The same check then follows every net of the routed netlist,
+through buffers and inverters, to the copies it reaches. It fails when a tie cell, or a logic cell
+of one copy that is not one of its registers, reaches two copies of one group, and when a constant
+or undriven net does. What the RTL itself hands to every copy passes, and is counted: input ports
+and the clock, logic outside the copies (the PTP clock's step value, for example), and each
+copy's registers, which the other copies read to vote. A transient on one of these reaches each
+copy as the one signal that the RTL gives them all.
 
-=================  ====================================  ==========================================
-Unit               Copies                                Registers per copy, routed netlist
-=================  ====================================  ==========================================
-``mts_gate_ctrl``  3 gate engine copies                  2,485 in each
-``mts_ptp_clock``  6 time copies (PTP and residence)     101 in each
-=================  ====================================  ==========================================
+=================  ====================================  ==============  ===================================
+Unit               Copies                                Registers each  Drivers reaching several copies
+=================  ====================================  ==============  ===================================
+``mts_gate_ctrl``  3 gate engine copies                  2,485           646 input ports, 3,582 copy registers
+``mts_ptp_clock``  6 time copies (PTP and residence)     101             2 input ports, 162 cells outside the
+                                                                         copies, 606 copy registers
+=================  ====================================  ==============  ===================================
 
-The payload variant's PTP clock has the same six copies of 101 registers after layout. The router
-cloned none of the gate engine's state flops. ``make gatesim`` flips state bits of one engine copy
-at a time in the routed gate control and finds every upset outvoted (see the gate-level runs
-below).
+No tie cell or logic cell is shared between copies in either unit. Both rows are from
+``make pnr PNR_UNITS="mts_gate_ctrl mts_ptp_clock"`` on the present RTL. The payload variant's PTP
+clock had the same six copies of 101 registers when it was last laid out, before the tie cell
+setting, and has not been checked for shared drivers. The router cloned none of the gate engine's
+state flops. ``make gatesim`` flips state bits of one engine copy at a time in the routed gate
+control and finds every upset outvoted (see the gate-level runs below).
 
-The flow shares its tie cells between the copies, though. The unused set input (``SETN``) of every
-engine flop with an asynchronous reset is tied high. Of the 601 tie cells of the routed gate
-control that feed engine flops, 469 feed flops of more than one copy. A transient on one could set
-flops of two copies at once, which no voter outvotes. We found this by reading the routed netlist.
-No run covers it.
+Synthesis hands every constant of a kept module to it through a port, so the constant that holds
+the unused set input (``SETN``) of every engine flop high came from one tie cell for all three
+copies. The flow's tie repair gives each load a tie cell of its own, but with the default
+separation of zero a later repair merged nearby tie cells again. In the routed gate control 469 of
+the 601 tie cells that fed engine flops fed flops of more than one copy, and a transient on one
+could have set flops of two copies at once, which no voter outvotes. The config now sets
+``TIE_SEPARATION = 0.5`` for every unit, which keeps the tie cells apart. The routed gate control
+has 4,680 tie cells, and each reaches at most one copy.
+
+To check the check, we joined the tie net of one engine flop of copy 1 to the tie cell of a flop of
+copy 0 in a copy of the routed gate control, and the check failed on that one tie cell. That run
+was made by hand and is not part of ``make pnr``.
 
 Full-size synthesis
 -------------------
@@ -378,12 +419,12 @@ Misses and limits
 -----------------
 
 - The payload top misses the 533 MHz clock at full size by 5.8 ps (above). The bus top meets it.
-- The payload variant's cell manager ends with 38 router DRC violations at the pin edges of its
-  register files (above).
-- The port side is proved with the RTL's unknown values open to any netlist value (above).
+- The payload variant's cell manager ends with 29 router DRC violations at the pin edges of its
+  register files, after three attempts (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
 - The upset run on the routed gate control flips 32 of the 1,194 state bits of each engine copy,
   and no upset test has run on the routed PTP clock.
-- Tie cells in the routed gate control are shared between engine copies (above).
+- The payload variant's PTP clock and the gate list store have not been laid out with a tie cell
+  for every load, and the list store's copies are not in the routed TMR check.
