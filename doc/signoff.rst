@@ -55,7 +55,7 @@ Bus variant
 Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)     Target
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 ``mts_buffer``        3,658   27,492      496 / 0   63 / 0   651 / 0   17 / 0   0    all     proved       192 + 12     ``make pnr``
-``mts_cell_mgr``      16,124  11,580      90 / 0    56 / 0   434 / 0   20 / 0   0    all     proved       673 + 12     ``make pnr``
+``mts_cell_mgr``      16,652  11,600      90 / 0    54 / 0   447 / 0   20 / 0   0    all     proved       2367 + 57    ``make pnr``
 ``mts_queue_mgr``     19,881  6,040       548 / 0   54 / 0   974 / 0   13 / 0   0    all     proved       444 + 14     ``make pnr``
 ``mts_egress``        13,466  1,902       465 / 0   32 / 0   908 / 0   21 / 0   0    all     proved       211 + 7      ``make pnr``
 ``mts_ptp_clock``     95,231  12,569      150 / 0   42 / 0   447 / 0   13 / 0   0    all     proved       2349 + 131   ``make pnr``
@@ -71,11 +71,13 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 
 The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
-``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_port`` are from the present RTL and config, with a
-tie cell for every tie load (see the TMR section below), and ``mts_port`` is proved under the
-strict rule for unknown values. The rows of ``mts_queue_mgr``, ``mts_egress``, ``mts_frer`` and
-``mts_gcl_store`` are from the present RTL, and so are those of ``mts_cell_mgr`` and ``mts_csr``,
-whose RTL has not changed since they were laid out, but all of these predate the tie cell setting.
+``mts_cell_mgr``, ``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_port`` are from the present RTL
+and config, with a tie cell for every tie load (see the TMR section below), and ``mts_port`` is
+proved under the strict rule for unknown values. The cell manager, with a tie cell for each of the
+write mask pins of its register files, still routes with no violation. The rows of
+``mts_queue_mgr``, ``mts_egress``, ``mts_frer`` and ``mts_gcl_store`` are from the present RTL, and
+so is that of ``mts_csr``, whose RTL has not changed since it was laid out, but these predate the
+tie cell setting.
 The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
 metadata word, which widened the FIFO word by the 48-bit residence stamp, and the
 ``mts_gcl_store`` row from 38,895 cells when its read pipeline was triplicated. With a tie cell for
@@ -95,8 +97,9 @@ edge had few violations or none.
 The cell manager therefore has layout settings of its own in ``pnr/mts_cell_mgr.mk``, which the
 config includes for this unit in both variants. They run ``pnr/macro_grid.tcl`` after macro
 placement, which moves every macro by less than one track pitch (48 nm) so that its pin edge lies
-on an M5 track and its pins on M4 tracks. The bus variant then routes with no violation. The payload
-variant's result is in its own table below.
+on an M5 track and its pins on M4 tracks, and ``pnr/route_again.tcl`` calls the router again
+after the detailed route while the violation count falls. The bus variant routes with no violation,
+so the second step does nothing there. The payload variant's result is in its own table below.
 
 Payload variant
 ~~~~~~~~~~~~~~~
