@@ -378,7 +378,7 @@ handshakes, status, gate states and events of the gate control, and ``pready``, 
 ========================  ====================================  ======  ==============================  ========  =================
 Netlist                   Test                                  Result  Edges checked                   Time (s)  Target
 ========================  ====================================  ======  ==============================  ========  =================
-``mts_cell_mgr`` routed   ``tb_cell_mgr``, seed 1, two resets   passed  110,060 cycles                  15        ``make gatesim``
+``mts_cell_mgr`` routed   ``tb_cell_mgr``, seed 1, two resets   passed  110,060 cycles                  30        ``make gatesim``
 ``mts_gate_ctrl`` routed  ``tb_gate_ctrl`` upsets, seed 1       passed  9,761 cycles in 8 instances     37        ``make gatesim``
 ``mts_switch_bus``        top_smoke, seed 1                     passed  9,381 core and 17,592 port      107       ``make gatesim``
 ``mts_switch_payload``    top_payload_smoke, seed 1             passed  10,549 core and 12,365 port     175       ``make gatesim``
