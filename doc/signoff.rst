@@ -66,17 +66,17 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_csr``           61,731  9,342       245 / 0   43 / 0   500 / 0   25 / 0   0    all     proved       700 + 26     ``make pnr``
 ``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26     ``make pnr``
 ``mts_port``          24,242  3,487       527 / 0   35 / 0   920 / 0   29 / 0   0    all     proved       1553 + 111   ``make pnr``
-``mts_gcl_store``     48,353  40,346      133 / 0   78 / 0   452 / 0   36 / 0   0    all     proved       848 + 30     ``make pnr``
+``mts_gcl_store``     51,517  40,508      121 / 0   79 / 0   452 / 0   36 / 0   0    all     proved       3348 + 84    ``make pnr``
 ``mts_gate_divider``  3,961   483         127 / 0   32 / 0   460 / 0   40 / 0   0    all     proved       619 + 20     ``make pnr``
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 
 The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
-``mts_cell_mgr``, ``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_port`` are from the present RTL
-and config, with a tie cell for every tie load (see the TMR section below), and ``mts_port`` is
+``mts_cell_mgr``, ``mts_gate_ctrl``, ``mts_ptp_clock``, ``mts_port`` and ``mts_gcl_store`` are from
+the present RTL and config, with a tie cell for every tie load (see the TMR section below), and ``mts_port`` is
 proved under the strict rule for unknown values. The cell manager, with a tie cell for each of the
 write mask pins of its register files, still routes with no violation. The rows of
-``mts_queue_mgr``, ``mts_egress``, ``mts_frer`` and ``mts_gcl_store`` are from the present RTL, and
-so is that of ``mts_csr``, whose RTL has not changed since it was laid out, but these predate the
+``mts_queue_mgr``, ``mts_egress`` and ``mts_frer`` are from the present RTL, and so is that of
+``mts_csr``, whose RTL has not changed since it was laid out, but these predate the
 tie cell setting.
 The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
 metadata word, which widened the FIFO word by the 48-bit residence stamp, and the
@@ -200,7 +200,7 @@ TMR copies after layout
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr`` counts the register copies of every TMR copy module again in the routed netlists of
-``mts_gate_ctrl`` and ``mts_ptp_clock``, by the instance path of each copy, because the flow could
+``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_gcl_store``, by the instance path of each copy, because the flow could
 merge what synthesis kept apart. The same check then follows every net of the routed netlist,
 through buffers and inverters, to the copies it reaches. It fails when a tie cell, or a logic cell
 of one copy that is not one of its registers, reaches two copies of one group, and when a constant
@@ -215,10 +215,13 @@ Unit               Copies                                Registers each  Drivers
 ``mts_gate_ctrl``  3 gate engine copies                  2,485           646 input ports, 3,582 copy registers
 ``mts_ptp_clock``  6 time copies (PTP and residence)     101             2 input ports, 162 cells outside the
                                                                          copies, 606 copy registers
+``mts_gcl_store``  3 read pipeline copies                683             2 input ports, 219 cells outside the
+                                                                         copies, 1,938 copy registers
 =================  ====================================  ==============  ===================================
 
-No tie cell or logic cell is shared between copies in either unit. Both rows are from
-``make pnr PNR_UNITS="mts_gate_ctrl mts_ptp_clock"`` on the present RTL. The payload variant's PTP
+No tie cell or logic cell is shared between copies in any of them. The rows are from
+``make pnr PNR_UNITS="mts_gate_ctrl mts_ptp_clock mts_gcl_store"`` on the present RTL. Every TMR copy module that synthesis keeps falls
+under the same check, so the list store's writers will too once they are copies. The payload variant's PTP
 clock had the same six copies of 101 registers when it was last laid out, before the tie cell
 setting, and has not been checked for shared drivers. The router cloned none of the gate engine's
 state flops. ``make gatesim`` flips state bits of one engine copy at a time in the routed gate
@@ -429,5 +432,6 @@ Misses and limits
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
 - The upset run on the routed gate control flips 32 of the 1,194 state bits of each engine copy,
   and no upset test has run on the routed PTP clock.
-- The payload variant's PTP clock and the gate list store have not been laid out with a tie cell
-  for every load, and the list store's copies are not in the routed TMR check.
+- The payload variant's PTP clock and gate list store have not been laid out with a tie cell for
+  every load, so their copies have not been checked for shared drivers. The list store's writers
+  are not yet TMR copies.
