@@ -59,7 +59,7 @@ endmodule
 
 // Copies cut by a flush never reach the line, or reach it aborted after their fit check has been
 // dropped here, so each flush event of a port forgets its open checks
-module mts_tb_flush_probe #(
+module mts_tb_latency_flush #(
     parameter int NUM_PORTS = 8
 ) (
     input logic clk,

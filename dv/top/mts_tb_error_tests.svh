@@ -18,7 +18,6 @@ import "DPI-C" function void mts_int_clear(int bits);
 
 // Registers
 localparam logic [15:0] RegControl = 16'h0010;
-localparam logic [15:0] RegCommand = 16'h0018;
 localparam logic [15:0] RegFdbIndex = 16'h020C;
 localparam int FdbReadIndex = 4;
 localparam int FdbStatusDouble = 3;

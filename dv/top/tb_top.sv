@@ -180,7 +180,7 @@ module tb_top;
       .commit_discard(commit_discard)
   );
 
-  bind mts_csr_counters mts_tb_flush_probe #(
+  bind mts_csr_counters mts_tb_latency_flush #(
       .NUM_PORTS(NUM_PORTS)
   ) u_flush_probe (
       .clk         (clk),
