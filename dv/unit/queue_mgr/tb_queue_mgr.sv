@@ -471,7 +471,9 @@ module queue_mgr_upsets
   import mts_pkg::*;
 #(
     parameter int unsigned NUM_PORTS   = BusNumPorts,
-    parameter int unsigned QUEUE_DEPTH = BusQueueDepth
+    parameter int unsigned QUEUE_DEPTH = BusQueueDepth,
+    // 0 runs the head upset cases, 1 a flush that meets an enqueue held by a read-back
+    parameter int unsigned SCENARIO    = 0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -736,6 +738,49 @@ module queue_mgr_upsets
     expect_counts(name, single_start, double_start, flush_start, single_delta, double_delta);
   endtask
 
+  // An enqueue held off by a read-back is withdrawn when a flush starts in the next cycle, as
+  // admission withdraws every enqueue while the flush runs
+  task automatic held_enqueue_flush();
+    descriptor_t desc;
+    int single_start;
+    int double_start;
+    int flush_start;
+    reserve(0, 0, 1);
+    reserve(1, 0, 1);
+    desc = next_desc();
+    enqueue(0, 0, desc);
+    wait_head(0, 0);
+    repeat (4) @(negedge clk);
+    single_start = singles;
+    double_start = doubles;
+    flush_start = flush_requests;
+
+    deq_valid[0] = 1'b1;
+    deq_tc[0] = '0;
+    @(negedge clk);
+    deq_valid[0] = 1'b0;
+    enq_valid = 1'b1;
+    enq_port = PortW'(1);
+    enq_tc = '0;
+    enq_desc = next_desc();
+    #0;
+    if (enq_ready) fail("enqueue not held by the read-back");
+
+    @(negedge clk);
+    flush_active = 1'b1;
+    enq_valid = 1'b0;
+    repeat (10) @(negedge clk);
+    flush_clear = 1'b1;
+    @(negedge clk);
+    flush_clear  = 1'b0;
+    flush_active = 1'b0;
+    expect_counts("enqueue held at a flush", single_start, double_start, flush_start, 0, 0);
+    for (int queue = 0; queue < int'(NumQueues); queue++) begin
+      if (dut.used[queue] != '0 || dut.level[queue] != '0)
+        fail($sformatf("queue %0d not cleared by the flush", queue));
+    end
+  endtask
+
   initial begin
     string kind;
     int bits[$];
@@ -759,41 +804,48 @@ module queue_mgr_upsets
     @(posedge rst_n);
     wait (init_done);
 
-    // One flip in every field, of a head from the enqueue and of a refilled one, long before
-    // the take or in the cycle before it
-    number = 0;
-    for (int refilled = 0; refilled < 2; refilled++) begin
-      for (int field = 0; field < 4; field++) begin
-        for (int late = 0; late < 2; late++) begin
-          kind = $sformatf(
-              "%s head, field %0d, %s",
-              refilled ? "refilled" : "enqueued",
-              field,
-              late ? "before the take" : "before selection"
-          );
-          bits = '{field_bit(field_e'(field), number * 5)};
-          head_case(kind, number % NUM_PORTS, number % NumTc, refilled, bits, -1, 0, late, 1, 0);
-          number++;
+    if (SCENARIO == 1) begin
+      held_enqueue_flush();
+      $display("held enqueue at a flush: %0d errors", errors);
+      done = 1;
+    end else begin
+      // One flip in every field, of a head from the enqueue and of a refilled one, long before
+      // the take or in the cycle before it
+      number = 0;
+      for (int refilled = 0; refilled < 2; refilled++) begin
+        for (int field = 0; field < 4; field++) begin
+          for (int late = 0; late < 2; late++) begin
+            kind = $sformatf(
+                "%s head, field %0d, %s",
+                refilled ? "refilled" : "enqueued",
+                field,
+                late ? "before the take" : "before selection"
+            );
+            bits = '{field_bit(field_e'(field), number * 5)};
+            head_case(kind, number % NUM_PORTS, number % NumTc, refilled, bits, -1, 0, late, 1, 0);
+            number++;
+          end
         end
       end
+
+      // Ring word flips: read back after the take for a head from the enqueue, carried into a
+      // refilled head when it comes before the refill, and never read when it comes after
+      head_case("ring flip under an enqueued head", 1, 2, 0, none, 3, 0, 0, 1, 0);
+      head_case("ring and head flips of one enqueued copy", 2, 3, 0, '{LengthBit + 1}, 5, 0, 0, 1,
+                0);
+      head_case("ring flip before the refill", 3, 4, 1, none, 7, 0, 0, 1, 0);
+      head_case("ring flip after the refill", 4, 5, 1, none, 9, 1, 0, 0, 0);
+      head_case("ring flip before the refill and a head flip", 5, 6, 1, '{CellBit + 2}, 11, 0, 0, 0,
+                1);
+
+      // Two flips in one waiting head
+      head_case("double flip in an enqueued head", 6, 7, 0, '{LengthBit, CellBit}, -1, 0, 0, 0, 1);
+      head_case("double flip in a refilled head", 7, 0, 1, '{ActionBit, CheckBit + 1}, -1, 0, 0, 0,
+                1);
+
+      $display("head upsets: %0d cases, %0d errors", number + 7, errors);
+      done = 1;
     end
-
-    // Ring word flips: read back after the take for a head from the enqueue, carried into a
-    // refilled head when it comes before the refill, and never read when it comes after
-    head_case("ring flip under an enqueued head", 1, 2, 0, none, 3, 0, 0, 1, 0);
-    head_case("ring and head flips of one enqueued copy", 2, 3, 0, '{LengthBit + 1}, 5, 0, 0, 1, 0);
-    head_case("ring flip before the refill", 3, 4, 1, none, 7, 0, 0, 1, 0);
-    head_case("ring flip after the refill", 4, 5, 1, none, 9, 1, 0, 0, 0);
-    head_case("ring flip before the refill and a head flip", 5, 6, 1, '{CellBit + 2}, 11, 0, 0, 0,
-              1);
-
-    // Two flips in one waiting head
-    head_case("double flip in an enqueued head", 6, 7, 0, '{LengthBit, CellBit}, -1, 0, 0, 0, 1);
-    head_case("double flip in a refilled head", 7, 0, 1, '{ActionBit, CheckBit + 1}, -1, 0, 0, 0,
-              1);
-
-    $display("head upsets: %0d cases, %0d errors", number + 7, errors);
-    done = 1;
   end
 endmodule
 
