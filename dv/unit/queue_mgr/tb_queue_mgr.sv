@@ -472,7 +472,8 @@ module queue_mgr_upsets
 #(
     parameter int unsigned NUM_PORTS   = BusNumPorts,
     parameter int unsigned QUEUE_DEPTH = BusQueueDepth,
-    // 0 runs the head upset cases, 1 a flush that meets an enqueue held by a read-back
+    // 0 runs the head upset cases, 1 a flush that meets an enqueue held by a read-back, and 2 a
+    // ring flip in the cycle after the take of a head from the enqueue
     parameter int unsigned SCENARIO    = 0
 ) (
     input  logic clk,
@@ -781,6 +782,33 @@ module queue_mgr_upsets
     end
   endtask
 
+  // The rule reads the ring word of a head from the enqueue at its take, so a flip that comes
+  // after the take is never seen
+  task automatic ring_flip_after_take();
+    descriptor_t desc;
+    int slot;
+    int single_start;
+    int double_start;
+    int flush_start;
+    slot = int'(dut.tail_ptr[2*NumTc+1]);
+    reserve(2, 1, 1);
+    desc = next_desc();
+    enqueue(2, 1, desc);
+    wait_head(2, 1);
+    repeat (10) @(negedge clk);
+    single_start = singles;
+    double_start = doubles;
+    flush_start  = flush_requests;
+
+    if (!head_valid[2][1] || head_desc[2][1] != desc) fail("head from the enqueue not shown");
+    deq_valid[2] = 1'b1;
+    deq_tc[2] = TcW'(1);
+    @(negedge clk);
+    deq_valid[2] = 1'b0;
+    flip_ring(2, 1, slot, 3);
+    expect_counts("ring flip after the take", single_start, double_start, flush_start, 0, 0);
+  endtask
+
   initial begin
     string kind;
     int bits[$];
@@ -807,6 +835,10 @@ module queue_mgr_upsets
     if (SCENARIO == 1) begin
       held_enqueue_flush();
       $display("held enqueue at a flush: %0d errors", errors);
+      done = 1;
+    end else if (SCENARIO == 2) begin
+      ring_flip_after_take();
+      $display("ring flip after the take: %0d errors", errors);
       done = 1;
     end else begin
       // One flip in every field, of a head from the enqueue and of a refilled one, long before

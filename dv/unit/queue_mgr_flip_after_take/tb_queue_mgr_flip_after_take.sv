@@ -1,0 +1,35 @@
+// Queue manager with a ring flip in the cycle after the take of a head from the enqueue
+module tb_queue_mgr_flip_after_take;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   errors;
+  bit   done;
+
+  always #1 clk = !clk;
+
+  queue_mgr_upsets #(
+      .SCENARIO(2)
+  ) u_bench (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .errors(errors),
+      .done  (done)
+  );
+
+  initial begin
+    #100000;
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (done);
+    repeat (4) @(posedge clk);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
