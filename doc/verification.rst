@@ -883,6 +883,8 @@ These tests show faults that a reading of the RTL against doc/interface.rst foun
 the present RTL and is listed in dv/known_failures.txt, so that it runs in ``make test`` and will
 pass once its fault is fixed. The unit tests reuse their unit's testbench with a parameter that
 picks the case, in a folder of their own, so that a listed failure never hides the unit's usual run.
+The one exception is queue_mgr_select_double, whose small bench joins the queue manager to the
+transmission selection of port 0, since its fault needs both.
 
 =========================  ========================================================================
 Test                       Case, expected and seen
@@ -906,4 +908,18 @@ gate_ctrl_accepted_step    A port with an oper list accepts a 64-entry change, a
                            cycles after the step until the swap. The register port cannot produce
                            this step, because the ConfigChange write holds APB until it is
                            accepted.
+queue_mgr_flush_held       A port takes a head that entered an empty queue, and its read-back
+                           holds the next enqueue with ``enq_ready`` low. In the next cycle a flush
+                           starts and the enqueue is withdrawn, as admission withdraws every
+                           enqueue during a flush. The queues must clear with no error, but the
+                           queue manager's enqueue handshake assertion fires.
+queue_mgr_select_double    Port 0 commits to the only head of class 3, and two bits of that head
+                           word are flipped in the commit cycle, before the take. The take must
+                           count one ECC_UNCORRECTED and ask for a flush, which it does, but
+                           ``head_valid`` falls under the commit, so the selection's commit
+                           assertion and the queue manager's two order checks fire.
+queue_mgr_flip_after_take  A head that entered an empty queue is taken, and its ring word is
+                           flipped in the next cycle. The read is made at the take, so the flip
+                           must never be seen, but the read-back reads the word later and counts
+                           one ECC_CORRECTED.
 =========================  ========================================================================
