@@ -121,11 +121,19 @@ module tb_queue_mgr_select_double;
   int flush_requests;
   int takes;
 
+  // Counted after the reset only, since a random start state may hold events
   always @(posedge clk) begin
-    if (evt_ecc_single) singles++;
-    if (evt_ecc_double) doubles++;
-    if (flush_req) flush_requests++;
-    if (commit) takes++;
+    if (!rst_n) begin
+      singles = 0;
+      doubles = 0;
+      flush_requests = 0;
+      takes = 0;
+    end else begin
+      if (evt_ecc_single) singles++;
+      if (evt_ecc_double) doubles++;
+      if (flush_req) flush_requests++;
+      if (commit) takes++;
+    end
   end
 
   initial begin
@@ -135,10 +143,6 @@ module tb_queue_mgr_select_double;
 
   initial begin
     descriptor_t desc;
-    singles = 0;
-    doubles = 0;
-    flush_requests = 0;
-    takes = 0;
     resv_valid = 1'b0;
     enq_valid = 1'b0;
     for (int port = 0; port < int'(NumPorts); port++)
