@@ -91,6 +91,71 @@ package mts_gcl_pkg;
     logic [NumTc-1:0] gates;
   } gate_entry_t;
 
+  // List store writer: open-run precompute and admin copy-back
+  typedef enum logic [3:0] {
+    SeqIdle,
+    SeqCopyRead,
+    SeqCopyWait,
+    SeqCopyWrite,
+    SeqLoad,
+    SeqScanStep,
+    SeqScanHigh,
+    SeqScanOffset,
+    SeqRunStart,
+    SeqRunBack,
+    SeqRunWrite,
+    SeqRunNext,
+    SeqReport
+  } seq_state_e;
+
+  // State of one writer copy. Each copy holds all of it, the list under precompute included, and
+  // takes its next state from its own vote of the three.
+  typedef struct packed {
+    // Job
+    seq_state_e step;
+    logic [PortW-1:0] port;
+    logic bank;
+    logic [PortW-1:0] copy_last;
+    logic pc_done;
+    logic cb_done;
+    logic err_interval;
+    gate_entry_t entry0;
+
+    // Load and forward scan
+    logic [GclIdxW-1:0] index;
+    logic [GclIdxW:0] count;
+    logic [GclIdxW:0] load_issued;
+    logic [GclIdxW:0] load_received;
+    logic [IntervalW-1:0] cycle;
+    logic [IntervalW-1:0] remaining;
+    logic [IntervalW-1:0] elapsed;
+    logic [IntervalW-1:0] scan_interval;
+    logic [IntervalW-1:0] scan_difference;
+    logic [IntervalW-1:0] scan_sum;
+    logic scan_borrow;
+    logic scan_low_borrow;
+    logic scan_low_carry;
+    logic [GclIdxW-1:0] last_running;
+    logic [NumTc-1:0] all_open;
+    logic interval_error;
+
+    // Backward passes and copy-back
+    logic wrap_pass;
+    logic [NumTc-1:0][OpenRunW-1:0] run_next;
+    logic [NumTc-1:0] follow_gates;
+    logic [OpenRunW-1:0] follow_duration;
+    gcl_word_t word;
+
+    // The list under precompute: gates, intervals, end offsets and effective durations, the
+    // last saturated at the cap
+    logic [GclDepth-1:0][NumTc-1:0] list_gates;
+    logic [GclDepth-1:0][IntervalW-1:0] list_interval;
+    logic [GclDepth-1:0][IntervalW-1:0] list_end;
+    logic [GclDepth-1:0][OpenRunW-1:0] list_duration;
+  } gcl_writer_t;
+
+  localparam int unsigned GclWriterW = $bits(gcl_writer_t);
+
   // State of one gate engine copy
   typedef struct packed {
     gate_mode_e mode;

@@ -1,10 +1,13 @@
-// Open-run precompute and admin copy-back of the gate control lists, one job at a time.
+// One copy of the list store's writer: open-run precompute and admin copy-back, one job at a time.
 //
-// The precompute reads the admin list into flops, scans it forward for the effective durations
+// The precompute reads the admin list into the state, scans it forward for the effective durations
 // and end offsets, runs backward once to find the open runs that wrap into the next cycle, and
-// backward again to write every entry with its runs. A list with a short interval is refused
-// before anything is written. The copy-back copies a port's oper bank into its admin bank after
-// a swap. Every access goes through the store's arbiter.
+// backward again to write every entry with its runs. A list with a short interval is refused before
+// anything is written. The copy-back copies a port's oper bank into its admin bank after a swap.
+// The store keeps three copies, each writing its own RAM copy, and each copy takes its next state
+// and its outputs from its own vote of the three states, so an upset in one copy is outvoted before
+// it reaches any write.
+(* keep_hierarchy *)
 module mts_gcl_precompute
   import mts_pkg::*;
   import mts_gcl_pkg::*;
@@ -48,146 +51,147 @@ module mts_gcl_precompute
     output gcl_word_t               seq_op_wdata,
     input  logic                    seq_op_grant,
     input  logic                    seq_read_valid,
-    input  gcl_word_t               seq_read_word
+    input  gcl_word_t               seq_read_word,
+
+    // TMR state
+    input  gcl_writer_t [2:0] copies,
+    output gcl_writer_t       state,
+    output logic              mismatch
 );
 
-  typedef enum logic [3:0] {
-    SeqIdle,
-    SeqCopyRead,
-    SeqCopyWait,
-    SeqCopyWrite,
-    SeqLoad,
-    SeqScanStep,
-    SeqScanHigh,
-    SeqScanOffset,
-    SeqRunStart,
-    SeqRunBack,
-    SeqRunWrite,
-    SeqRunNext,
-    SeqReport
-  } seq_state_e;
+  gcl_writer_t voted;
+  gcl_writer_t next;
 
-  seq_state_e seq_state;
-  logic [PortIdxW-1:0] seq_port;
-  logic seq_bank;
-  logic [GclIdxW-1:0] seq_index;
-  logic [GclIdxW:0] seq_count;
-  logic [GclIdxW:0] load_issued;
-  logic [GclIdxW:0] load_received;
-  logic [31:0] seq_cycle;
-  logic [31:0] remaining;
-  logic [31:0] remaining_next;
-  logic [GclIdxW-1:0] last_running;
-  logic [NumTc-1:0] all_open;
-  logic interval_error;
-  logic wrap_pass;
-  gcl_word_t seq_word;
-  logic [NumTc-1:0][OpenRunW-1:0] run_next;
-  logic [NumTc-1:0][OpenRunW-1:0] run_step;
+  mts_tmr_vote #(
+      .WIDTH(GclWriterW)
+  ) u_vote (
+      .a    (copies[0]),
+      .b    (copies[1]),
+      .c    (copies[2]),
+      .voted(voted)
+  );
 
-  // The list under precompute: gates, intervals, end offsets and effective durations, the
-  // last saturated at the cap
-  logic [NumTc-1:0] list_gates[GclDepth];
-  logic [IntervalW-1:0] list_interval[GclDepth];
-  logic [IntervalW-1:0] list_end[GclDepth];
-  logic [OpenRunW-1:0] list_duration[GclDepth];
-
-  // Job pick, lowest port first: the copy-back of a port waiting for its precompute, then a
-  // precompute, then any other copy-back. A precompute never starts while its own port's
-  // copy-back waits, since both use that port's admin bank.
-  logic cb_pick_valid;
-  logic [PortIdxW-1:0] cb_pick;
-  logic pc_pick_valid;
-  logic [PortIdxW-1:0] pc_pick;
-  logic urgent_pick_valid;
-  logic [PortIdxW-1:0] urgent_pick;
-
-  always_comb begin
-    cb_pick_valid = 1'b0;
-    cb_pick = '0;
-    pc_pick_valid = 1'b0;
-    pc_pick = '0;
-    urgent_pick_valid = 1'b0;
-    urgent_pick = '0;
-    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (cb_valid[p]) begin
-        cb_pick_valid = 1'b1;
-        cb_pick = PortIdxW'(p);
-      end
-      if (cb_valid[p] && pc_valid[p]) begin
-        urgent_pick_valid = 1'b1;
-        urgent_pick = PortIdxW'(p);
-      end
-      if (pc_valid[p] && !cb_valid[p]) begin
-        pc_pick_valid = 1'b1;
-        pc_pick = PortIdxW'(p);
-      end
-    end
-    if (urgent_pick_valid) begin
-      cb_pick = urgent_pick;
-    end else if (pc_pick_valid) begin
-      cb_pick_valid = 1'b0;
-    end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state <= '0;
+    else state <= next;
   end
 
+  assign mismatch = state != voted;
+
+  // Job pick. The copy-back of a port that also asks for its precompute goes first, because both
+  // use that port's admin bank. Then a precompute, so a ConfigChange is never held behind the
+  // copy-backs of other ports, then the other copy-backs in round robin from the port after the
+  // last one picked that way, so each waits for at most NUM_PORTS - 1 of them.
+  function automatic logic [NUM_PORTS-1:0] lowest(input logic [NUM_PORTS-1:0] requests);
+    logic [NUM_PORTS-1:0] below;
+    below = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lowest[p] = requests[p] && !below[p];
+      if (p + 1 < NUM_PORTS) below[p+1] = below[p] || requests[p];
+    end
+  endfunction
+
+  logic [NUM_PORTS-1:0] urgent_requests;
+  logic [NUM_PORTS-1:0] pc_requests;
+  logic [NUM_PORTS-1:0] cb_requests;
+  logic [NUM_PORTS-1:0] cb_above;
+  logic [NUM_PORTS-1:0] urgent_onehot;
+  logic [NUM_PORTS-1:0] pc_onehot;
+  logic [NUM_PORTS-1:0] cb_onehot;
+  logic [NUM_PORTS-1:0] take_copy;
+  logic [NUM_PORTS-1:0] take_precompute;
+  logic take_round_robin;
+  logic [PortIdxW-1:0] job_port;
   logic seq_take;
 
-  assign seq_take = seq_state == SeqIdle && !init_active;
+  assign seq_take = voted.step == SeqIdle && !init_active;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cb_ready[p] = seq_take && cb_pick_valid && cb_pick == PortIdxW'(p);
-      pc_ready[p] = seq_take && !cb_pick_valid && pc_pick_valid && pc_pick == PortIdxW'(p);
+      urgent_requests[p] = cb_valid[p] && pc_valid[p];
+      pc_requests[p] = pc_valid[p] && !cb_valid[p];
+      cb_requests[p] = cb_valid[p];
+      cb_above[p] = PortW'(p) > voted.copy_last;
+    end
+    urgent_onehot = lowest(urgent_requests);
+    pc_onehot = lowest(pc_requests);
+    cb_onehot = |(cb_requests & cb_above) ? lowest(cb_requests & cb_above) : lowest(cb_requests);
+
+    take_copy = '0;
+    take_precompute = '0;
+    take_round_robin = 1'b0;
+    if (seq_take) begin
+      if (|urgent_requests) begin
+        take_copy = urgent_onehot;
+      end else if (|pc_requests) begin
+        take_precompute = pc_onehot;
+      end else begin
+        take_copy = cb_onehot;
+        take_round_robin = |cb_requests;
+      end
+    end
+
+    job_port = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (take_copy[p] || take_precompute[p]) job_port = PortIdxW'(p);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cb_ready[p] = take_copy[p];
+      pc_ready[p] = take_precompute[p];
     end
   end
 
   // Job reports
-  logic [NUM_PORTS-1:0] pc_done_q;
-  logic [NUM_PORTS-1:0] cb_done_q;
-
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pc_done[p] = pc_done_q[p];
-      cb_done[p] = cb_done_q[p];
+      pc_done[p] = voted.pc_done && voted.port == PortW'(p);
+      cb_done[p] = voted.cb_done && voted.port == PortW'(p);
     end
   end
+
+  assign pc_err_interval = voted.err_interval;
+  assign pc_entry0 = voted.entry0;
 
   // Word written by the second backward pass. Entries after the last one that runs keep no
   // runs and end at the cycle time.
   logic running_entry;
+  logic [NumTc-1:0][OpenRunW-1:0] run_step;
   gcl_word_t run_word;
 
-  assign running_entry = seq_index <= last_running;
+  assign running_entry = voted.index <= voted.last_running;
 
   always_comb begin
     run_word.run = running_entry ? run_step : '0;
-    run_word.end_offset = list_end[seq_index];
-    run_word.gates = list_gates[seq_index];
-    run_word.interval = list_interval[seq_index];
+    run_word.end_offset = voted.list_end[voted.index];
+    run_word.gates = voted.list_gates[voted.index];
+    run_word.interval = voted.list_interval[voted.index];
   end
 
   always_comb begin
     seq_op_valid = 1'b0;
     seq_op_we = 1'b0;
-    seq_op_bank = seq_bank;
-    seq_op_index = seq_index;
-    seq_op_wdata = seq_word;
-    unique case (seq_state)
+    seq_op_bank = voted.bank;
+    seq_op_index = voted.index;
+    seq_op_wdata = voted.word;
+    unique case (voted.step)
       SeqCopyRead: seq_op_valid = 1'b1;
       SeqCopyWait: begin
         seq_op_valid = seq_read_valid;
         seq_op_we = 1'b1;
-        seq_op_bank = !seq_bank;
+        seq_op_bank = !voted.bank;
         seq_op_wdata = seq_read_word;
       end
       SeqCopyWrite: begin
         seq_op_valid = 1'b1;
         seq_op_we = 1'b1;
-        seq_op_bank = !seq_bank;
+        seq_op_bank = !voted.bank;
       end
       SeqLoad: begin
-        seq_op_valid = load_issued != seq_count;
-        seq_op_index = GclIdxW'(load_issued);
+        seq_op_valid = voted.load_issued != voted.count;
+        seq_op_index = GclIdxW'(voted.load_issued);
       end
       SeqRunWrite: begin
         seq_op_valid = 1'b1;
@@ -201,8 +205,6 @@ module mts_gcl_precompute
   // Open run after entry n for every class: the run of the entry that follows, extended by
   // that entry's duration while its gate is open. The following entry's gates and duration
   // are registered, and the entry just done becomes the follower of the next step.
-  logic [NumTc-1:0] follow_gates;
-  logic [OpenRunW-1:0] follow_duration;
   logic follow_first;
   logic follow_step;
   logic follow_written;
@@ -210,233 +212,200 @@ module mts_gcl_precompute
 
   // In the second pass the entry just written becomes the follower a cycle after its write,
   // so the follower load never waits for the arbitration
-  assign follow_index   = seq_state == SeqRunNext ? seq_index + 1'b1 : seq_index;
-  assign follow_written = 7'(seq_index) + 7'd1 <= 7'(last_running);
+  assign follow_index = voted.step == SeqRunNext ? voted.index + 1'b1 : voted.index;
+  assign follow_written = 7'(voted.index) + 7'd1 <= 7'(voted.last_running);
+  assign follow_first = voted.step == SeqRunStart || voted.step == SeqRunBack && voted.index == '0;
+  assign follow_step = voted.step == SeqRunBack || voted.step == SeqRunNext && follow_written;
 
   always_comb begin
     for (int c = 0; c < NumTc; c++) begin
       logic [OpenRunW:0] sum;
-      sum = {1'b0, follow_duration} + {1'b0, run_next[c]};
-      if (!follow_gates[c]) run_step[c] = '0;
-      else if (sum[OpenRunW] || (!wrap_pass && all_open[c])) run_step[c] = OpenRunCap;
+      sum = {1'b0, voted.follow_duration} + {1'b0, voted.run_next[c]};
+      if (!voted.follow_gates[c]) run_step[c] = '0;
+      else if (sum[OpenRunW] || (!voted.wrap_pass && voted.all_open[c])) run_step[c] = OpenRunCap;
       else run_step[c] = sum[OpenRunW-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (follow_first) begin
-      follow_gates <= list_gates[0];
-      follow_duration <= list_duration[0];
-    end else if (follow_step) begin
-      follow_gates <= list_gates[follow_index];
-      follow_duration <= list_duration[follow_index];
     end
   end
 
   // Scan step: the time left in the cycle and the entry's end, in 16-bit halves, then the
   // entry's effective duration and end offset, cut at the cycle end
-  logic [31:0] elapsed;
-  logic [31:0] scan_difference;
-  logic scan_borrow;
-  logic [31:0] scan_sum;
-  logic scan_low_borrow;
-  logic scan_low_carry;
-  logic [31:0] scan_interval;
   logic scan_running;
   logic scan_cut;
   logic [31:0] scan_duration;
   logic [31:0] scan_end;
-
-  // The entry's interval is read into a register ahead of its scan step, so the step's adds
-  // start from a flop rather than from the list read.
-  always_ff @(posedge clk) begin
-    if (seq_state == SeqLoad && seq_read_valid && load_received == '0)
-      scan_interval <= seq_read_word.interval;
-    if (seq_state == SeqScanOffset) scan_interval <= list_interval[seq_index+1'b1];
-  end
-
-  always_ff @(posedge clk) begin
-    if (seq_state == SeqScanStep) begin
-      {scan_low_borrow, scan_difference[15:0]} <= {1'b0, remaining[15:0]} -
-          {1'b0, scan_interval[15:0]};
-      {scan_low_carry, scan_sum[15:0]} <= {1'b0, elapsed[15:0]} + {1'b0, scan_interval[15:0]};
-    end
-    if (seq_state == SeqScanHigh) begin
-      {scan_borrow, scan_difference[31:16]} <= {1'b0, remaining[31:16]} -
-          {1'b0, scan_interval[31:16]} - 17'(scan_low_borrow);
-      scan_sum[31:16] <= elapsed[31:16] + scan_interval[31:16] + 16'(scan_low_carry);
-    end
-  end
-
-  assign scan_running = remaining != '0;
-  assign scan_cut = scan_borrow || seq_count == 7'(seq_index) + 7'd1;
-  assign scan_duration = !scan_running ? '0 : scan_cut ? remaining : scan_interval;
-  assign scan_end = !scan_running || scan_cut ? seq_cycle : scan_sum;
-  assign remaining_next = !scan_running || scan_cut ? '0 : scan_difference;
-
-  // List flops
+  logic [31:0] remaining_next;
   logic [GclIdxW-1:0] load_index;
 
-  assign load_index = GclIdxW'(load_received);
+  assign scan_running = voted.remaining != '0;
+  assign scan_cut = voted.scan_borrow || voted.count == 7'(voted.index) + 7'd1;
+  assign scan_duration = !scan_running ? '0 : scan_cut ? voted.remaining : voted.scan_interval;
+  assign scan_end = !scan_running || scan_cut ? voted.cycle : voted.scan_sum;
+  assign remaining_next = !scan_running || scan_cut ? '0 : voted.scan_difference;
+  assign load_index = GclIdxW'(voted.load_received);
 
-  always_ff @(posedge clk) begin
-    if (seq_state == SeqLoad && seq_read_valid) begin
-      list_gates[load_index] <= seq_read_word.gates;
-      list_interval[load_index] <= seq_read_word.interval;
+  always_comb begin
+    next = voted;
+    next.pc_done = 1'b0;
+    next.cb_done = 1'b0;
+
+    // Follower of the backward passes
+    if (follow_first) begin
+      next.follow_gates = voted.list_gates[0];
+      next.follow_duration = voted.list_duration[0];
+    end else if (follow_step) begin
+      next.follow_gates = voted.list_gates[follow_index];
+      next.follow_duration = voted.list_duration[follow_index];
     end
-    if (seq_state == SeqScanOffset) begin
-      list_end[seq_index] <= scan_end;
-      list_duration[seq_index] <= |scan_duration[31:OpenRunW] ? OpenRunCap :
+
+    // The entry's interval is taken ahead of its scan step, so the step's adds start from a
+    // flop rather than from the list read
+    if (voted.step == SeqLoad && seq_read_valid && voted.load_received == '0) begin
+      next.scan_interval = seq_read_word.interval;
+    end
+    if (voted.step == SeqScanOffset) next.scan_interval = voted.list_interval[voted.index+1'b1];
+
+    if (voted.step == SeqScanStep) begin
+      {next.scan_low_borrow, next.scan_difference[15:0]} = {1'b0, voted.remaining[15:0]} -
+          {1'b0, voted.scan_interval[15:0]};
+      {next.scan_low_carry, next.scan_sum[15:0]} = {1'b0, voted.elapsed[15:0]} +
+          {1'b0, voted.scan_interval[15:0]};
+    end
+    if (voted.step == SeqScanHigh) begin
+      {next.scan_borrow, next.scan_difference[31:16]} = {1'b0, voted.remaining[31:16]} -
+          {1'b0, voted.scan_interval[31:16]} - 17'(voted.scan_low_borrow);
+      next.scan_sum[31:16] = voted.elapsed[31:16] + voted.scan_interval[31:16] +
+          16'(voted.scan_low_carry);
+    end
+
+    // List flops
+    if (voted.step == SeqLoad && seq_read_valid) begin
+      next.list_gates[load_index] = seq_read_word.gates;
+      next.list_interval[load_index] = seq_read_word.interval;
+    end
+    if (voted.step == SeqScanOffset) begin
+      next.list_end[voted.index] = scan_end;
+      next.list_duration[voted.index] = |scan_duration[31:OpenRunW] ? OpenRunCap :
           scan_duration[OpenRunW-1:0];
     end
-  end
 
-  assign follow_first = seq_state == SeqRunStart || seq_state == SeqRunBack && seq_index == '0;
-  assign follow_step  = seq_state == SeqRunBack || seq_state == SeqRunNext && follow_written;
+    unique case (voted.step)
+      SeqIdle: begin
+        next.index = '0;
+        if (take_round_robin) next.copy_last = PortW'(job_port);
+        if (|take_copy) begin
+          next.port = PortW'(job_port);
+          next.bank = oper_bank[job_port];
+          next.step = SeqCopyRead;
+        end else if (|take_precompute) begin
+          next.port = PortW'(job_port);
+          next.bank = !oper_bank[job_port];
+          next.count = pc_length[job_port] > 7'(GclDepth) ? 7'(GclDepth) : pc_length[job_port];
+          next.cycle = pc_cycle[job_port];
+          next.remaining = pc_cycle[job_port];
+          next.elapsed = '0;
+          next.load_issued = '0;
+          next.load_received = '0;
+          next.last_running = '0;
+          next.all_open = '1;
+          next.interval_error = 1'b0;
+          next.step = SeqLoad;
+        end
+      end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_state <= SeqIdle;
-      seq_port <= '0;
-      seq_bank <= 1'b0;
-      seq_index <= '0;
-      seq_count <= '0;
-      load_issued <= '0;
-      load_received <= '0;
-      seq_cycle <= '0;
-      remaining <= '0;
-      elapsed <= '0;
-      last_running <= '0;
-      all_open <= '0;
-      interval_error <= 1'b0;
-      wrap_pass <= 1'b0;
-      run_next <= '0;
-      seq_word <= '0;
-      pc_done_q <= '0;
-      cb_done_q <= '0;
-      pc_err_interval <= 1'b0;
-      pc_entry0 <= '0;
-    end else begin
-      pc_done_q <= '0;
-      cb_done_q <= '0;
-      unique case (seq_state)
-        SeqIdle: begin
-          seq_index <= '0;
-          if (!init_active && cb_pick_valid) begin
-            seq_port  <= cb_pick;
-            seq_bank  <= oper_bank[cb_pick];
-            seq_state <= SeqCopyRead;
-          end else if (!init_active && pc_pick_valid) begin
-            seq_port <= pc_pick;
-            seq_bank <= !oper_bank[pc_pick];
-            seq_count <= pc_length[pc_pick] > 7'(GclDepth) ? 7'(GclDepth) : pc_length[pc_pick];
-            seq_cycle <= pc_cycle[pc_pick];
-            remaining <= pc_cycle[pc_pick];
-            elapsed <= '0;
-            load_issued <= '0;
-            load_received <= '0;
-            last_running <= '0;
-            all_open <= '1;
-            interval_error <= 1'b0;
-            seq_state <= SeqLoad;
+      // Copy-back, entry by entry
+      SeqCopyRead: if (seq_op_grant) next.step = SeqCopyWait;
+      SeqCopyWait, SeqCopyWrite:
+      if (voted.step == SeqCopyWait && seq_read_valid && !seq_op_grant) begin
+        next.word = seq_read_word;
+        next.step = SeqCopyWrite;
+      end else if (seq_op_grant) begin
+        next.index = voted.index + 1'b1;
+        if (voted.index == GclIdxW'(GclDepth - 1)) begin
+          next.cb_done = 1'b1;
+          next.step = SeqIdle;
+        end else begin
+          next.step = SeqCopyRead;
+        end
+      end
+
+      // Reads of the whole list, back to back, with the interval check
+      SeqLoad: begin
+        if (seq_op_grant) next.load_issued = voted.load_issued + 1'b1;
+        if (seq_read_valid) begin
+          next.load_received = voted.load_received + 1'b1;
+          if (seq_read_word.interval < 32'(MinIntervalNs)) next.interval_error = 1'b1;
+          if (voted.load_received + 1'b1 == voted.count) begin
+            next.step = voted.interval_error || seq_read_word.interval < 32'(MinIntervalNs) ?
+                SeqReport : SeqScanStep;
           end
         end
+      end
 
-        // Copy-back, entry by entry
-        SeqCopyRead: if (seq_op_grant) seq_state <= SeqCopyWait;
-        SeqCopyWait, SeqCopyWrite:
-        if (seq_state == SeqCopyWait && seq_read_valid && !seq_op_grant) begin
-          seq_word  <= seq_read_word;
-          seq_state <= SeqCopyWrite;
-        end else if (seq_op_grant) begin
-          seq_index <= seq_index + 1'b1;
-          if (seq_index == GclIdxW'(GclDepth - 1)) begin
-            cb_done_q[seq_port] <= 1'b1;
-            seq_state <= SeqIdle;
-          end else begin
-            seq_state <= SeqCopyRead;
-          end
+      // Forward scan
+      SeqScanStep: next.step = SeqScanHigh;
+      SeqScanHigh: next.step = SeqScanOffset;
+      SeqScanOffset: begin
+        if (scan_running) begin
+          next.last_running = voted.index;
+          next.all_open = voted.all_open & voted.list_gates[voted.index];
         end
-
-        // Reads of the whole list, back to back, with the interval check
-        SeqLoad: begin
-          if (seq_op_grant) load_issued <= load_issued + 1'b1;
-          if (seq_read_valid) begin
-            load_received <= load_received + 1'b1;
-            if (seq_read_word.interval < 32'(MinIntervalNs)) interval_error <= 1'b1;
-            if (load_received + 1'b1 == seq_count) begin
-              seq_state <= interval_error || seq_read_word.interval < 32'(MinIntervalNs) ? SeqReport :
-                  SeqScanStep;
-            end
-          end
+        next.remaining = remaining_next;
+        next.elapsed = scan_end;
+        next.index = voted.index + 1'b1;
+        next.step = SeqScanStep;
+        if (7'(voted.index) + 7'd1 == voted.count) begin
+          next.index = scan_running ? voted.index : voted.last_running;
+          next.run_next = '0;
+          next.wrap_pass = 1'b1;
+          next.step = SeqRunStart;
         end
+      end
+      SeqRunStart: next.step = SeqRunBack;
 
-        // Forward scan
-        SeqScanStep: seq_state <= SeqScanHigh;
-        SeqScanHigh: seq_state <= SeqScanOffset;
-        SeqScanOffset: begin
-          if (scan_running) begin
-            last_running <= seq_index;
-            all_open <= all_open & list_gates[seq_index];
-          end
-          remaining <= remaining_next;
-          elapsed   <= scan_end;
-          seq_index <= seq_index + 1'b1;
-          seq_state <= SeqScanStep;
-          if (7'(seq_index) + 7'd1 == seq_count) begin
-            seq_index <= scan_running ? seq_index : last_running;
-            run_next  <= '0;
-            wrap_pass <= 1'b1;
-            seq_state <= SeqRunStart;
-          end
+      // First backward pass finds the open run that wraps into the next cycle
+      SeqRunBack: begin
+        next.run_next = run_step;
+        next.index = voted.index - 1'b1;
+        if (voted.index == '0) begin
+          next.index = GclIdxW'(voted.count - 1'b1);
+          next.wrap_pass = 1'b0;
+          next.step = SeqRunWrite;
         end
-        SeqRunStart: seq_state <= SeqRunBack;
+      end
 
-        // First backward pass finds the open run that wraps into the next cycle
-        SeqRunBack: begin
-          run_next  <= run_step;
-          seq_index <= seq_index - 1'b1;
-          if (seq_index == '0) begin
-            seq_index <= GclIdxW'(seq_count - 1'b1);
-            wrap_pass <= 1'b0;
-            seq_state <= SeqRunWrite;
-          end
+      // Second backward pass writes every entry of the list
+      SeqRunWrite:
+      if (seq_op_grant) begin
+        if (running_entry) next.run_next = run_step;
+        next.index = voted.index - 1'b1;
+        if (voted.index == '0) begin
+          next.entry0 = gate_entry_t'(run_word[GclWordW-1:IntervalW]);
+          next.step   = SeqReport;
+        end else begin
+          next.step = SeqRunNext;
         end
+      end
+      SeqRunNext: next.step = SeqRunWrite;
 
-        // Second backward pass writes every entry of the list
-        SeqRunWrite:
-        if (seq_op_grant) begin
-          if (running_entry) run_next <= run_step;
-          seq_index <= seq_index - 1'b1;
-          if (seq_index == '0) begin
-            pc_entry0 <= gate_entry_t'(run_word[GclWordW-1:IntervalW]);
-            seq_state <= SeqReport;
-          end else begin
-            seq_state <= SeqRunNext;
-          end
-        end
-        SeqRunNext: seq_state <= SeqRunWrite;
+      SeqReport: begin
+        next.pc_done = 1'b1;
+        next.err_interval = voted.interval_error;
+        next.step = SeqIdle;
+      end
 
-        SeqReport: begin
-          pc_done_q[seq_port] <= 1'b1;
-          pc_err_interval <= interval_error;
-          seq_state <= SeqIdle;
-        end
-
-        default: seq_state <= SeqIdle;
-      endcase
-    end
+      default: next.step = SeqIdle;
+    endcase
   end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      copy_busy[p] = cb_valid[p] || seq_state inside {SeqCopyRead, SeqCopyWait, SeqCopyWrite} &&
-          seq_port == PortIdxW'(p);
+      copy_busy[p] = cb_valid[p] || voted.step inside {SeqCopyRead, SeqCopyWait, SeqCopyWrite} &&
+          voted.port == PortW'(p);
     end
   end
 
-  assign busy = seq_state != SeqIdle;
-  assign port = seq_port;
+  assign busy = voted.step != SeqIdle;
+  assign port = PortIdxW'(voted.port);
 
 `ifndef SYNTHESIS
   // Job requests are held until taken
@@ -457,6 +426,9 @@ module mts_gcl_precompute
         cb_valid[p] && !cb_ready[p] |=> cb_valid[p]);
     assert property (@(posedge clk) disable iff (!rst_n) pc_valid[p] |-> pc_length[p] != '0);
   end
+
+  // The job's port exists
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(voted.port) < NUM_PORTS);
 `endif
 
 endmodule

@@ -1,14 +1,15 @@
 // Gate control lists of every port, held in three RAM copies addressed in lockstep.
 //
 // One arbiter owns the single port of the copies and serves, in this order: the init sequence,
-// a pending TMR correction, the gate engines' fetches (round robin), the sequencer (open-run
+// a pending TMR correction, the gate engines' fetches (round robin), the writer (open-run
 // precompute and copy-back), register accesses and the background scrubber. Every read
 // returns the bitwise majority four cycles after its grant (a fetch gets it unregistered a cycle
 // earlier), and a read that finds the copies disagreeing is counted and written back, unless the
 // word is written in the meantime. The RAM request, the tag that carries each read to its reader,
-// the word held for that reader and the pending write-back are triplicated and voted at every
-// stage, so a single upset there neither loses a fetch return nor writes a wrong word, and it is
-// counted like a read that found the copies disagreeing.
+// the word held for that reader, the pending write-back and the writer are triplicated, and each
+// RAM copy is driven from its own copy of them, so a single upset there neither loses a fetch
+// return nor writes a wrong word into more than one copy. Such an upset is counted like a read
+// that found the copies disagreeing.
 module mts_gcl_store
   import mts_pkg::*;
   import mts_gcl_pkg::*;
@@ -155,16 +156,16 @@ module mts_gcl_store
   // Correction slot, held in the read pipeline register
   logic correction_valid;
   addr_t correction_addr;
-  gcl_word_t correction_word;
   logic correction_cancel;
   logic correction_load;
 
-  // Sequencer request
-  logic seq_op_valid;
-  logic seq_op_we;
-  logic seq_op_bank;
-  logic [GclIdxW-1:0] seq_op_index;
-  gcl_word_t seq_op_wdata;
+  // Writer requests, one per copy
+  logic [2:0] seq_op_valid;
+  logic [2:0] seq_op_we;
+  logic [2:0] seq_op_bank;
+  logic [2:0][GclIdxW-1:0] seq_op_index;
+  gcl_word_t [2:0] seq_op_wdata;
+  logic [2:0][PortIdxW-1:0] seq_port_copy;
   logic seq_busy;
   logic [PortIdxW-1:0] seq_port;
 
@@ -182,10 +183,13 @@ module mts_gcl_store
   assign cmd_port = PortIdxW'(cmd.port);
 
   // Addresses of the writers
-  addr_t seq_addr;
+  addr_t [2:0] seq_addr;
   addr_t register_addr;
 
-  assign seq_addr = word_addr(seq_port, seq_op_bank, seq_op_index);
+  for (genvar i = 0; i < 3; i++) begin : gen_seq_addr
+    assign seq_addr[i] = word_addr(seq_port_copy[i], seq_op_bank[i], seq_op_index[i]);
+  end
+
   assign register_addr = word_addr(cmd_port, !oper_bank[cmd_port], cmd.index);
 
   // Fetch pick, round robin: the lowest requesting port above the last one granted, else the
@@ -232,7 +236,7 @@ module mts_gcl_store
     if (!init_active) begin
       if (correction_valid) grant_correction = 1'b1;
       else if (fetch_pick_valid) grant_fetch = 1'b1;
-      else if (seq_op_valid) grant_sequencer = 1'b1;
+      else if (seq_op_valid[0]) grant_sequencer = 1'b1;
       else if (register_op_valid) grant_register = 1'b1;
       else if (cfg_scrub_enable) grant_scrub = 1'b1;
     end
@@ -242,54 +246,59 @@ module mts_gcl_store
     for (int p = 0; p < NUM_PORTS; p++) fetch_grant[p] = grant_fetch && fetch_onehot[p];
   end
 
-  // Request of the granted source, registered on its way to the RAMs
+  // Request of the granted source, registered on its way to the RAMs. Each RAM copy gets the
+  // write, address and data of its own writer copy and its own write-back slot.
   logic issue_req;
-  logic issue_we;
-  addr_t issue_addr;
-  gcl_word_t issue_wdata;
+  logic [2:0] issue_we;
+  addr_t [2:0] issue_addr;
+  gcl_word_t [2:0] issue_wdata;
 
   always_comb begin
-    issue_req  = 1'b0;
-    issue_we   = 1'b0;
-    issue_addr = '0;
-    if (init_active) begin
-      issue_req  = 1'b1;
-      issue_we   = 1'b1;
-      issue_addr = init_addr;
-    end else if (grant_correction) begin
-      issue_req  = !correction_cancel;
-      issue_we   = !correction_cancel;
-      issue_addr = correction_addr;
-    end else if (grant_fetch) begin
-      issue_req  = 1'b1;
-      issue_addr = word_addr(fetch_pick, fetch_bank[fetch_pick], fetch_index[fetch_pick]);
-    end else if (grant_sequencer) begin
-      issue_req  = 1'b1;
-      issue_we   = seq_op_we;
-      issue_addr = seq_addr;
-    end else if (grant_register) begin
-      issue_req  = 1'b1;
-      issue_we   = cmd.write;
-      issue_addr = register_addr;
-    end else if (grant_scrub) begin
-      issue_req  = 1'b1;
-      issue_addr = scrub_addr;
+    for (int i = 0; i < 3; i++) begin
+      issue_req = 1'b0;
+      issue_we[i] = 1'b0;
+      issue_addr[i] = '0;
+      if (init_active) begin
+        issue_req = 1'b1;
+        issue_we[i] = 1'b1;
+        issue_addr[i] = init_addr;
+      end else if (grant_correction) begin
+        issue_req = !correction_cancel;
+        issue_we[i] = !correction_cancel;
+        issue_addr[i] = pipe_voted[i].correction_addr;
+      end else if (grant_fetch) begin
+        issue_req = 1'b1;
+        issue_addr[i] = word_addr(fetch_pick, fetch_bank[fetch_pick], fetch_index[fetch_pick]);
+      end else if (grant_sequencer) begin
+        issue_req = 1'b1;
+        issue_we[i] = seq_op_we[i];
+        issue_addr[i] = seq_addr[i];
+      end else if (grant_register) begin
+        issue_req = 1'b1;
+        issue_we[i] = cmd.write;
+        issue_addr[i] = register_addr;
+      end else if (grant_scrub) begin
+        issue_req = 1'b1;
+        issue_addr[i] = scrub_addr;
+      end
     end
   end
 
   // Write data by the priority of the writers alone: fetches and scrub reads never write, so
   // the data select does not wait for the fetch arbitration.
   always_comb begin
-    issue_wdata = '0;
-    if (init_active) begin
-      issue_wdata = '0;
-    end else if (correction_valid) begin
-      issue_wdata = correction_word;
-    end else if (seq_op_valid && seq_op_we) begin
-      issue_wdata = seq_op_wdata;
-    end else begin
-      issue_wdata.gates = cmd.gates;
-      issue_wdata.interval = cmd.interval;
+    for (int i = 0; i < 3; i++) begin
+      issue_wdata[i] = '0;
+      if (init_active) begin
+        issue_wdata[i] = '0;
+      end else if (pipe_voted[i].correction_valid) begin
+        issue_wdata[i] = pipe_voted[i].correction_word;
+      end else if (seq_op_valid[i] && seq_op_we[i]) begin
+        issue_wdata[i] = seq_op_wdata[i];
+      end else begin
+        issue_wdata[i].gates = cmd.gates;
+        issue_wdata[i].interval = cmd.interval;
+      end
     end
   end
 
@@ -298,9 +307,9 @@ module mts_gcl_store
   logic inject_now;
   logic [2:0] inject_copy;
   logic [6:0] inject_bit;
-  ram_request_t issue_request;
+  ram_request_t [2:0] issue_request;
 
-  assign inject_now = inj_valid && issue_req && issue_we && !init_active;
+  assign inject_now = inj_valid && issue_req && issue_we[0] && !init_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) inject_copy <= '0;
@@ -312,11 +321,13 @@ module mts_gcl_store
   end
 
   always_comb begin
-    issue_request.req = issue_req;
-    issue_request.we = issue_we;
-    issue_request.correction = grant_correction;
-    issue_request.addr = issue_addr;
-    issue_request.wdata = issue_wdata;
+    for (int i = 0; i < 3; i++) begin
+      issue_request[i].req = issue_req;
+      issue_request[i].we = issue_we[i];
+      issue_request[i].correction = grant_correction;
+      issue_request[i].addr = issue_addr[i];
+      issue_request[i].wdata = issue_wdata[i];
+    end
   end
 
   always_comb begin
@@ -352,7 +363,6 @@ module mts_gcl_store
   logic pipe_mismatch;
   gcl_word_t voted;
   logic disagree;
-  gcl_word_t word_q;
   logic disagree_q;
 
   assign ram_write = copy_write[0];
@@ -361,8 +371,8 @@ module mts_gcl_store
 
   always_comb begin
     tag_issue = '0;
-    tag_issue.valid = issue_req && !issue_we;
-    tag_issue.addr = issue_addr;
+    tag_issue.valid = issue_req && !issue_we[0];
+    tag_issue.addr = issue_addr[0];
     if (grant_fetch) begin
       tag_issue.source = SrcFetch;
       tag_issue.port   = fetch_pick;
@@ -391,7 +401,7 @@ module mts_gcl_store
   always_comb begin
     for (int i = 0; i < 3; i++) begin
       copy_write[i] = pipe_voted[i].request.req && pipe_voted[i].request.we;
-      pipe_next[i].request = issue_request;
+      pipe_next[i].request = issue_request[i];
       pipe_next[i].tag_ram = tag_issue;
       pipe_next[i].tag_array = pipe_voted[i].tag_ram;
       pipe_next[i].tag_data = track(
@@ -432,10 +442,8 @@ module mts_gcl_store
   assign tag_data = pipe_voted[0].tag_data;
   assign tag_out = pipe_voted[0].tag_out;
   assign disagree_q = pipe_voted[0].disagree;
-  assign word_q = pipe_voted[0].word;
   assign correction_valid = pipe_voted[0].correction_valid;
   assign correction_addr = pipe_voted[0].correction_addr;
-  assign correction_word = pipe_voted[0].correction_word;
 
   mts_tmr_vote #(
       .WIDTH(GclWordW)
@@ -449,7 +457,7 @@ module mts_gcl_store
   assign disagree = copy_rdata[0] != voted || copy_rdata[1] != voted || copy_rdata[2] != voted;
 
   // Fetches take the voted word a cycle ahead of the other readers, because every gate engine
-  // copy registers it on its own. The copies then see it in the same cycle as word_q.
+  // copy registers it on its own. The copies then see it in the same cycle as the held word.
   assign fetch_entry = gate_entry_t'(voted[GclWordW-1:IntervalW]);
 
   always_comb begin
@@ -459,41 +467,73 @@ module mts_gcl_store
     end
   end
 
-  // Precompute and copy-back
-  logic seq_read_valid;
+  // Writer, in three copies. Each copy reads its own vote of the read pipeline and drives its own
+  // RAM copy's request. The ports to the gate engines and the arbiter take copy 0, like the rest
+  // of the shared logic.
+  gcl_writer_t [2:0] writer_state;
+  logic [2:0] writer_copy_mismatch;
+  logic writer_mismatch;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] seq_busy_copy;
+  // Copies 1 and 2 answer the gate engines as well, and only copy 0's answer is used.
+  logic pc_ready_copy[3][NUM_PORTS];
+  logic pc_done_copy[3][NUM_PORTS];
+  logic pc_err_interval_copy[3];
+  gate_entry_t pc_entry0_copy[3];
+  logic cb_ready_copy[3][NUM_PORTS];
+  logic cb_done_copy[3][NUM_PORTS];
+  logic copy_busy_copy[3][NUM_PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign seq_read_valid = tag_out.valid && tag_out.source == SrcSequencer;
+  for (genvar i = 0; i < 3; i++) begin : gen_writer
+    logic read_valid;
 
-  mts_gcl_precompute #(
-      .NUM_PORTS(NUM_PORTS)
-  ) u_precompute (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_active    (init_active),
-      .oper_bank      (oper_bank),
-      .pc_valid       (pc_valid),
-      .pc_ready       (pc_ready),
-      .pc_length      (pc_length),
-      .pc_cycle       (pc_cycle),
-      .pc_done        (pc_done),
-      .pc_err_interval(pc_err_interval),
-      .pc_entry0      (pc_entry0),
-      .cb_valid       (cb_valid),
-      .cb_ready       (cb_ready),
-      .cb_done        (cb_done),
-      .copy_busy      (copy_busy),
-      .busy           (seq_busy),
-      .port           (seq_port),
-      .seq_op_valid   (seq_op_valid),
-      .seq_op_we      (seq_op_we),
-      .seq_op_bank    (seq_op_bank),
-      .seq_op_index   (seq_op_index),
-      .seq_op_wdata   (seq_op_wdata),
-      .seq_op_grant   (grant_sequencer),
-      .seq_read_valid (seq_read_valid),
-      .seq_read_word  (word_q)
-  );
+    assign read_valid = pipe_voted[i].tag_out.valid && pipe_voted[i].tag_out.source == SrcSequencer;
 
+    mts_gcl_precompute #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_writer (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .init_active    (init_active),
+        .oper_bank      (oper_bank),
+        .pc_valid       (pc_valid),
+        .pc_ready       (pc_ready_copy[i]),
+        .pc_length      (pc_length),
+        .pc_cycle       (pc_cycle),
+        .pc_done        (pc_done_copy[i]),
+        .pc_err_interval(pc_err_interval_copy[i]),
+        .pc_entry0      (pc_entry0_copy[i]),
+        .cb_valid       (cb_valid),
+        .cb_ready       (cb_ready_copy[i]),
+        .cb_done        (cb_done_copy[i]),
+        .copy_busy      (copy_busy_copy[i]),
+        .busy           (seq_busy_copy[i]),
+        .port           (seq_port_copy[i]),
+        .seq_op_valid   (seq_op_valid[i]),
+        .seq_op_we      (seq_op_we[i]),
+        .seq_op_bank    (seq_op_bank[i]),
+        .seq_op_index   (seq_op_index[i]),
+        .seq_op_wdata   (seq_op_wdata[i]),
+        .seq_op_grant   (grant_sequencer),
+        .seq_read_valid (read_valid),
+        .seq_read_word  (pipe_voted[i].word),
+        .copies         (writer_state),
+        .state          (writer_state[i]),
+        .mismatch       (writer_copy_mismatch[i])
+    );
+  end
+
+  assign pc_ready = pc_ready_copy[0];
+  assign pc_done = pc_done_copy[0];
+  assign pc_err_interval = pc_err_interval_copy[0];
+  assign pc_entry0 = pc_entry0_copy[0];
+  assign cb_ready = cb_ready_copy[0];
+  assign cb_done = cb_done_copy[0];
+  assign copy_busy = copy_busy_copy[0];
+  assign seq_busy = seq_busy_copy[0];
+  assign seq_port = seq_port_copy[0];
+  assign writer_mismatch = |writer_copy_mismatch;
 
   // Correction write-back. A write to the word after its read cancels the correction, so an
   // older voted word never overwrites a newer one. A loaded correction is granted in the next
@@ -518,21 +558,29 @@ module mts_gcl_store
   assign correction_load = disagree_out && (!correction_valid || grant_correction) &&
       !clobbered_out;
 
-  // TMR event. A mismatch of the read pipeline copies counts on the same event as a read that
-  // found the RAM copies disagreeing. Events that meet in one cycle are owed, up to three, and go
-  // out in the following cycles, so TMR_GCL loses none unless more pile up than that.
+  // TMR event. A mismatch of the read pipeline copies or of the writer copies counts on the same
+  // event as a read that found the RAM copies disagreeing. Events that meet in one cycle are owed
+  // and go out one per cycle after it.
+  //
+  // The owed count is sized for one upset per cycle in the store. Take a run of cycles in which
+  // an event goes out in every cycle, with nothing owed before it. Each upset in the run gives at
+  // most one event (a register upset one cycle of mismatch, a RAM upset one counting read), so
+  // the events exceed the cycles of the run by at most the RAM words that held an uncounted
+  // upset when it began. The count therefore never passes Depth.
+  localparam int OwedW = $clog2(Depth + 1);
+
   logic read_upset;
-  logic [2:0] events_pending;
-  logic [1:0] events_owed;
+  logic [OwedW:0] events_pending;
+  logic [OwedW-1:0] events_owed;
 
   assign read_upset = disagree_out && !corrected_out;
-  assign events_pending = 3'(events_owed) + 3'(read_upset) + 3'(pipe_mismatch);
+  assign events_pending = (OwedW + 1)'(events_owed) + (OwedW + 1)'(read_upset) +
+      (OwedW + 1)'(pipe_mismatch) + (OwedW + 1)'(writer_mismatch);
   assign evt_tmr_correct = events_pending != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) events_owed <= '0;
-    else if (events_pending > 3'd3) events_owed <= 2'd3;
-    else if (events_pending != '0) events_owed <= 2'(events_pending - 3'd1);
+    else if (events_pending != '0) events_owed <= OwedW'(events_pending - 1'b1);
   end
 
   // Scrubber walks every address of both banks
@@ -568,8 +616,8 @@ module mts_gcl_store
         register_busy <= 1'b0;
         rsp_valid <= 1'b1;
         rsp.refused <= 1'b0;
-        rsp.gates <= word_q.gates;
-        rsp.interval <= word_q.interval;
+        rsp.gates <= pipe_voted[0].word.gates;
+        rsp.interval <= pipe_voted[0].word.interval;
       end
     end
   end
@@ -611,6 +659,47 @@ module mts_gcl_store
   ));
   assert property (@(posedge clk) disable iff (!rst_n) correction_load |=> grant_correction);
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> 32'(cmd.port) < NUM_PORTS);
+
+  // Owed TMR events stay within the bound of the count
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(events_owed) <= Depth);
+
+  // Writer job lengths with a free store, from its take cycle to the next take cycle: a copy-back
+  // reads and writes every entry in five cycles, and a precompute of the longest list loads it in
+  // GclDepth + 4 cycles, scans it in three cycles an entry, runs the first backward pass in
+  // GclDepth cycles and the second in 2 x GclDepth - 1, with one cycle each to start the passes
+  // and to report.
+  localparam int CopyJobCycles = 1 + 5 * GclDepth;
+  localparam int PrecomputeJobCycles = 1 + (GclDepth + 4) + 3 * GclDepth + 1 + GclDepth +
+      (2 * GclDepth - 1) + 1;
+
+  // COPY_BUSY of a port, from the request to the cycle after its cb_done, counting only the
+  // cycles in which the writer was not held by a fetch or a write-back. While it waits, at most
+  // NUM_PORTS - 1 other copy-backs are taken in round robin, and before each of those and its own
+  // at most one precompute, with the copy-back of the precompute's own port, since ConfigChange
+  // writes come one at a time and each waits for its precompute. The job already running counts
+  // as one precompute.
+  localparam int CopyBusyFree = (NUM_PORTS + 1) * PrecomputeJobCycles +
+      2 * NUM_PORTS * CopyJobCycles + 1;
+
+  int unsigned copy_progress[NUM_PORTS];
+  logic writer_held;
+
+  assign writer_held = seq_op_valid[0] && !grant_sequencer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_progress <= '{default: 0};
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (copy_busy[p] || cb_done[p]) copy_progress[p] <= copy_progress[p] + 32'(!writer_held);
+        else copy_progress[p] <= 0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_copy_bound
+    assert property (@(posedge clk) disable iff (!rst_n) copy_progress[p] <= CopyBusyFree);
+  end
 `endif
 
 endmodule
