@@ -135,6 +135,8 @@ package mts_gcl_pkg;
     logic scan_borrow;
     logic scan_low_borrow;
     logic scan_low_carry;
+    logic scan_live;
+    logic scan_last;
     logic [GclIdxW-1:0] last_running;
     logic [NumTc-1:0] all_open;
     logic interval_error;

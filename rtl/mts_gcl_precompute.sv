@@ -98,11 +98,14 @@ module mts_gcl_precompute
   logic [NUM_PORTS-1:0] urgent_onehot;
   logic [NUM_PORTS-1:0] pc_onehot;
   logic [NUM_PORTS-1:0] cb_onehot;
-  logic [NUM_PORTS-1:0] take_copy;
-  logic [NUM_PORTS-1:0] take_precompute;
-  logic take_round_robin;
-  logic [PortIdxW-1:0] job_port;
+  logic [NUM_PORTS-1:0] copy_onehot;
   logic seq_take;
+  logic urgent_any;
+  logic pc_any;
+  logic cb_any;
+  logic take_copy;
+  logic take_precompute;
+  logic take_round_robin;
 
   assign seq_take = voted.step == SeqIdle && !init_active;
 
@@ -116,31 +119,40 @@ module mts_gcl_precompute
     urgent_onehot = lowest(urgent_requests);
     pc_onehot = lowest(pc_requests);
     cb_onehot = |(cb_requests & cb_above) ? lowest(cb_requests & cb_above) : lowest(cb_requests);
-
-    take_copy = '0;
-    take_precompute = '0;
-    take_round_robin = 1'b0;
-    if (seq_take) begin
-      if (|urgent_requests) begin
-        take_copy = urgent_onehot;
-      end else if (|pc_requests) begin
-        take_precompute = pc_onehot;
-      end else begin
-        take_copy = cb_onehot;
-        take_round_robin = |cb_requests;
-      end
-    end
-
-    job_port = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (take_copy[p] || take_precompute[p]) job_port = PortIdxW'(p);
-    end
+    urgent_any = |urgent_requests;
+    pc_any = |pc_requests;
+    cb_any = |cb_requests;
+    copy_onehot = urgent_any ? urgent_onehot : cb_onehot;
+    take_copy = seq_take && (urgent_any || !pc_any && cb_any);
+    take_precompute = seq_take && !urgent_any && pc_any;
+    take_round_robin = seq_take && !urgent_any && !pc_any && cb_any;
   end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cb_ready[p] = take_copy[p];
-      pc_ready[p] = take_precompute[p];
+      cb_ready[p] = take_copy && copy_onehot[p];
+      pc_ready[p] = take_precompute && pc_onehot[p];
+    end
+  end
+
+  // Port and parameters of each kind of job, selected by its one-hot pick alone, so the loads
+  // do not wait for the choice between the kinds
+  logic [PortIdxW-1:0] copy_port;
+  logic [PortIdxW-1:0] pc_port;
+  logic [GclIdxW:0] pick_count;
+  logic [31:0] pick_cycle;
+
+  always_comb begin
+    copy_port = '0;
+    pc_port = '0;
+    pick_count = '0;
+    pick_cycle = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (copy_onehot[p]) copy_port = PortIdxW'(p);
+      if (pc_onehot[p]) pc_port = PortIdxW'(p);
+      pick_count |= {(GclIdxW + 1) {pc_onehot[p]}} &
+          (pc_length[p] > 7'(GclDepth) ? 7'(GclDepth) : pc_length[p]);
+      pick_cycle |= {32{pc_onehot[p]}} & pc_cycle[p];
     end
   end
 
@@ -236,8 +248,8 @@ module mts_gcl_precompute
   logic [31:0] remaining_next;
   logic [GclIdxW-1:0] load_index;
 
-  assign scan_running = voted.remaining != '0;
-  assign scan_cut = voted.scan_borrow || voted.count == 7'(voted.index) + 7'd1;
+  assign scan_running = voted.scan_live;
+  assign scan_cut = voted.scan_borrow || voted.scan_last;
   assign scan_duration = !scan_running ? '0 : scan_cut ? voted.remaining : voted.scan_interval;
   assign scan_end = !scan_running || scan_cut ? voted.cycle : voted.scan_sum;
   assign remaining_next = !scan_running || scan_cut ? '0 : voted.scan_difference;
@@ -270,7 +282,11 @@ module mts_gcl_precompute
       {next.scan_low_carry, next.scan_sum[15:0]} = {1'b0, voted.elapsed[15:0]} +
           {1'b0, voted.scan_interval[15:0]};
     end
+    // Whether the entry still runs and whether it is the last one are taken in the second add
+    // step, since both are known by then and the end offset write waits for them.
     if (voted.step == SeqScanHigh) begin
+      next.scan_live = voted.remaining != '0;
+      next.scan_last = voted.count == 7'(voted.index) + 7'd1;
       {next.scan_borrow, next.scan_difference[31:16]} = {1'b0, voted.remaining[31:16]} -
           {1'b0, voted.scan_interval[31:16]} - 17'(voted.scan_low_borrow);
       next.scan_sum[31:16] = voted.elapsed[31:16] + voted.scan_interval[31:16] +
@@ -291,17 +307,17 @@ module mts_gcl_precompute
     unique case (voted.step)
       SeqIdle: begin
         next.index = '0;
-        if (take_round_robin) next.copy_last = PortW'(job_port);
-        if (|take_copy) begin
-          next.port = PortW'(job_port);
-          next.bank = oper_bank[job_port];
+        if (take_round_robin) next.copy_last = PortW'(copy_port);
+        if (take_copy) begin
+          next.port = PortW'(copy_port);
+          next.bank = oper_bank[copy_port];
           next.step = SeqCopyRead;
-        end else if (|take_precompute) begin
-          next.port = PortW'(job_port);
-          next.bank = !oper_bank[job_port];
-          next.count = pc_length[job_port] > 7'(GclDepth) ? 7'(GclDepth) : pc_length[job_port];
-          next.cycle = pc_cycle[job_port];
-          next.remaining = pc_cycle[job_port];
+        end else if (take_precompute) begin
+          next.port = PortW'(pc_port);
+          next.bank = !oper_bank[pc_port];
+          next.count = pick_count;
+          next.cycle = pick_cycle;
+          next.remaining = pick_cycle;
           next.elapsed = '0;
           next.load_issued = '0;
           next.load_received = '0;
@@ -353,7 +369,7 @@ module mts_gcl_precompute
         next.elapsed = scan_end;
         next.index = voted.index + 1'b1;
         next.step = SeqScanStep;
-        if (7'(voted.index) + 7'd1 == voted.count) begin
+        if (voted.scan_last) begin
           next.index = scan_running ? voted.index : voted.last_running;
           next.run_next = '0;
           next.wrap_pass = 1'b1;

@@ -403,6 +403,7 @@ module mts_gcl_store
       copy_write[i] = pipe_voted[i].request.req && pipe_voted[i].request.we;
       pipe_next[i].request = issue_request[i];
       pipe_next[i].tag_ram = tag_issue;
+      pipe_next[i].tag_ram.addr = issue_addr[i];
       pipe_next[i].tag_array = pipe_voted[i].tag_ram;
       pipe_next[i].tag_data = track(
         pipe_voted[i].tag_array,

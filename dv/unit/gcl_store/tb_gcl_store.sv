@@ -5,7 +5,7 @@ module tb_gcl_store;
 
   localparam int NumPorts = BusNumPorts;
   localparam int Depth = NumPorts * GclBanks * GclDepth;
-  localparam int Watchdog = 400000;
+  localparam int Watchdog = 2000000;
   localparam int ScrubPassMax = 4096;
 
   logic clk = 0;
@@ -413,6 +413,186 @@ module tb_gcl_store;
     end
   endtask
 
+  // Writer upsets. We flip a window of bits of one copy's state on a falling edge, in a chosen
+  // phase of a job, so the other two copies outvote it at the next rising edge.
+  typedef enum int {
+    PhaseTakePrecompute,
+    PhaseLoad,
+    PhaseScan,
+    PhaseRunBack,
+    PhaseRunWrite,
+    PhaseReport,
+    PhaseTakeCopy,
+    PhaseCopy
+  } writer_phase_e;
+
+  localparam int WriterPhases = int'(PhaseCopy) + 1;
+
+  task automatic writer_flip_now(input int copy, input int low, input int width);
+    for (int b = low; b < low + width && b < GclWriterW; b++) begin
+      case (copy)
+        0: dut.gen_writer[0].u_writer.state[b] = ~dut.gen_writer[0].u_writer.state[b];
+        1: dut.gen_writer[1].u_writer.state[b] = ~dut.gen_writer[1].u_writer.state[b];
+        default: dut.gen_writer[2].u_writer.state[b] = ~dut.gen_writer[2].u_writer.state[b];
+      endcase
+    end
+  endtask
+
+  function automatic logic in_phase(input writer_phase_e phase, input int port, input int index);
+    seq_state_e step;
+    int at;
+    step = dut.gen_writer[0].u_writer.voted.step;
+    at   = int'(dut.gen_writer[0].u_writer.voted.index);
+    case (phase)
+      PhaseTakePrecompute: return pc_ready[port];
+      PhaseLoad:
+      return step == SeqLoad && int'(dut.gen_writer[0].u_writer.voted.load_received) == index;
+      PhaseScan: return step inside {SeqScanStep, SeqScanHigh, SeqScanOffset} && at == index;
+      PhaseRunBack: return step == SeqRunBack && at == index;
+      PhaseRunWrite: return step inside {SeqRunWrite, SeqRunNext} && at == index;
+      PhaseReport: return step == SeqReport;
+      PhaseTakeCopy: return cb_ready[port];
+      default: return step inside {SeqCopyRead, SeqCopyWait, SeqCopyWrite} && at == index;
+    endcase
+  endfunction
+
+  // Every entry of a port's bank against the list the precompute must write
+  task automatic list_check(input int port, input logic bank, input int length,
+                            input logic [31:0] cycle, input expected_t expected, input string what);
+    gate_entry_t entry;
+    for (int i = 0; i < length; i++) begin
+      fetch(port, bank, i, entry);
+      if (entry.gates !== admin_gates[port][i] || entry.end_offset !== (i <= expected.last_running ?
+          expected.end_offset[i] : cycle)) begin
+        fail($sformatf("%s: entry %0d gates %h end %0d", what, i, entry.gates, entry.end_offset));
+      end
+      for (int c = 0; c < NumTc; c++) begin
+        if (entry.run[c] !== (i <= expected.last_running ? expected.run[i][c] : 16'd0))
+          fail($sformatf("%s: entry %0d class %0d run %0d", what, i, c, entry.run[c]));
+      end
+    end
+  endtask
+
+  // One job with one writer upset. A precompute writes the admin bank (1), and a copy-back copies
+  // it into bank 0 after a swap. Every entry is then checked, which also reads every word of all
+  // three copies, so a copy written wrongly would count again.
+  task automatic writer_upset_run(input writer_phase_e phase, input int copy, input int low,
+                                  input int width, input int port, input logic [31:0] cycle,
+                                  input expected_t expected);
+    int count_before = corrections;
+    int index = $urandom_range(0, GclDepth - 1);
+    logic err_interval;
+    gate_entry_t entry0;
+    string upset;
+    upset = $sformatf("%s copy %0d bits %0d+%0d", phase.name(), copy, low, width);
+    if (phase == PhaseRunBack) index = $urandom_range(0, expected.last_running);
+    fork
+      if (phase < PhaseTakeCopy) begin
+        precompute(port, GclDepth, cycle, err_interval, entry0);
+        if (err_interval) fail($sformatf("%s: list refused", upset));
+      end else begin
+        oper_bank[port] = 1;
+        copy_back(port);
+        oper_bank[port] = 0;
+      end
+      begin
+        do @(negedge clk); while (!in_phase(phase, port, index));
+        writer_flip_now(copy, low, width);
+      end
+    join
+    repeat (4) @(posedge clk);
+    if (corrections - count_before != 1)
+      fail($sformatf("%s: %0d events during the job", upset, corrections - count_before));
+    list_check(port, phase < PhaseTakeCopy, GclDepth, cycle, expected, upset);
+    repeat (6) @(posedge clk);
+    if (corrections - count_before != 1)
+      fail($sformatf("%s: %0d events with the check reads", upset, corrections - count_before));
+  endtask
+
+  // Register reads wait while a copy-back runs and the engines take every cycle they can: a port
+  // asks for a fetch whenever the read would be granted, at most once in 20 cycles, as an engine
+  // that follows its schedule does at an increment of 3.2 ns.
+  localparam int FetchSpacing = 20;
+  logic filler_on = 0;
+  int filler_last[NumPorts];
+  int filler_port = -1;
+  int filler_index[NumPorts];
+
+  always @(negedge clk) begin
+    if (filler_port >= 0) begin
+      fetch_req[filler_port] = 0;
+      filler_port = -1;
+    end
+    #1;
+    if (filler_on && cmd_valid && cmd_ready) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (filler_port < 0 && cycle_count - filler_last[p] >= FetchSpacing) begin
+          filler_port = p;
+          filler_last[p] = cycle_count;
+          fetch_bank[p] = 0;
+          fetch_index[p] = GclIdxW'(filler_index[p]);
+          filler_index[p] = (filler_index[p] + 1) % GclDepth;
+          fetch_req[p] = 1;
+        end
+      end
+    end
+  end
+
+  task automatic grant_wait(input int port, output int wait_cycles);
+    register_lock.get();
+    cmd_valid = 1;
+    cmd.write = 0;
+    cmd.port = PortW'(port);
+    cmd.index = 0;
+    wait_cycles = 0;
+    @(negedge clk);
+    #2;
+    while (!cmd_ready) begin
+      wait_cycles++;
+      @(negedge clk);
+      #2;
+    end
+    @(posedge clk);
+    #1 cmd_valid = 0;
+    while (!rsp_valid) @(negedge clk);
+    @(posedge clk);
+    #1 register_lock.put();
+  endtask
+
+  // Copy-back requests of the COPY_BUSY run, one per port at a time
+  logic swap_waiting[NumPorts];
+
+  task automatic swap(input int port);
+    if (!swap_waiting[port] && !copy_busy[port]) begin
+      swap_waiting[port] = 1;
+      copy_back(port);
+      swap_waiting[port] = 0;
+    end
+  endtask
+
+  // COPY_BUSY of every port, as the engine shows it: from its copy-back request to the cycle of
+  // its cb_done
+  int copy_span[NumPorts];
+  int copy_span_longest = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rst_n && (copy_busy[p] || cb_done[p])) begin
+        copy_span[p] <= copy_span[p] + 1;
+        if (copy_span[p] + 1 > copy_span_longest) copy_span_longest <= copy_span[p] + 1;
+      end else begin
+        copy_span[p] <= 0;
+      end
+    end
+  end
+
+  // Owed TMR events
+  int owed_most = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.events_owed) > owed_most) owed_most <= int'(dut.events_owed);
+  end
+
   function automatic int address_of(input int port, input logic bank, input int index);
     return port * GclBanks * GclDepth + int'(bank) * GclDepth + index;
   endfunction
@@ -426,6 +606,7 @@ module tb_gcl_store;
     inj_bit = 0;
     for (int p = 0; p < NumPorts; p++) begin
       oper_bank[p] = 0;
+      swap_waiting[p] = 0;
       pending[p] = 0;
       fetch_req[p] = 0;
       fetch_bank[p] = 0;
@@ -749,6 +930,185 @@ module tb_gcl_store;
     join
     wait fork;
     if (corrections != count_before) fail("clean words reported as corrected");
+
+    // Writer job lengths with a free store, which the COPY_BUSY bound counts on
+    begin
+      int taken;
+      automatic int upset_port = 3;
+      logic [31:0] intervals[$];
+      logic [7:0] gates[$];
+      logic [31:0] upset_cycle;
+      expected_t expected;
+      automatic longint total = 0;
+      for (int i = 0; i < GclDepth; i++) begin
+        intervals.push_back($urandom_range(64, 3000));
+        gates.push_back(i % 5 == 4 ? 8'h00 : 8'($urandom) | 8'h81);
+        total += intervals[i];
+      end
+      upset_cycle = 32'(total - 500);
+      for (int i = 0; i < GclDepth; i++) admin_write(upset_port, i, gates[i], intervals[i]);
+      expected = expected_list(upset_port, GclDepth, upset_cycle);
+
+      fork
+        precompute(upset_port, GclDepth, upset_cycle, err_interval, entry);
+        begin
+          do @(negedge clk); while (!pc_ready[upset_port]);
+          taken = cycle_count;
+          do @(negedge clk); while (!pc_done[upset_port]);
+          if (cycle_count - taken != 1 + 7 * GclDepth + 5)
+            fail($sformatf("precompute took %0d cycles", cycle_count - taken));
+        end
+      join
+      list_check(upset_port, 1, GclDepth, upset_cycle, expected, "clean precompute");
+      oper_bank[upset_port] = 1;
+      fork
+        copy_back(upset_port);
+        begin
+          do @(negedge clk); while (!cb_ready[upset_port]);
+          taken = cycle_count;
+          do @(negedge clk); while (!cb_done[upset_port]);
+          if (cycle_count - taken != 1 + 5 * GclDepth)
+            fail($sformatf("copy-back took %0d cycles", cycle_count - taken));
+        end
+      join
+      oper_bank[upset_port] = 0;
+      list_check(upset_port, 0, GclDepth, upset_cycle, expected, "clean copy-back");
+
+      // Writer upsets: windows of one copy's state in every phase of a precompute and a copy-back,
+      // and the whole state of one copy at once
+      count_before = corrections;
+      for (int phase = 0; phase < WriterPhases; phase++) begin
+        automatic int runs = 0;
+        for (int low = 0; low < GclWriterW; low += 128) begin
+          writer_upset_run(writer_phase_e'(phase), runs % 3, low, 128, upset_port, upset_cycle,
+                           expected);
+          runs++;
+        end
+        writer_upset_run(writer_phase_e'(phase), phase % 3, 0, GclWriterW, upset_port, upset_cycle,
+                         expected);
+      end
+      $display("writer upsets: %0d counted", corrections - count_before);
+    end
+
+    // A pile-up of owed events: counting scrub reads of 24 upset words while one writer copy or
+    // one read pipeline copy is upset in each of 40 cycles in a row
+    cfg_scrub_enable = 0;
+    repeat (8) @(posedge clk);
+    count_before = corrections;
+    owed_most = 0;
+    for (int n = 0; n < 24; n++) flip(0, address_of(6, 0, n), n % GclWordW);
+    cfg_scrub_enable = 1;
+    do @(negedge clk); while (!dut.read_upset);
+    for (int n = 0; n < 40; n++) begin
+      if (n % 2 == 0) writer_flip_now(n % 3, (n * 97) % GclWriterW, 1);
+      else pipe_flip_now(n % 3, WordBase + n);
+      @(negedge clk);
+    end
+    repeat (ScrubPassMax) @(posedge clk);
+    if (corrections - count_before != 24 + 40)
+      fail($sformatf("pile-up counted %0d events, expected %0d", corrections - count_before, 24 + 40
+           ));
+    if (owed_most <= 3) fail($sformatf("pile-up owed at most %0d events", owed_most));
+    $display("pile-up: %0d events, %0d owed at most", corrections - count_before, owed_most);
+    cfg_scrub_enable = 0;
+
+    // Register reads against a copy-back and engine fetches that take every free cycle, with one
+    // write-back, from several phases of the copy-back
+    begin
+      automatic int longest = 0;
+      for (int p = 0; p < NumPorts; p++) filler_last[p] = -FetchSpacing;
+      for (int offset = 0; offset < 10; offset++) begin
+        int wait_cycles;
+        oper_bank[0] = 1;
+        flip(1, address_of(1, 0, filler_index[1]), offset);
+        fork
+          copy_back(0);
+          begin
+            repeat (20 + offset) @(posedge clk);
+            for (int round = 0; round < 4; round++) begin
+              filler_on = 1;
+              grant_wait(7, wait_cycles);
+              filler_on = 0;
+              if (wait_cycles > longest) longest = wait_cycles;
+              if (wait_cycles > 43) fail($sformatf("register read waited %0d cycles", wait_cycles));
+              repeat (FetchSpacing + 3 + round) @(posedge clk);
+            end
+          end
+        join
+        oper_bank[0] = 0;
+        repeat (FetchSpacing) @(posedge clk);
+      end
+      $display("longest register wait for the store's grant: %0d cycles", longest);
+    end
+
+    // COPY_BUSY against precomputes and the copy-backs of every port, one ConfigChange at a
+    // time, each port swapping again a change margin (4,367 cycles) after its ConfigChange, while
+    // every engine fetches once in 20 cycles
+    begin
+      automatic logic stop_fetches = 0;
+      automatic int   changes = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int i = 0; i < GclDepth; i++)
+        admin_write(p, i, 8'($urandom), 32'($urandom_range(64, 5000)));
+      end
+      copy_span_longest = 0;
+      fork
+        for (int p = 0; p < NumPorts; p++) begin
+          automatic int port = p;
+          fork
+            while (!stop_fetches) begin
+              automatic int started = cycle_count;
+              gate_entry_t  scheduled;
+              fetch(port, 1, $urandom_range(0, GclDepth - 1), scheduled);
+              while (cycle_count - started < FetchSpacing) @(posedge clk);
+              #1;
+            end
+          join_none
+        end
+        begin
+          logic err;
+          gate_entry_t first;
+          for (int p = 0; p < NumPorts; p++) oper_bank[p] = 1;
+          fork
+            precompute(1, GclDepth, 32'd1000000, err, first);
+            begin
+              do @(negedge clk); while (!pc_ready[1]);
+              @(posedge clk);
+              #1;
+              for (int p = 0; p < NumPorts; p++) begin
+                automatic int port = p;
+                fork
+                  swap(port);
+                join_none
+              end
+            end
+          join
+          for (int n = 0; n < 3 * NumPorts; n++) begin
+            automatic int port = (n * 3 + 2) % NumPorts;
+            for (int p = 0; p < NumPorts; p++) begin
+              if (cb_valid[(n+p)%NumPorts]) port = (n + p) % NumPorts;
+            end
+            repeat (6) @(posedge clk);
+            #1;
+            fork
+              begin
+                automatic int swapped = port;
+                repeat (4367) @(posedge clk);
+                #1;
+                swap(swapped);
+              end
+            join_none
+            precompute(port, GclDepth, 32'd1000000, err, first);
+            changes++;
+          end
+          wait fork;
+        end
+      join_any
+      stop_fetches = 1;
+      wait fork;
+      for (int p = 0; p < NumPorts; p++) oper_bank[p] = 0;
+      $display("longest COPY_BUSY: %0d cycles over %0d changes", copy_span_longest, changes);
+    end
 
     // Reset in mid-traffic, then an access in the first cycle after it
     fork
