@@ -48,8 +48,8 @@ Unit                               Domain          Job
 ``mts_egress``                     core, per port  transmission selection, frame reader, release
 ``mts_gate_ctrl``                  core, per port  TMR gate engine, config change, close times
 ``mts_gcl_store``                  core            three list copies, their arbiter, voted reads, scrubbing
-``mts_gcl_precompute``             core            open-run pass and admin copy-back, through the store's
-                                                   arbiter
+``mts_gcl_precompute``             core            one of the store's three writer copies: open-run pass and
+                                                   admin copy-back, through the store's arbiter
 ``mts_ptp_clock``                  core            TMR PTP clock and residence clock, timestamp capture and
                                                    FIFOs
 ``mts_csr``                        core            APB registers, indirect table access, counters, interrupts,
@@ -321,8 +321,8 @@ Gates
 
 Each port's gate control list is kept in three RAM copies in ``mts_gcl_store``, read in lockstep and
 voted. A read that finds a disagreement writes the voted word back to all three. One arbiter serves
-the gate engines' fetches, APB and the scrubber. The open-run pass and the admin copy-back live in
-``mts_gcl_precompute`` under the store, and reach the copies through the same arbiter.
+the gate engines' fetches, APB and the scrubber. The open-run pass and the admin copy-back are the
+jobs of the store's writer, which reaches the copies through the same arbiter.
 
 A read takes four cycles from its grant, and a tag travels with it down the pipeline to say whose
 read it is (which port's fetch, the sequencer, a register read or the scrubber). If that tag were
@@ -332,6 +332,28 @@ register. Each RAM copy is driven by its own vote of the request, and each stage
 the stage before, so a flipped bit is gone at the next stage.
 For example, a flip of the valid bit of copy 1 while port 3's fetch sits in the array stage still
 gives port 3 its entry in the cycle it expects, and TMR_GCL counts one.
+
+The writer needs the same treatment. With one sequencer, a flipped bit in its index or in the
+list it holds during a precompute went into the write request of all three RAM copies, so the
+vote could not repair it. We now keep three ``mts_gcl_precompute`` instances. Each holds the whole
+job state (about 6,400 bits, most of them the 64-entry list under precompute), votes the three
+states itself, and computes its next state and its RAM copy's write address and data from that
+vote. A flipped bit in copy 2's list during the backward pass is therefore outvoted in copies 0
+and 1 as well as in copy 2 itself, every RAM copy gets the right word, and TMR_GCL counts one. The
+arbiter and the engine handshakes take copy 0's outputs, as the rest of the shared logic does.
+This triples the store's writer flops, which is most of why the store grew from about 41,000 to
+about 138,000 cells.
+
+The writer picks its next job in a fixed order. A copy-back whose port also asks for its
+precompute goes first, since both use that port's admin bank. A precompute comes next, so a
+ConfigChange never waits behind the copy-backs of other ports. Other copy-backs follow in round
+robin. Taking them lowest port first, as we did before, let a stream of changes on low ports hold
+a high port's copy-back, and COPY_BUSY, without a bound.
+
+Several TMR events can meet in one cycle: a read that found the RAM copies disagreeing, a read
+pipeline mismatch and a writer mismatch. The store owes the extra ones and sends one per cycle.
+The owed count has room for 1,024 events on the bus variant, which is what one upset per cycle
+can pile up, and an assertion checks it.
 
 ``mts_gate_ctrl`` holds the gate engine in three copies. It exports the voted gate states and, for
 each class, the absolute time at which the gate closes. Because a gate can stay open across many
@@ -358,7 +380,7 @@ Triple modular redundancy
 -------------------------
 
 Each TMR copy (each gate engine copy, each time base copy and each copy of the list store's read
-pipeline) is a module instance of its own,
+pipeline and writer) is a module instance of its own,
 holding its register, its own voter over the three copies' outputs, and its own next-state logic
 fed from that voter. An upset in one copy is outvoted at once and overwritten in the next cycle.
 Synthesis keeps the hierarchy of these copy modules, so it never merges the three registers into

@@ -511,6 +511,27 @@ write completes only after it. Within ``RESYNC_CYCLES`` of a time step the engin
 place with a fetch every few cycles, so a grant can then come as late as ``RESYNC_CYCLES`` +
 ``GCL_GRANT_MAX`` cycles after the step.
 
+The open-run precompute of a ConfigChange and the copy-back after a swap are jobs of the store's
+writer, which runs one at a time. When it is free, it takes the copy-back of a port whose own
+precompute also waits, then a precompute, and then the other copy-backs in round robin, starting
+from the port after the last one taken that way. With a free store a copy-back takes
+``COPY_BACK_CYCLES`` and a precompute of 64 entries ``PRECOMPUTE_CYCLES``, from the cycle in
+which the job is taken to the cycle in which the next one can be, and a shorter list takes less.
+
+COPY_BUSY lasts at most ``COPY_BUSY_MAX`` cycles while every engine follows its schedule, plus
+two cycles for each word written back meanwhile. We get that figure as follows for N ports. While
+a port waits, at most N - 1 other copy-backs are taken in round robin, and ahead of each of these
+and of its own at most one precompute together with the copy-back of that precompute's port,
+because ConfigChange writes come one at a time and each completes only after its precompute. The
+job running when COPY_BUSY rises counts as one more precompute. So the jobs take at most
+(N + 1) x ``PRECOMPUTE_CYCLES`` + 2N x ``COPY_BACK_CYCLES`` + 1 cycles (9,223 for the bus variant
+and 4,839 for the payload variant), the last one being the cycle of the copy-back's end. The
+writer is held only by write-backs and fetches. Over a time of L cycles the engines fetch at
+most N x (1 + floor((L - 1) / 20)) times, as above, and once more for each swap during it, of
+which there are at most 2N + 1 (the first of every port and one for each precompute). L cannot
+pass that sum, which gives ``COPY_BUSY_MAX``. A time step adds its resync time as for
+``GCL_GRANT_MAX``.
+
 Port counters
 ~~~~~~~~~~~~~
 
@@ -1046,9 +1067,20 @@ scrubber) and its address, the voted word held for the sequencer and register re
 pending write-back (its flag, address and word). Each RAM copy is driven by its own vote of the
 request, and each stage takes the vote of the stage before. An upset there is outvoted, so every
 read still returns to its reader on time with the voted word, and no copy takes a wrong write.
-Each cycle in which the pipeline copies disagree counts one in TMR_GCL. When such a cycle meets a
-read that counts in the same cycle, one of the two is counted in the next cycle instead, so every
-event counts.
+
+The store's writer, which runs the open-run precompute and the copy-back, is held in three copies
+as well. Each copy holds the whole state of the job, the list under precompute included, takes its
+next state from its own vote of the three, and supplies the write, address and data of its own RAM
+copy. An upset in one writer copy, in any phase of a job, is therefore outvoted before it reaches
+a write, and all three list copies receive the right words.
+
+Each cycle in which the pipeline copies disagree counts one in TMR_GCL, and so does each cycle in
+which the writer copies disagree. Events that meet in one cycle (a counting read and a
+disagreement of either register) are counted one per cycle, the others being owed to the
+following cycles. Every event counts as long as the store takes at most one upset per cycle. An
+upset then makes at most one event, so during a run of cycles that each count one, the events
+can exceed the cycles only by the list words that held an uncounted upset when the run began. At
+most 1,024 events (bus variant) or 512 (payload variant) are ever owed.
 
 Scrubbing
 ~~~~~~~~~
@@ -1111,8 +1143,8 @@ runs, 16 bits per class from class 0. ARM clears when the flip is done.
 Protection boundary
 ~~~~~~~~~~~~~~~~~~~
 
-The packet buffer and every control RAM, the gate control lists with the list store's read pipeline,
-the gate engines and both clocks are hardened, and frame contents are covered from the receive MAC
+The packet buffer and every control RAM, the gate control lists with the list store's read pipeline
+and writer, the gate engines and both clocks are hardened, and frame contents are covered from the receive MAC
 to the transmit MAC by the FCS, which is checked again before a new one is sent. Everything else is
 not hardened: configuration and status registers, counters, the timestamp FIFOs, the clock-crossing
 FIFOs, the MACs, and the control flops of the ingress, lookup, admission, egress and FRER pipelines.
@@ -1124,10 +1156,14 @@ Some parts of the hardened blocks are shared by their copies. The set and offset
 command and the delayed increment feed all three clock copies, so an upset there shifts all three
 by one cycle's value, the same exposure as INC_NS and INC_FRAC themselves. The close-time adders
 of each port follow the gate engine's voter and are not triplicated, so an upset there can give
-wrong close times for at most two cycles. In the list store, the arbiter's round-robin pointer and
-the open-run precompute and copy-back sequencer are single. An upset in the pointer changes only
-the order of fetch grants, but an upset in the sequencer can write wrong words into all three
-copies of the entries it writes.
+wrong close times for at most two cycles. In the list store, the arbiter's round-robin pointer,
+the scrubber's address, the state of the init sequence, the flags of the register access in
+progress, the injection flags and the count of owed TMR_GCL events are single. An upset in the
+pointer or the scrub address changes only the order of fetch grants or of the scrub walk. One in
+the init sequence while it runs can leave words with their power-up contents. One in the register
+access flags can repeat the answer to an admin list access or hold every later one until a core
+reset. One in the injection flags can flip a bit in one copy of a write, which then counts and is
+written back like any upset of that copy, and one in the owed count changes TMR_GCL.
 
 Requests that meet
 ------------------
@@ -1255,6 +1291,12 @@ Name                    Value                       Meaning
                                                     cycle of an admin list access (or after its wait
                                                     for INIT_DONE or COPY_BUSY) to the store's grant,
                                                     under the conditions in Gate control list
+                                                    registers
+``COPY_BACK_CYCLES``    321 cycles                  one copy-back with a free store (Gate control
+                                                    list registers)
+``PRECOMPUTE_CYCLES``   454 cycles                  one precompute of 64 entries with a free store
+``COPY_BUSY_MAX``       15,408 bus, 6,064 payload   at most, cycles of GCL_STATUS.COPY_BUSY set for one
+                                                    swap, under the conditions in Gate control list
                                                     registers
 ``INIT_CYCLES``         2,304 cycles                at most, from the release of ``rst_n`` to
                                                     STATUS.INIT_DONE

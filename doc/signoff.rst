@@ -71,12 +71,14 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 
 The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
-``mts_queue_mgr``, ``mts_egress``, ``mts_frer``, ``mts_gate_ctrl``, ``mts_port`` and
-``mts_gcl_store`` are from the present RTL, and so are those of ``mts_cell_mgr``, ``mts_csr`` and
+``mts_queue_mgr``, ``mts_egress``, ``mts_frer``, ``mts_gate_ctrl`` and ``mts_port`` are from the
+present RTL, and so are those of ``mts_cell_mgr``, ``mts_csr`` and
 ``mts_ptp_clock``, whose RTL has not changed since they were laid out. The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut
 to one metadata word, which widened the FIFO word by the 48-bit residence stamp, and the
-``mts_gcl_store`` row from 38,895 cells when its read pipeline was triplicated. The rest predate
-the RAM wrapper refactoring and checks that synthesis does not see.
+``mts_gcl_store`` row from 38,895 cells when its read pipeline was triplicated. The
+``mts_gcl_store`` row predates the triplicated writer, which took the store from 40,750 to 138,446
+cells in synthesis, and the store has not been laid out since. The rest predate the RAM wrapper
+refactoring and checks that synthesis does not see.
 
 Since its release path became a pipeline, the cell manager's count RAM is eight 128x64 register
 files. Each register file has a signal pin on every third M4 track along one edge, and its own M4
@@ -117,9 +119,9 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_gate_divider``  3,225   465         732 / 0   36 / 0   1041 / 0  38 / 0   0    all     proved       189 + 5    ``make pnr``
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 
-The cell manager, port side, queue manager, egress and gate list store rows are from the present
-RTL, and so are the register block and PTP clock rows, whose RTL has not changed since they were
-laid out. The divider row is from an earlier round. The others are from the RTL before the RAM wrapper refactoring. The
+The cell manager, port side, queue manager and egress rows are from the present RTL, and so are
+the register block and PTP clock rows, whose RTL has not changed since they were laid out. The
+gate list store row predates its triplicated writer. The divider row is from an earlier round. The others are from the RTL before the RAM wrapper refactoring. The
 port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
 macros at four ports, against twelve at eight.
 
@@ -302,15 +304,22 @@ read pipeline TMR and the time step flag of the gate engine, they gave 14.7 ps (
 75.5 ps (583,005 cells).
 
 The gate list store alone, synthesized the same way, keeps positive slack with its read pipeline
-triplicated. In both runs the worst paths go from the copy-back request input (``cb_valid``)
-through the precompute to ``pc_ready``, timed against the port delays of the SDC.
+and its writer triplicated. In the first two runs the worst paths go from the copy-back request
+input (``cb_valid``) through the precompute to ``pc_ready``, and with the writer in TMR from
+``cb_valid`` through the job pick into a writer copy's state, all timed against the port delays
+of the SDC. The first writer copies missed by 204.1 ps on the pick of the precompute's length and
+by 65.8 ps on the end offset write of the forward scan. The pick now selects each kind of job's
+port and parameters by its own one-hot, and the scan takes its last-entry and running flags a
+step early.
 
-=============================  ======  ==========  =================  =====================  ===============================
-RTL                            Cells   Area (um2)  Setup (WNS / TNS)  TMR copy check         Target
-=============================  ======  ==========  =================  =====================  ===============================
-before the read pipeline TMR   31,417  37,712      20.0 / 0           no copies              ``make synth TOP=mts_gcl_store``
-read pipeline in TMR           40,750  39,191      23.5 / 0           passed, 3 x 683        ``make synth TOP=mts_gcl_store``
-=============================  ======  ==========  =================  =====================  ===============================
+=============================  =======  ==========  =================  =====================  ===============================
+RTL                            Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check         Target
+=============================  =======  ==========  =================  =====================  ===============================
+before the read pipeline TMR   31,417   37,712      20.0 / 0           no copies              ``make synth TOP=mts_gcl_store``
+read pipeline in TMR           40,750   39,191      23.5 / 0           passed, 3 x 683        ``make synth TOP=mts_gcl_store``
+writer in TMR as well          138,446  54,983      55.5 / 0           passed, 3 x 683 and    ``make synth TOP=mts_gcl_store``
+                                                                       3 x 6,406
+=============================  =======  ==========  =================  =====================  ===============================
 
 The whole gate scheduler, synthesized alone by ``make synth TOP=mts_gate_sched`` (about 390,000
 cells), misses the period in both runs, by 92.2 ps before and by 21.9 ps after (TNS -20,038 and

@@ -340,6 +340,27 @@ certain:
   and reads at its pins and flips one bit of one word. The macros of a RAM are found by the
   instance names that the upset sites use.
 
+The gcl_store unit test upsets the list store's writer as well. In each phase of a job (the take
+of a precompute, its load, its forward scan, both backward passes and its report, and the take
+and the entry copies of a copy-back) it inverts a 128-bit window of one copy's state, every window
+in turn, and then the whole state of one copy. After each job it fetches every entry the job wrote,
+which reads all three list copies, and expects the list that the testbench computes and exactly
+one TMR_GCL event, so a wrong word in any copy would show as a second event. A further case piles
+up owed events: the scrubber reads 24 words with an upset copy while one writer or read pipeline
+copy is upset in each of 40 cycles in a row, and TMR_GCL must count 64. In the seed 1 run, 20
+events were owed at most.
+
+The same test measures two waits. A register read of the admin list waits while a copy-back of
+another port runs and the engines ask for a fetch in every cycle in which the read would be
+granted, each at most once in 20 cycles, with one write-back. The longest wait for the grant was
+19 cycles against ``GCL_GRANT_MAX`` (43), which counts every source at its worst alignment at once.
+COPY_BUSY was measured while the writer ran 24 ConfigChange precomputes back to back, one at a
+time, with every port swapping again a change margin after its change and every engine fetching
+once in 20 cycles. It lasted at most 4,007 cycles against ``COPY_BUSY_MAX`` (15,408). The job
+lengths with a free store, ``COPY_BACK_CYCLES`` and ``PRECOMPUTE_CYCLES``, are checked exactly.
+An assertion in the store checks the job part of the COPY_BUSY bound in every test: the cycles of
+COPY_BUSY in which the writer was not held by a fetch or a write-back.
+
 In top_upsets_held these five RAMs are flipped in twelve frames held behind closed gates on ports 5 and 6
 (ports 2 and 3 in the payload variant). The words that the frames wrote are taken from the pins,
 one bit of each is flipped, and the gates then open, so every flip is read when its copy leaves.
