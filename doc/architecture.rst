@@ -352,8 +352,8 @@ a high port's copy-back, and COPY_BUSY, without a bound.
 
 Several TMR events can meet in one cycle: a read that found the RAM copies disagreeing, a read
 pipeline mismatch and a writer mismatch. The store owes the extra ones and sends one per cycle.
-The owed count has room for 1,024 events on the bus variant, which is what one upset per cycle
-can pile up, and an assertion checks it.
+The owed count is sized for 1,024 events on the bus variant, the most that one upset per cycle
+can pile up, and an assertion checks that bound.
 
 ``mts_gate_ctrl`` holds the gate engine in three copies. It exports the voted gate states and, for
 each class, the absolute time at which the gate closes. Because a gate can stay open across many

@@ -1,12 +1,11 @@
-// One copy of the list store's writer: open-run precompute and admin copy-back, one job at a time.
+// One copy of the list store's writer, which runs the open-run precompute and the admin copy-back.
 //
 // The precompute reads the admin list into the state, scans it forward for the effective durations
-// and end offsets, runs backward once to find the open runs that wrap into the next cycle, and
-// backward again to write every entry with its runs. A list with a short interval is refused before
-// anything is written. The copy-back copies a port's oper bank into its admin bank after a swap.
-// The store keeps three copies, each writing its own RAM copy, and each copy takes its next state
-// and its outputs from its own vote of the three states, so an upset in one copy is outvoted before
-// it reaches any write.
+// and end offsets, runs backward once for the open runs that wrap into the next cycle and again to
+// write every entry, and refuses a list with a short interval before writing anything. The
+// copy-back copies a port's oper bank into its admin bank after a swap. Each of the store's three
+// copies takes its next state and its own RAM copy's requests from its own vote of the three
+// states, so an upset in one copy never reaches a write.
 (* keep_hierarchy *)
 module mts_gcl_precompute
   import mts_pkg::*;

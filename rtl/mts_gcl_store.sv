@@ -254,31 +254,26 @@ module mts_gcl_store
   gcl_word_t [2:0] issue_wdata;
 
   always_comb begin
+    issue_req = init_active || grant_correction && !correction_cancel || grant_fetch ||
+        grant_sequencer || grant_register || grant_scrub;
     for (int i = 0; i < 3; i++) begin
-      issue_req = 1'b0;
-      issue_we[i] = 1'b0;
+      issue_we[i]   = 1'b0;
       issue_addr[i] = '0;
       if (init_active) begin
-        issue_req = 1'b1;
-        issue_we[i] = 1'b1;
+        issue_we[i]   = 1'b1;
         issue_addr[i] = init_addr;
       end else if (grant_correction) begin
-        issue_req = !correction_cancel;
-        issue_we[i] = !correction_cancel;
+        issue_we[i]   = !correction_cancel;
         issue_addr[i] = pipe_voted[i].correction_addr;
       end else if (grant_fetch) begin
-        issue_req = 1'b1;
         issue_addr[i] = word_addr(fetch_pick, fetch_bank[fetch_pick], fetch_index[fetch_pick]);
       end else if (grant_sequencer) begin
-        issue_req = 1'b1;
-        issue_we[i] = seq_op_we[i];
+        issue_we[i]   = seq_op_we[i];
         issue_addr[i] = seq_addr[i];
       end else if (grant_register) begin
-        issue_req = 1'b1;
-        issue_we[i] = cmd.write;
+        issue_we[i]   = cmd.write;
         issue_addr[i] = register_addr;
       end else if (grant_scrub) begin
-        issue_req = 1'b1;
         issue_addr[i] = scrub_addr;
       end
     end
