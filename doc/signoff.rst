@@ -76,7 +76,7 @@ present RTL, and so are those of ``mts_cell_mgr``, ``mts_csr`` and
 ``mts_ptp_clock``, whose RTL has not changed since they were laid out. The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut
 to one metadata word, which widened the FIFO word by the 48-bit residence stamp, and the
 ``mts_gcl_store`` row from 38,895 cells when its read pipeline was triplicated. The
-``mts_gcl_store`` row predates the triplicated writer, which took the store from 40,750 to 138,446
+``mts_gcl_store`` row predates the triplicated writer, which took the store from 40,750 to 138,155
 cells in synthesis, and the store has not been laid out since. The rest predate the RAM wrapper
 refactoring and checks that synthesis does not see.
 
@@ -306,18 +306,17 @@ read pipeline TMR and the time step flag of the gate engine, they gave 14.7 ps (
 The gate list store alone, synthesized the same way, keeps positive slack with its read pipeline
 and its writer triplicated. In the first two runs the worst paths go from the copy-back request
 input (``cb_valid``) through the precompute to ``pc_ready``, and with the writer in TMR from
-``cb_valid`` through the job pick into a writer copy's state, all timed against the port delays
-of the SDC. The first writer copies missed by 204.1 ps on the pick of the precompute's length and
+``cb_valid`` through the job pick to ``cb_ready``, all timed against the port delays of the SDC. The first writer copies missed by 204.1 ps on the pick of the precompute's length and
 by 65.8 ps on the end offset write of the forward scan. The pick now selects each kind of job's
 port and parameters by its own one-hot, and the scan takes its last-entry and running flags a
-step early.
+step early. The table gives the run on the present RTL.
 
 =============================  =======  ==========  =================  =====================  ===============================
 RTL                            Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check         Target
 =============================  =======  ==========  =================  =====================  ===============================
 before the read pipeline TMR   31,417   37,712      20.0 / 0           no copies              ``make synth TOP=mts_gcl_store``
 read pipeline in TMR           40,750   39,191      23.5 / 0           passed, 3 x 683        ``make synth TOP=mts_gcl_store``
-writer in TMR as well          138,446  54,983      55.5 / 0           passed, 3 x 683 and    ``make synth TOP=mts_gcl_store``
+writer in TMR as well          138,155  54,989      119.8 / 0          passed, 3 x 683 and    ``make synth TOP=mts_gcl_store``
                                                                        3 x 6,406
 =============================  =======  ==========  =================  =====================  ===============================
 
