@@ -303,13 +303,14 @@ changes and before the FRER and egress select changes they gave -45.9 ps for the
 read pipeline TMR and the time step flag of the gate engine, they gave 14.7 ps (909,884 cells) and
 75.5 ps (583,005 cells).
 
-The gate list store alone, synthesized the same way, keeps positive slack with its read pipeline
-and its writer triplicated. In the first two runs the worst paths go from the copy-back request
-input (``cb_valid``) through the precompute to ``pc_ready``, and with the writer in TMR from
-``cb_valid`` through the job pick to ``cb_ready``, all timed against the port delays of the SDC. The first writer copies missed by 204.1 ps on the pick of the precompute's length and
-by 65.8 ps on the end offset write of the forward scan. The pick now selects each kind of job's
-port and parameters by its own one-hot, and the scan takes its last-entry and running flags a
-step early. The table gives the run on the present RTL.
+The gate list store alone, synthesized the same way, keeps positive slack with its read pipeline and
+its writer triplicated. In the first two runs the worst paths go from the copy-back request input
+(``cb_valid``) through the precompute to ``pc_ready``, and with the writer in TMR from ``cb_valid``
+through the job pick to ``cb_ready``, all timed against the port delays of the SDC. The first writer
+copies missed by 204.1 ps on the pick of the precompute's length and by 65.8 ps on the end offset
+write of the forward scan. The pick now selects each kind of job's port and parameters by its own
+one-hot, and the scan takes its last-entry and running flags a step early. The table gives the run
+on the present RTL.
 
 =============================  =======  ==========  =================  =====================  ===============================
 RTL                            Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check         Target
