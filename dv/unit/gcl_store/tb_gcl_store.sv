@@ -1,4 +1,4 @@
-// Unit testbench of the GCL store: register accesses, precompute, copy-back, voting and scrubbing
+// Unit testbench of the GCL store: register accesses, precompute, copy-back, voting, scrubbing and upsets
 module tb_gcl_store;
   import mts_pkg::*;
   import mts_gcl_pkg::*;
