@@ -6,10 +6,10 @@
 // returns the bitwise majority four cycles after its grant (a fetch gets it unregistered a cycle
 // earlier), and a read that finds the copies disagreeing is counted and written back, unless the
 // word is written in the meantime. The RAM request, the tag that carries each read to its reader,
-// the word held for that reader, the pending write-back and the writer are triplicated, and each
-// RAM copy is driven from its own copy of them, so a single upset there neither loses a fetch
-// return nor writes a wrong word into more than one copy. Such an upset is counted like a read
-// that found the copies disagreeing.
+// the word held for that reader, the pending write-back, the writer, the init sequence and the
+// register response are triplicated, and each RAM copy is driven from its own copy of them, so a
+// single upset there neither loses a fetch return nor writes a wrong word into more than one copy.
+// Such an upset is counted like a read that found the copies disagreeing.
 module mts_gcl_store
   import mts_pkg::*;
   import mts_gcl_pkg::*;
@@ -137,21 +137,46 @@ module mts_gcl_store
     );
   end
 
-  // Init sequence
-  logic  init_active;
-  addr_t init_addr;
+  // Init sequence. Its flag and address are triplicated like the read pipeline, because one
+  // upset of a single flag would start the walk again and clear every list in all three copies.
+  typedef struct packed {
+    logic  active;
+    addr_t addr;
+  } init_state_t;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_active <= 1'b1;
-      init_addr   <= '0;
-    end else if (init_active) begin
-      init_addr <= init_addr + 1'b1;
-      if (init_addr == addr_t'(Depth - 1)) init_active <= 1'b0;
+  localparam init_state_t InitReset = '{active: 1'b1, addr: '0};
+
+  init_state_t [2:0] init_next;
+  init_state_t [2:0] init_voted;
+  logic init_mismatch;
+  logic init_active;
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      init_next[i] = init_voted[i];
+      if (init_voted[i].active) begin
+        init_next[i].addr = init_voted[i].addr + 1'b1;
+        if (init_voted[i].addr == addr_t'(Depth - 1)) init_next[i].active = 1'b0;
+      end
     end
   end
 
-  assign init_done = !init_active;
+  mts_tmr_reg #(
+      .WIDTH      ($bits(init_state_t)),
+      .RESET_VALUE(InitReset)
+  ) u_init (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .next_state(init_next),
+      .voted     (init_voted),
+      .inj_valid (1'b0),
+      .inj_copy  (2'd0),
+      .inj_mask  ('0),
+      .mismatch  (init_mismatch)
+  );
+
+  assign init_active = init_voted[0].active;
+  assign init_done   = !init_active;
 
   // Correction slot, held in the read pipeline register
   logic correction_valid;
@@ -171,6 +196,7 @@ module mts_gcl_store
 
   // Register access request
   logic register_busy;
+  logic response_mismatch;
   logic register_refuse;
   logic register_op_valid;
 
@@ -261,7 +287,7 @@ module mts_gcl_store
       issue_addr[i] = '0;
       if (init_active) begin
         issue_we[i]   = 1'b1;
-        issue_addr[i] = init_addr;
+        issue_addr[i] = init_voted[i].addr;
       end else if (grant_correction) begin
         issue_we[i]   = !correction_cancel;
         issue_addr[i] = pipe_voted[i].correction_addr;
@@ -491,7 +517,7 @@ module mts_gcl_store
     ) u_writer (
         .clk            (clk),
         .rst_n          (rst_n),
-        .init_active    (init_active),
+        .init_active    (init_voted[i].active),
         .oper_bank      (oper_bank),
         .pc_valid       (pc_valid),
         .pc_ready       (pc_ready_copy[i]),
@@ -554,9 +580,9 @@ module mts_gcl_store
   assign correction_load = disagree_out && (!correction_valid || grant_correction) &&
       !clobbered_out;
 
-  // TMR event. A mismatch of the read pipeline copies or of the writer copies counts on the same
-  // event as a read that found the RAM copies disagreeing. Events that meet in one cycle are owed
-  // and go out one per cycle after it.
+  // TMR event. A mismatch of the copies of the read pipeline, the writer, the init sequence or
+  // the register response counts on the same event as a read that found the RAM copies
+  // disagreeing. Events that meet in one cycle are owed and go out one per cycle after it.
   //
   // The owed count is sized for one upset per cycle in the store. Take a run of cycles in which
   // an event goes out in every cycle, with nothing owed before it. Each upset in the run gives at
@@ -571,7 +597,8 @@ module mts_gcl_store
 
   assign read_upset = disagree_out && !corrected_out;
   assign events_pending = (OwedW + 1)'(events_owed) + (OwedW + 1)'(read_upset) +
-      (OwedW + 1)'(pipe_mismatch) + (OwedW + 1)'(writer_mismatch);
+      (OwedW + 1)'(pipe_mismatch) + (OwedW + 1)'(writer_mismatch) +
+      (OwedW + 1)'(init_mismatch) + (OwedW + 1)'(response_mismatch);
   assign evt_tmr_correct = events_pending != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -585,8 +612,24 @@ module mts_gcl_store
     else if (grant_scrub) scrub_addr <= scrub_addr == addr_t'(Depth - 1) ? '0 : scrub_addr + 1'b1;
   end
 
-  // Register accesses: one at a time, waiting while the port's copy-back runs
+  // Register accesses: one at a time, waiting while the port's copy-back runs. A read is in
+  // progress while its tag is in the read pipeline, so the busy flag needs no flop of its own and
+  // shares the pipeline's protection.
   logic cmd_port_free;
+
+  function automatic logic register_read(input logic valid, input source_e source);
+    return valid && source == SrcRegister;
+  endfunction
+
+  assign register_busy = register_read(
+      pipe_voted[0].tag_ram.valid, pipe_voted[0].tag_ram.source
+  ) || register_read(
+      pipe_voted[0].tag_array.valid, pipe_voted[0].tag_array.source
+  ) || register_read(
+      pipe_voted[0].tag_data.valid, pipe_voted[0].tag_data.source
+  ) || register_read(
+      pipe_voted[0].tag_out.valid, pipe_voted[0].tag_out.source
+  );
 
   assign cmd_port_free = !copy_busy[cmd_port] && !(seq_busy && seq_port == cmd_port);
   assign register_refuse = cmd_valid && cmd.write && pending[cmd_port];
@@ -594,29 +637,52 @@ module mts_gcl_store
       !init_active;
   assign cmd_ready = (register_refuse && !register_busy && !init_active) || grant_register;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      register_busy <= 1'b0;
-      rsp_valid <= 1'b0;
-      rsp <= '0;
-    end else begin
-      rsp_valid <= 1'b0;
-      if (cmd_valid && cmd_ready && (cmd.write || register_refuse)) begin
-        rsp_valid <= 1'b1;
-        rsp <= '0;
-        rsp.refused <= register_refuse;
-      end else if (grant_register) begin
-        register_busy <= 1'b1;
+  // Register response, triplicated so that one upset neither sends a second answer nor changes
+  // the one in flight
+  typedef struct packed {
+    logic valid;
+    gcl_rsp_t rsp;
+  } response_t;
+
+  response_t [2:0] response_next;
+  response_t [2:0] response_voted;
+  logic write_answer;
+
+  assign write_answer = cmd_valid && cmd_ready && (cmd.write || register_refuse);
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      response_next[i] = response_voted[i];
+      response_next[i].valid = 1'b0;
+      if (write_answer) begin
+        response_next[i].valid = 1'b1;
+        response_next[i].rsp = '0;
+        response_next[i].rsp.refused = register_refuse;
       end
-      if (tag_out.valid && tag_out.source == SrcRegister) begin
-        register_busy <= 1'b0;
-        rsp_valid <= 1'b1;
-        rsp.refused <= 1'b0;
-        rsp.gates <= pipe_voted[0].word.gates;
-        rsp.interval <= pipe_voted[0].word.interval;
+      if (register_read(pipe_voted[i].tag_out.valid, pipe_voted[i].tag_out.source)) begin
+        response_next[i].valid = 1'b1;
+        response_next[i].rsp.refused = 1'b0;
+        response_next[i].rsp.gates = pipe_voted[i].word.gates;
+        response_next[i].rsp.interval = pipe_voted[i].word.interval;
       end
     end
   end
+
+  mts_tmr_reg #(
+      .WIDTH($bits(response_t))
+  ) u_response (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .next_state(response_next),
+      .voted     (response_voted),
+      .inj_valid (1'b0),
+      .inj_copy  (2'd0),
+      .inj_mask  ('0),
+      .mismatch  (response_mismatch)
+  );
+
+  assign rsp_valid = response_voted[0].valid;
+  assign rsp = response_voted[0].rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -654,6 +720,16 @@ module mts_gcl_store
       {grant_correction, grant_fetch, grant_sequencer, grant_register, grant_scrub}
   ));
   assert property (@(posedge clk) disable iff (!rst_n) correction_load |=> grant_correction);
+
+  // At most one register read in flight
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        register_read(pipe_voted[0].tag_ram.valid, pipe_voted[0].tag_ram.source),
+        register_read(pipe_voted[0].tag_array.valid, pipe_voted[0].tag_array.source),
+        register_read(pipe_voted[0].tag_data.valid, pipe_voted[0].tag_data.source),
+        register_read(pipe_voted[0].tag_out.valid, pipe_voted[0].tag_out.source)
+      }
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> 32'(cmd.port) < NUM_PORTS);
 
   // Owed TMR events stay within the bound of the count

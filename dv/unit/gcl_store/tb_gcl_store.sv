@@ -632,9 +632,10 @@ module tb_gcl_store
     end
   endtask
 
-  // Upsets in the store's own flops outside the read pipeline. Only the round-robin pointer and
-  // the sequencer are single by the specification, so a flip of the init sequence flag or of the
-  // register access flag must neither clear a list nor hold off register accesses.
+  // Upsets in the store's own flops outside the read pipeline. The init sequence and the register
+  // response are triplicated, so a flip of one copy of the init flag must not clear a list, and a
+  // flip of one copy of the response flag or of a read tag must neither answer nor hold off
+  // register accesses. Each flip counts once.
   localparam int AccessBound = 64;
 
   task automatic bounded_admin_check(input int port, input int index, input string upset);
@@ -680,20 +681,37 @@ module tb_gcl_store
     #1;
   endtask
 
+  localparam int InitActiveBit = AddrW;
+  localparam int ResponseValidBit = $bits(gcl_rsp_t);
+
   task automatic single_flop_upset();
+    int count_before;
+    int responses_before;
     admin_write(3, 5, 8'hA5, 32'd1234);
     admin_write(6, 40, 8'h3C, 32'd98765);
     admin_check(3, 5);
+    count_before = corrections;
+    responses_before = responses;
     if (SINGLE_FLOP == 1) begin
       @(negedge clk);
-      dut.init_active = 1'b1;
+      dut.u_init.gen_copy[0].u_copy.state[InitActiveBit] =
+          ~dut.u_init.gen_copy[0].u_copy.state[InitActiveBit];
       repeat (Depth + 16) @(negedge clk);
+      if (corrections - count_before != 1)
+        fail($sformatf("init flag flip counted %0d times", corrections - count_before));
       bounded_admin_check(3, 5, "init flag flip");
       bounded_admin_check(6, 40, "init flag flip");
     end else begin
       // Flipped with no register read in flight
       repeat (16) @(negedge clk);
-      dut.register_busy = 1'b1;
+      dut.u_response.gen_copy[1].u_copy.state[ResponseValidBit] =
+          ~dut.u_response.gen_copy[1].u_copy.state[ResponseValidBit];
+      for (int stage = 0; stage < 4; stage++) tag_flip(stage, stage % 3, TagW - 1);
+      repeat (8) @(posedge clk);
+      #1;
+      if (responses != responses_before) fail("register flag flip made a response");
+      if (corrections - count_before != 5)
+        fail($sformatf("register flag flips counted %0d times", corrections - count_before));
       bounded_admin_check(3, 5, "register flag flip");
     end
   endtask

@@ -1,4 +1,4 @@
-// Gate list store with an upset of its register access flag
+// Gate list store with upsets of its register response and read tags
 module tb_gcl_store_busy_flip;
 
   tb_gcl_store #(.SINGLE_FLOP(2)) u_tb ();
