@@ -48,6 +48,10 @@ def instantiated_modules(top, rtl_dir):
     return used
 
 
+def variant_of(cell):
+    return re.sub(r"\$\d+$", "", cell)
+
+
 def copies_agree(counts):
     """Copies of one register come in threes of equal, non-zero size."""
     return len(counts) % 3 == 0 and min(counts) > 0 and len(set(counts)) == 1
@@ -90,10 +94,12 @@ def routed_check(modules, top, families, routed):
             if cell == family or cell.startswith((family + "__", family + "$")):
                 # The router flattens a kept module with / after its instance name
                 prefixes = (path + ".", path + "/")
-                groups[parent or top].append(sum(name.startswith(prefixes) for name in registers))
-        for parent, counts in sorted(groups.items()):
+                groups[(parent or top, variant_of(cell))].append(
+                    sum(name.startswith(prefixes) for name in registers))
+        for (parent, cell), counts in sorted(groups.items()):
             good = copies_agree(counts)
-            print(f"routed {family} under {parent}: {len(counts)} copies, registers per copy "
+            variant = "" if cell == family else f" ({cell})"
+            print(f"routed {family}{variant} under {parent}: {len(counts)} copies, registers per copy "
                   f"{sorted(set(counts))}{'' if good else ', FAIL'}")
             failed |= not good
     return failed
@@ -116,11 +122,13 @@ def main():
     for family in families:
         members = {name for name in modules
                    if name == family or name.startswith((family + "__", family + "$"))}
+        # Copies of one register share a parent and a parameter set, so each parameter set is
+        # counted on its own. A kept copy's module name ends in $N when synthesis uniquifies it.
         groups = defaultdict(list)
         for parent, instances in modules.items():
             for cell, name in instances:
                 if cell in members:
-                    groups[parent].append(register_count(modules, cell, cache))
+                    groups[(parent, variant_of(cell))].append(register_count(modules, cell, cache))
         if not groups and family not in used:
             print(f"{family}: not instantiated under {top}")
             continue
@@ -128,10 +136,11 @@ def main():
             print(f"{family}: no copies in the netlist of {top}")
             failed |= required
             continue
-        for parent, counts in sorted(groups.items()):
+        for (parent, cell), counts in sorted(groups.items()):
             good = copies_agree(counts)
-            print(f"{family} in {parent}: {len(counts)} copies, registers per copy {sorted(set(counts))}"
-                  f"{'' if good else ', FAIL'}")
+            variant = "" if cell == family else f" ({cell})"
+            print(f"{family}{variant} in {parent}: {len(counts)} copies, registers per copy "
+                  f"{sorted(set(counts))}{'' if good else ', FAIL'}")
             failed |= not good
 
     if routed:
