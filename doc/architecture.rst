@@ -350,8 +350,17 @@ ConfigChange never waits behind the copy-backs of other ports. Other copy-backs 
 robin. Taking them lowest port first, as we did before, let a stream of changes on low ports hold
 a high port's copy-back, and COPY_BUSY, without a bound.
 
-Several TMR events can meet in one cycle: a read that found the RAM copies disagreeing, a read
-pipeline mismatch and a writer mismatch. The store owes the extra ones and sends one per cycle.
+The init sequence and the register response are triplicated too. At reset the init walk writes
+zeros to every word of all three copies, and a single flag that said it was running would start it
+again after one upset and clear every list at once. Its flag and address are therefore one small
+TMR register. A register read needs no busy flag of its own, because it is in progress exactly
+while its tag is in one of the four tag stages, so we take busy from the voted tags. The answer
+(its valid flag, the refusal and the read word) is a TMR register as well, so one upset can neither
+give a second answer nor hold off the next access.
+
+Several TMR events can meet in one cycle: a read that found the RAM copies disagreeing, and a
+mismatch of the read pipeline, writer, init or response copies. The store owes the extra ones and
+sends one per cycle.
 The owed count is sized for 1,024 events on the bus variant, the most that one upset per cycle
 can pile up, and an assertion checks that bound.
 
@@ -380,7 +389,7 @@ Triple modular redundancy
 -------------------------
 
 Each TMR copy (each gate engine copy, each time base copy and each copy of the list store's read
-pipeline and writer) is a module instance of its own,
+pipeline, writer, init sequence and register response) is a module instance of its own,
 holding its register, its own voter over the three copies' outputs, and its own next-state logic
 fed from that voter. An upset in one copy is outvoted at once and overwritten in the next cycle.
 Synthesis keeps the hierarchy of these copy modules, so it never merges the three registers into

@@ -1157,13 +1157,14 @@ command and the delayed increment feed all three clock copies, so an upset there
 by one cycle's value, the same exposure as INC_NS and INC_FRAC themselves. The close-time adders
 of each port follow the gate engine's voter and are not triplicated, so an upset there can give
 wrong close times for at most two cycles. In the list store, the arbiter's round-robin pointer,
-the scrubber's address, the state of the init sequence, the flags of the register access in
-progress, the injection flags and the count of owed TMR_GCL events are single. An upset in the
-pointer or the scrub address changes only the order of fetch grants or of the scrub walk. One in
-the init sequence while it runs can leave words with their power-up contents. One in the register
-access flags can repeat the answer to an admin list access or hold every later one until a core
-reset. One in the injection flags can flip a bit in one copy of a write, which then counts and is
-written back like any upset of that copy, and one in the owed count changes TMR_GCL.
+the scrubber's address, the injection flags and the count of owed TMR_GCL events are single. The
+init sequence and the register response are triplicated, and a register read is in progress
+exactly while its tag is in the read pipeline. An upset in the pointer or the scrub address changes
+only the order of fetch grants or of the scrub walk. One in the injection flags can flip a bit in
+one copy of a write, which then counts and is written back like any upset of that copy, or end an
+armed injection (ARM cleared) without its flip. One in the owed count can add or drop TMR_GCL
+events, at most 1,024 on the bus variant and 512 on the payload variant. None of them clears or
+changes a word in more than one list copy or holds off an access.
 
 Requests that meet
 ------------------

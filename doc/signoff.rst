@@ -121,8 +121,8 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 
 The cell manager, port side, queue manager and egress rows are from the present RTL, and so are
 the register block and PTP clock rows, whose RTL has not changed since they were laid out. The
-gate list store row predates its triplicated writer. The divider row is from an earlier round. The others are from the RTL before the RAM wrapper refactoring. The
-port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
+gate list store row predates its triplicated writer. The divider row is from an earlier round. The
+others are from the RTL before the RAM wrapper refactoring. The port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
 macros at four ports, against twelve at eight.
 
 The payload variant's cell manager does not close. With its macro pin edges on the M5 grid it ends
@@ -309,8 +309,10 @@ its writer triplicated. In the first two runs the worst paths go from the copy-b
 through the job pick to ``cb_ready``, all timed against the port delays of the SDC. The first writer
 copies missed by 204.1 ps on the pick of the precompute's length and by 65.8 ps on the end offset
 write of the forward scan. The pick now selects each kind of job's port and parameters by its own
-one-hot, and the scan takes its last-entry and running flags a step early. The table gives the run
-on the present RTL.
+one-hot, and the scan takes its last-entry and running flags a step early. Triplicating the init
+sequence and the register response added 621 cells. In that run the worst path goes from a fetch
+request input (``fetch_req``) through the arbiter's writer grant into the state of each writer
+copy, with 21.2 ps to spare. The last row is the present RTL.
 
 =============================  =======  ==========  =================  =====================  ===============================
 RTL                            Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check         Target
@@ -319,6 +321,9 @@ before the read pipeline TMR   31,417   37,712      20.0 / 0           no copies
 read pipeline in TMR           40,750   39,191      23.5 / 0           passed, 3 x 683        ``make synth TOP=mts_gcl_store``
 writer in TMR as well          138,155  54,989      119.8 / 0          passed, 3 x 683 and    ``make synth TOP=mts_gcl_store``
                                                                        3 x 6,406
+init and response in TMR       138,776  55,072      21.2 / 0           passed, 3 x 6,406,     ``make synth TOP=mts_gcl_store``
+                                                                       3 x 683, 3 x 42 and
+                                                                       3 x 11
 =============================  =======  ==========  =================  =====================  ===============================
 
 The whole gate scheduler, synthesized alone by ``make synth TOP=mts_gate_sched`` (about 390,000

@@ -350,6 +350,17 @@ up owed events: the scrubber reads 24 words with an upset copy while one writer 
 copy is upset in each of 40 cycles in a row, and TMR_GCL must count 64. In the seed 1 run, 20
 events were owed at most.
 
+Two more unit tests reuse the gcl_store testbench with a parameter, each in its own folder, and
+upset the store's flops outside the read pipeline and the writer after two admin entries are
+written. gcl_store_init_flip sets the init flag in one copy of the init sequence. Both entries must
+read back as written, within 64 cycles of the request, and TMR_GCL must count one.
+gcl_store_busy_flip, with no register read in flight, sets the valid flag in one copy of the
+register response and the valid bit of one copy of each of the four tag stages. No answer may
+appear, TMR_GCL must count five, and a later admin read must be granted and answered within 64
+cycles. Before the init sequence and the response were triplicated, the first flip reran the init
+walk and cleared both entries in all three copies, and a flip of the single register access flag
+held off every later admin access.
+
 The same test measures two waits. A register read of the admin list waits while a copy-back of
 another port runs and the engines ask for a fetch in every cycle in which the read would be
 granted, each at most once in 20 cycles, with one write-back. The longest wait for the grant was
@@ -904,13 +915,6 @@ top_flush_at_clear         A CMD.FLUSH write is timed from the rebuild address s
                            reads 1. A probe bound into the core checks that it met the flush. The
                            flush must stay the only one (FLUSH_COUNT 1), but a second flush runs
                            and FLUSH_COUNT reads 2.
-gcl_store_init_flip        After two admin entries are written, the store's init sequence flag is
-                           flipped. Both entries must read back as written, but the flag reruns
-                           the init walk and both read zero in all three copies.
-gcl_store_busy_flip        The store's register access flag is flipped with no register read in
-                           flight. A later admin read must be granted within 64 cycles on a free
-                           store, but it is never granted, so the APB access would wait with
-                           ``pready`` low until a core reset.
 gate_ctrl_accepted_step    A port with an oper list accepts a 64-entry change, and three cycles
                            in, the time steps 1 ms past the change time. The gates must stay
                            closed until the engine has found its place in the new list, but they
