@@ -71,16 +71,17 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 
 The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
-``mts_cell_mgr``, ``mts_gate_ctrl``, ``mts_ptp_clock``, ``mts_port`` and ``mts_gcl_store`` are from
-the present RTL and config, with a tie cell for every tie load (see the TMR section below), and ``mts_port`` is
+``mts_cell_mgr``, ``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_port`` are from the present RTL
+and config, with a tie cell for every tie load (see the TMR section below), and ``mts_port`` is
 proved under the strict rule for unknown values. The cell manager, with a tie cell for each of the
-write mask pins of its register files, still routes with no violation. The rows of
-``mts_queue_mgr``, ``mts_egress`` and ``mts_frer`` are from the present RTL, and so is that of
-``mts_csr``, whose RTL has not changed since it was laid out, but these predate the
-tie cell setting.
+write mask pins of its register files, still routes with no violation. The ``mts_queue_mgr`` row is
+from the RTL with protected queue heads but before their valid bits were triplicated, and the rows
+of ``mts_egress``, ``mts_frer`` and ``mts_csr`` predate the tie cell setting and the last changes of
+the FRER stage and the statistics counters. The ``mts_gcl_store`` row predates the triplicated
+writer, init sequence and register response, which took the store from 40,750 to 138,776 cells in
+synthesis, and the store has not been laid out since.
 The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
-metadata word, which widened the FIFO word by the 48-bit residence stamp, and the
-``mts_gcl_store`` row from 38,895 cells when its read pipeline was triplicated. With a tie cell for
+metadata word, which widened the FIFO word by the 48-bit residence stamp. With a tie cell for
 every load the gate control grew by 3,823 cells and 171 um2 (4,680 tie cells), while the PTP
 clock, with 1,265 tie cells, came out 341 cells smaller than before. The rest predate the RAM
 wrapper refactoring and checks that synthesis does not see.
@@ -126,9 +127,10 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 
 The cell manager and port side rows are from the present RTL and config, the port side proved
-under the strict rule for unknown values. The queue manager, egress and gate list store rows are
-from the present RTL, and so are the register block and PTP clock rows, whose RTL has not changed
-since they were laid out, but these predate the tie cell setting. The divider row is from an earlier round. The others are from the RTL before the RAM wrapper refactoring. The
+under the strict rule for unknown values. The queue manager and egress rows are from the RTL before
+the head valid bits were triplicated, and the register block and PTP clock rows predate the tie
+cell setting. The gate list store row predates its triplicated writer. The divider row is from an
+earlier round. The others are from the RTL before the RAM wrapper refactoring. The
 port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
 macros at four ports, against twelve at eight.
 
@@ -348,16 +350,28 @@ changes and before the FRER and egress select changes they gave -45.9 ps for the
 read pipeline TMR and the time step flag of the gate engine, they gave 14.7 ps (909,884 cells) and
 75.5 ps (583,005 cells).
 
-The gate list store alone, synthesized the same way, keeps positive slack with its read pipeline
-triplicated. In both runs the worst paths go from the copy-back request input (``cb_valid``)
-through the precompute to ``pc_ready``, timed against the port delays of the SDC.
+The gate list store alone, synthesized the same way, keeps positive slack with its read pipeline and
+its writer triplicated. In the first two runs the worst paths go from the copy-back request input
+(``cb_valid``) through the precompute to ``pc_ready``, and with the writer in TMR from ``cb_valid``
+through the job pick to ``cb_ready``, all timed against the port delays of the SDC. The first writer
+copies missed by 204.1 ps on the pick of the precompute's length and by 65.8 ps on the end offset
+write of the forward scan. The pick now selects each kind of job's port and parameters by its own
+one-hot, and the scan takes its last-entry and running flags a step early. Triplicating the init
+sequence and the register response added 621 cells. In that run the worst path goes from a fetch
+request input (``fetch_req``) through the arbiter's writer grant into the state of each writer
+copy, with 21.2 ps to spare. The last row is the present RTL.
 
-=============================  ======  ==========  =================  =====================  ===============================
-RTL                            Cells   Area (um2)  Setup (WNS / TNS)  TMR copy check         Target
-=============================  ======  ==========  =================  =====================  ===============================
-before the read pipeline TMR   31,417  37,712      20.0 / 0           no copies              ``make synth TOP=mts_gcl_store``
-read pipeline in TMR           40,750  39,191      23.5 / 0           passed, 3 x 683        ``make synth TOP=mts_gcl_store``
-=============================  ======  ==========  =================  =====================  ===============================
+=============================  =======  ==========  =================  =====================  ===============================
+RTL                            Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check         Target
+=============================  =======  ==========  =================  =====================  ===============================
+before the read pipeline TMR   31,417   37,712      20.0 / 0           no copies              ``make synth TOP=mts_gcl_store``
+read pipeline in TMR           40,750   39,191      23.5 / 0           passed, 3 x 683        ``make synth TOP=mts_gcl_store``
+writer in TMR as well          138,155  54,989      119.8 / 0          passed, 3 x 683 and    ``make synth TOP=mts_gcl_store``
+                                                                       3 x 6,406
+init and response in TMR       138,776  55,072      21.2 / 0           passed, 3 x 6,406,     ``make synth TOP=mts_gcl_store``
+                                                                       3 x 683, 3 x 42 and
+                                                                       3 x 11
+=============================  =======  ==========  =================  =====================  ===============================
 
 The whole gate scheduler, synthesized alone by ``make synth TOP=mts_gate_sched`` (about 390,000
 cells), misses the period in both runs, by 92.2 ps before and by 21.9 ps after (TNS -20,038 and
