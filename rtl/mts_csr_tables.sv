@@ -268,8 +268,8 @@ module mts_csr_tables
       if (stream_busy && stream_rsp_valid) begin
         stream_busy     <= 1'b0;
         evt_stream_done <= 1'b1;
+        stream_double   <= stream_rsp.double_error;
         if (stream_op == StreamRead) begin
-          stream_double    <= stream_rsp.double_error;
           stream_cfg       <= stream_rsp.cfg;
           stream_gen_seq   <= stream_rsp.gen_seq;
           stream_recov_seq <= stream_rsp.recov_seq;
