@@ -1,12 +1,12 @@
 // RAM wrappers: tiling, random traffic against a reference, collisions and bit flips
 module tb_ram;
 
-  localparam int NumSp = 8;
-  localparam int SpWidth[NumSp] = '{72, 288, 29, 15, 144, 352, 16, 5};
-  localparam int SpDepth[NumSp] = '{8192, 4096, 2048, 1024, 1024, 128, 64, 3};
-  localparam int NumRf = 4;
-  localparam int RfWidth[NumRf] = '{128, 64, 136, 16};
-  localparam int RfDepth[NumRf] = '{64, 200, 64, 16};
+  localparam int NumSp = 12;
+  localparam int SpWidth[NumSp] = '{72, 288, 29, 15, 144, 352, 16, 5, 67, 72, 200, 200};
+  localparam int SpDepth[NumSp] = '{8192, 4096, 2048, 1024, 1024, 128, 64, 3, 1024, 128, 1024, 512};
+  localparam int NumRf = 6;
+  localparam int RfWidth[NumRf] = '{128, 64, 136, 16, 29, 160};
+  localparam int RfDepth[NumRf] = '{64, 200, 64, 16, 256, 64};
   localparam int Cycles = 3000;
 
   logic clk = 0;
