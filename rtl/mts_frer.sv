@@ -274,34 +274,52 @@ module mts_frer
 
   // Data cycle: forwarding
 
-  // Sequence delta and its class, and the time since the last pass, of a frame against an entry.
-  // Rogue when the delta reaches the history length either way. For a negative delta, ~delta is
-  // -delta - 1, so no negation is needed.
+  // Sequence delta and its class, the history after each outcome, and the reset timeout, of a
+  // frame against an entry. Rogue when the delta reaches the history length either way. For a
+  // negative delta, ~delta is -delta - 1, so no negation is needed.
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the sequence number and times of the frame and the entry are read.
   function automatic order_t order_of(input op_t op, input entry_t entry);
     logic [HistoryLenW-1:0] length;
     logic [SeqW-1:0] delta;
+    logic [HistoryIdxW-1:0] step;
+    logic [HistoryIdxW-1:0] back;
+    logic elapsed_borrow;
+    logic [StreamTimeoutW-1:0] elapsed_low;
     logic [ElapsedHighW-1:0] now_high;
     logic [ElapsedHighW-1:0] last_high;
     logic [ElapsedHighW-1:0] carry;
+    logic high_same;
+    logic high_next;
     length = effective_length(entry.cfg.history_length);
     delta = op.seq - entry.recov_seq;
-    order_of.delta = delta;
+    step = delta[HistoryIdxW-1:0];
+    back = HistoryIdxW'(-delta);
     order_of.rogue = delta[SeqW-1] ?
         !(&delta[SeqW-2:HistoryLenW]) || ~delta[HistoryLenW-1:0] >= length - 1'b1 :
         |delta[SeqW-2:HistoryLenW] || delta[HistoryLenW-1:0] >= length;
     order_of.older_seq = delta[SeqW-1] || delta == '0;
-    {order_of.elapsed_borrow, order_of.elapsed_low} =
-        {1'b0, op.now[StreamTimeoutW-1:0]} - {1'b0, entry.last_pass[StreamTimeoutW-1:0]};
+    order_of.duplicate = op.seq == entry.recov_seq;
+    order_of.in_order = delta == SeqW'(1);
 
-    // The high parts are compared for equal and for one apart without a carry chain: now equals
-    // last + 1 when each bit of now is that of last flipped by the carry from the bit below.
+    // History bit of an older frame, and the history after a newer one before the length mask
+    order_of.seen = entry.history[back];
+    order_of.marked = entry.history | (FrerHistory'(1) << back);
+    order_of.shifted = (entry.history << step) | FrerHistory'(1);
+
+    // Reset timeout. The high parts of the times are compared for equal and for one apart without
+    // a carry chain: now equals last + 1 when each bit of now is that of last flipped by the carry
+    // from the bit below. The upper part of t - t_last is then nonzero exactly when the upper parts
+    // are neither equal (no borrow from the lower part) nor one apart (a borrow).
+    {elapsed_borrow, elapsed_low} =
+        {1'b0, op.now[StreamTimeoutW-1:0]} - {1'b0, entry.last_pass[StreamTimeoutW-1:0]};
     now_high = op.now[StampW-1:StreamTimeoutW];
     last_high = entry.last_pass[StampW-1:StreamTimeoutW];
     carry = {last_high[ElapsedHighW-2:0] & ~now_high[ElapsedHighW-2:0], 1'b1};
-    order_of.high_same = now_high == last_high;
-    order_of.high_next = (now_high ^ last_high) == carry;
+    high_same = now_high == last_high;
+    high_next = (now_high ^ last_high) == carry;
+    order_of.expired = entry.cfg.timeout != '0 && !entry.take_any &&
+        ((elapsed_borrow ? !high_next : !high_same) || elapsed_low >= entry.cfg.timeout);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -358,8 +376,8 @@ module mts_frer
   end
 
   // The order is found against each source and chosen by an AND-OR after it, because the choice
-  // drives hundreds of bits and leaves no time for a subtraction after it. Written as a mux, the
-  // three subtractions are merged into one behind the mux by synthesis.
+  // drives hundreds of bits and leaves no time for a subtraction or a shift after it. Written as a
+  // mux, the three copies are merged into one behind the mux by synthesis.
   order_t order_newest;
   order_t order_older;
   order_t order_read;

@@ -60,15 +60,18 @@ package mts_frer_pkg;
     return entry;
   endfunction
 
-  // Order of a frame against an entry
+  // Order of a frame against an entry, with the history after each outcome. The stream table finds
+  // it against every forwarding source in the data cycle, so the recovery stage that follows only
+  // chooses between finished values.
   typedef struct packed {
-    logic [SeqW-1:0] delta;
     logic rogue;
     logic older_seq;
-    logic elapsed_borrow;
-    logic [StreamTimeoutW-1:0] elapsed_low;
-    logic high_same;
-    logic high_next;
+    logic duplicate;
+    logic in_order;
+    logic expired;
+    logic seen;
+    logic [FrerHistory-1:0] shifted;
+    logic [FrerHistory-1:0] marked;
   } order_t;
 
   function automatic logic [HistoryLenW-1:0] effective_length(input logic [HistoryLenW-1:0] length);

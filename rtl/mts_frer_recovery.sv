@@ -1,8 +1,9 @@
 // Recovery stages of the stream table
 //
 // The first stage registers an operation with the entry, counters and counter increments that
-// forwarding chose, and the order of the frame against the entry. The second decides pass or
-// discard, the next entry and counters, and the answer, which leaves in the cycle after.
+// forwarding chose, and the order of the frame against the entry with the history it leaves. The
+// second decides pass or discard from these flags, chooses the next entry and counters, and forms
+// the answer, which leaves in the cycle after.
 module mts_frer_recovery
   import mts_pkg::*;
   import mts_csr_pkg::*;
@@ -45,9 +46,14 @@ module mts_frer_recovery
   counters_t x2_counters;
   counters_t x2_counted;
   logic [SeqW-1:0] x2_gen_next;
-  logic [SeqW-1:0] x2_delta;
   logic x2_rogue;
   logic x2_older_seq;
+  logic x2_duplicate;
+  logic x2_in_order;
+  logic x2_expired;
+  logic x2_seen;
+  logic [FrerHistory-1:0] x2_shifted;
+  logic [FrerHistory-1:0] x2_marked;
   logic [HistoryLenW-1:0] base_length;
   localparam int unsigned NumCounts = CountersW / CountW;
   localparam int unsigned HalfW = CountHalfW;
@@ -55,13 +61,10 @@ module mts_frer_recovery
   logic [HalfW-1:0] x2_counted_low[NumCounts];
   logic [HalfW-1:0] x2_counted_high[NumCounts];
   logic [NumCounts-1:0] x2_low_full;
-  logic [StreamTimeoutW-1:0] x2_elapsed_low;
-  logic x2_elapsed_borrow;
-  logic x2_high_same;
-  logic x2_high_next;
-  logic [FrerHistory-1:0] x2_keep;
+  logic [FrerHistory-1:0] base_keep;
 
   assign base_length = effective_length(base_entry.cfg.history_length);
+  assign base_keep   = FrerHistory'((64'(1) << base_length) - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) x2_valid <= 1'b0;
@@ -75,7 +78,6 @@ module mts_frer_recovery
       x2_counters <= base_counters;
       x2_gen_next <= base_entry.gen_seq + 1'b1;
       x2_broken <= base_broken;
-      x2_delta <= base_order.delta;
       for (int count = 0; count < int'(NumCounts); count++) begin
         x2_counted_low[count] <= base_counted[CountW*count+:HalfW];
         x2_counted_high[count] <= base_counted[CountW*count+HalfW+:HalfW];
@@ -83,11 +85,12 @@ module mts_frer_recovery
       end
       x2_rogue <= base_order.rogue;
       x2_older_seq <= base_order.older_seq;
-      x2_elapsed_borrow <= base_order.elapsed_borrow;
-      x2_elapsed_low <= base_order.elapsed_low;
-      x2_high_same <= base_order.high_same;
-      x2_high_next <= base_order.high_next;
-      x2_keep <= FrerHistory'((64'(1) << base_length) - 1);
+      x2_duplicate <= base_order.duplicate;
+      x2_in_order <= base_order.in_order;
+      x2_expired <= base_order.expired;
+      x2_seen <= base_order.seen;
+      x2_shifted <= base_order.shifted & base_keep;
+      x2_marked <= base_order.marked;
     end
   end
 
@@ -105,24 +108,13 @@ module mts_frer_recovery
     end
   end
 
-  logic x2_expired;
   logic x2_recover;
   logic x2_take_any;
-  logic [HistoryIdxW-1:0] x2_back;
-  logic x2_seen;
-  logic [FrerHistory-1:0] x2_shifted;
   logic x2_pass;
   frer_rsp_t x2_rsp;
-  // The upper part of t - t_last is nonzero exactly when the upper parts of t and t_last are
-  // neither equal (no borrow from the lower part) nor one apart (a borrow).
-  assign x2_expired = x2_entry.cfg.timeout != '0 && !x2_entry.take_any &&
-      ((x2_elapsed_borrow ? !x2_high_next : !x2_high_same) ||
-       x2_elapsed_low >= x2_entry.cfg.timeout);
-  assign x2_recover = x2_op.kind == OpFrame && x2_op.rtag_present && x2_entry.cfg.rec_enable;
+
+  assign x2_recover  = x2_op.kind == OpFrame && x2_op.rtag_present && x2_entry.cfg.rec_enable;
   assign x2_take_any = x2_entry.take_any || x2_expired;
-  assign x2_back = HistoryIdxW'(-x2_delta);
-  assign x2_seen = x2_entry.history[x2_back];
-  assign x2_shifted = ((x2_entry.history << x2_delta[HistoryIdxW-1:0]) | FrerHistory'(1)) & x2_keep;
 
   always_comb begin
     x2_next = x2_entry;
@@ -164,14 +156,14 @@ module mts_frer_recovery
             x2_next.history   = FrerHistory'(1);
             if (x2_expired) x2_next_counters.resets = x2_counted.resets;
           end else if (x2_entry.cfg.match) begin
-            if (x2_delta == '0) x2_pass = 1'b0;
+            if (x2_duplicate) x2_pass = 1'b0;
             else x2_next.recov_seq = x2_op.seq;
           end else if (x2_rogue) begin
             x2_pass = 1'b0;
             x2_next_counters.rogue = x2_counted.rogue;
           end else if (x2_older_seq) begin
             if (x2_seen) x2_pass = 1'b0;
-            else x2_next.history[x2_back] = 1'b1;
+            else x2_next.history = x2_marked;
           end else begin
             x2_next.history   = x2_shifted;
             x2_next.recov_seq = x2_op.seq;
@@ -180,7 +172,7 @@ module mts_frer_recovery
           if (x2_pass) begin
             x2_next.last_pass = x2_op.now;
             x2_next_counters.passed = x2_counted.passed;
-            if (!x2_take_any && x2_delta != SeqW'(1))
+            if (!x2_take_any && !x2_in_order)
               x2_next_counters.out_of_order = x2_counted.out_of_order;
           end else begin
             x2_rsp.discard = 1'b1;
