@@ -1,9 +1,9 @@
 // Statistics counters of the register block. Events are decoded into per-counter increments and
 // registered once, then every counter adds its increment in the next cycle, so a read sampled in
 // the cycle of a count returns the value before it. Copies left in the queues by a flush clear take
-// one more cycle, because their sums are registered per port before the total. The 64-bit receive
-// byte count carries from its low word into its high word one cycle late, and a read adds the
-// pending carry back in, so the pair always reads as one value.
+// one more cycle, because their sums are registered per port before the total. Every counter adds
+// in 16-bit pieces, each piece taking the carry of the one below a cycle late, and a read adds the
+// pending carries back in, so a counter always reads as the sum of every increment it has taken.
 module mts_csr_counters
   import mts_pkg::*;
   import mts_csr_pkg::*;
@@ -11,7 +11,10 @@ module mts_csr_counters
     parameter int unsigned NUM_PORTS = BusNumPorts
 ) (
     input logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions' disable iff reads the reset as well, never a flop.
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Admission, one event per ended frame
     input logic                        adm_evt_valid,
@@ -177,19 +180,49 @@ module mts_csr_counters
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Counter pieces
+
+  // The low half adds the increment and registers its carry, which the high half adds in the next
+  // cycle. The pending carry is at most one, so {high + carry, low} is the exact count and the
+  // high half can never carry while it is pending.
+  localparam int unsigned HalfW = 16;
+
+  typedef struct packed {
+    logic carry;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] low;
+  } count_t;
+
+  function automatic count_t count_step(input count_t count, input logic [HalfW-1:0] increment);
+    count_step.high = count.high + HalfW'(count.carry);
+    {count_step.carry, count_step.low} = {1'b0, count.low} + {1'b0, increment};
+  endfunction
+
+  function automatic logic [31:0] count_value(input count_t count);
+    return {count.high + HalfW'(count.carry), count.low};
+  endfunction
+
+  // Carry out of the high half, which only the low word of the byte count passes on
+  function automatic logic count_overflow(input logic carry, input logic [HalfW-1:0] high);
+    return carry && &high;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Port counters
 
-  logic [          31:0] rx_frames     [NUM_PORTS];
-  logic [          31:0] rx_bytes_lo   [NUM_PORTS];
-  logic [          31:0] rx_bytes_hi   [NUM_PORTS];
-  logic                  rx_bytes_carry[NUM_PORTS];
-  logic [          31:0] rx_bytes_held [NUM_PORTS];
-  logic [          31:0] tx_frames     [NUM_PORTS];
-  logic [          31:0] drops         [NUM_PORTS] [NumDropReasons];
-  logic [          31:0] tmr_gates     [NUM_PORTS];
-  logic [          31:0] queue_drops   [NUM_PORTS] [         NumTc];
+  // The 64-bit byte count is two counters, and the carry out of the low one is registered once
+  // more before the high one takes it.
+  count_t                  rx_frames     [NUM_PORTS];
+  count_t                  rx_bytes_lo   [NUM_PORTS];
+  count_t                  rx_bytes_hi   [NUM_PORTS];
+  logic                    rx_bytes_carry[NUM_PORTS];
+  logic   [          31:0] rx_bytes_held [NUM_PORTS];
+  count_t                  tx_frames     [NUM_PORTS];
+  count_t                  drops         [NUM_PORTS] [NumDropReasons];
+  count_t                  tmr_gates     [NUM_PORTS];
+  count_t                  queue_drops   [NUM_PORTS] [         NumTc];
 
-  logic [FlushPortW-1:0] drop_inc      [NUM_PORTS] [NumDropReasons];
+  logic   [FlushPortW-1:0] drop_inc      [NUM_PORTS] [NumDropReasons];
 
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
@@ -218,20 +251,19 @@ module mts_csr_counters
       end
     end else begin
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
-        rx_frames[port] <= rx_frames[port] + 32'(rx_event[port]);
-        if (rx_event[port]) begin
-          {rx_bytes_carry[port], rx_bytes_lo[port]} <= {1'b0, rx_bytes_lo[port]} + 33'(adm_length);
-        end else begin
-          rx_bytes_carry[port] <= 1'b0;
-        end
-        rx_bytes_hi[port] <= rx_bytes_hi[port] + 32'(rx_bytes_carry[port]);
-        tx_frames[port]   <= tx_frames[port] + 32'(tx_frame[port]);
-        tmr_gates[port]   <= tmr_gates[port] + 32'(tmr_gate[port]);
+        rx_frames[port] <= count_step(rx_frames[port], HalfW'(rx_event[port]));
+        rx_bytes_lo[port] <= count_step(
+            rx_bytes_lo[port], rx_event[port] ? HalfW'(adm_length) : '0
+        );
+        rx_bytes_carry[port] <= count_overflow(rx_bytes_lo[port].carry, rx_bytes_lo[port].high);
+        rx_bytes_hi[port] <= count_step(rx_bytes_hi[port], HalfW'(rx_bytes_carry[port]));
+        tx_frames[port] <= count_step(tx_frames[port], HalfW'(tx_frame[port]));
+        tmr_gates[port] <= count_step(tmr_gates[port], HalfW'(tmr_gate[port]));
         for (int reason = 1; reason < int'(NumDropReasons); reason++) begin
-          drops[port][reason] <= drops[port][reason] + 32'(drop_inc[port][reason]);
+          drops[port][reason] <= count_step(drops[port][reason], HalfW'(drop_inc[port][reason]));
         end
         for (int tc = 0; tc < int'(NumTc); tc++) begin
-          queue_drops[port][tc] <= queue_drops[port][tc] + 32'(queue_event[port][tc]);
+          queue_drops[port][tc] <= count_step(queue_drops[port][tc], HalfW'(queue_event[port][tc]));
         end
       end
     end
@@ -240,13 +272,13 @@ module mts_csr_counters
   // ---------------------------------------------------------------------------------------------
   // Global counters
 
-  logic [31:0] flush_count;
-  logic [31:0] flush_lost;
-  logic [31:0] tmr_clocks   [2];
-  logic [31:0] tmr_gcl_count;
-  logic [31:0] ecc_corrected[NumRams];
-  logic [31:0] ecc_uncorrected[NumRams];
-  logic [FlushTotalW-1:0] lost_inc;
+  count_t                   flush_count;
+  count_t                   flush_lost;
+  count_t                   tmr_clocks     [      2];
+  count_t                   tmr_gcl_count;
+  count_t                   ecc_corrected  [NumRams];
+  count_t                   ecc_uncorrected[NumRams];
+  logic   [FlushTotalW-1:0] lost_inc;
 
   always_comb begin
     lost_inc = FlushTotalW'(lost_events) + flushed_total;
@@ -264,14 +296,14 @@ module mts_csr_counters
         ecc_uncorrected[ram] <= '0;
       end
     end else begin
-      flush_count   <= flush_count + 32'(flush_done);
-      flush_lost    <= flush_lost + 32'(lost_inc);
-      tmr_clocks[0] <= tmr_clocks[0] + 32'(tmr_clock[0]);
-      tmr_clocks[1] <= tmr_clocks[1] + 32'(tmr_clock[1]);
-      tmr_gcl_count <= tmr_gcl_count + 32'(tmr_gcl);
+      flush_count   <= count_step(flush_count, HalfW'(flush_done));
+      flush_lost    <= count_step(flush_lost, HalfW'(lost_inc));
+      tmr_clocks[0] <= count_step(tmr_clocks[0], HalfW'(tmr_clock[0]));
+      tmr_clocks[1] <= count_step(tmr_clocks[1], HalfW'(tmr_clock[1]));
+      tmr_gcl_count <= count_step(tmr_gcl_count, HalfW'(tmr_gcl));
       for (int ram = 0; ram < int'(NumRams); ram++) begin
-        ecc_corrected[ram]   <= ecc_corrected[ram] + 32'(ecc_single[ram]);
-        ecc_uncorrected[ram] <= ecc_uncorrected[ram] + 32'(ecc_double[ram]);
+        ecc_corrected[ram]   <= count_step(ecc_corrected[ram], HalfW'(ecc_single[ram]));
+        ecc_uncorrected[ram] <= count_step(ecc_uncorrected[ram], HalfW'(ecc_double[ram]));
       end
     end
   end
@@ -279,17 +311,18 @@ module mts_csr_counters
   // ---------------------------------------------------------------------------------------------
   // Read
 
-  logic [PortW-1:0] sel_port;
-  logic [3:0] sel_word;
-  logic [TcW-1:0] sel_tc;
-  logic hit_port;
-  logic hit_queue;
-  logic hit_global;
-  logic [31:0] port_word;
-  logic [31:0] queue_word;
-  logic [31:0] global_word;
-  logic [31:0] sampled_hi_next;
-  logic sampled_carry_next;
+  // The addressed counter is chosen with its pending carry, which is added once behind the select.
+  logic   [PortW-1:0] sel_port;
+  logic   [      3:0] sel_word;
+  logic   [  TcW-1:0] sel_tc;
+  logic               hit_port;
+  logic               hit_queue;
+  logic               hit_global;
+  count_t             port_word;
+  count_t             queue_word;
+  count_t             global_word;
+  count_t             sampled_hi_next;
+  logic               sampled_carry_next;
 
   assign sel_port = rd_addr[10:8];
   assign sel_word = rd_addr[5:2];
@@ -307,12 +340,13 @@ module mts_csr_counters
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
       if (sel_port == PortW'(port)) begin
         sampled_hi_next = rx_bytes_hi[port];
-        sampled_carry_next = rx_bytes_carry[port];
+        sampled_carry_next = rx_bytes_carry[port] ||
+            count_overflow(rx_bytes_lo[port].carry, rx_bytes_lo[port].high);
         for (int word = 0; word < int'(PortCounterWords); word++) begin
           if (sel_word == 4'(word)) begin
             if (word == int'(CntRxFrames)) port_word = rx_frames[port];
             else if (word == int'(CntRxBytesLo)) port_word = rx_bytes_lo[port];
-            else if (word == int'(CntRxBytesHi)) port_word = rx_bytes_held[port];
+            else if (word == int'(CntRxBytesHi)) port_word = {1'b0, rx_bytes_held[port]};
             else if (word == int'(CntTxFrames)) port_word = tx_frames[port];
             else if (word == int'(CntTmrGate)) port_word = tmr_gates[port];
             else port_word = drops[port][word-int'(CntDropFirst)];
@@ -344,10 +378,11 @@ module mts_csr_counters
     endcase
   end
 
-  // High word of the byte count with the pending carry, for the capture at the end of the read
-  logic [31:0] sampled_hi;
-  logic sampled_carry;
-  logic [31:0] capture_hi;
+  // High word of the byte count with its pending carries, for the capture at the end of the read.
+  // A carry waits either between the two words or out of the low word's high half, never in both.
+  count_t        sampled_hi;
+  logic          sampled_carry;
+  logic   [31:0] capture_hi;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,12 +393,12 @@ module mts_csr_counters
       sampled_carry     <= 1'b0;
       capture_hi        <= '0;
     end else begin
-      port_count_data   <= hit_port ? port_word : '0;
-      queue_drop_data   <= hit_queue ? queue_word : '0;
-      global_count_data <= hit_global ? global_word : '0;
+      port_count_data   <= hit_port ? count_value(port_word) : '0;
+      queue_drop_data   <= hit_queue ? count_value(queue_word) : '0;
+      global_count_data <= hit_global ? count_value(global_word) : '0;
       sampled_hi        <= sampled_hi_next;
       sampled_carry     <= sampled_carry_next;
-      capture_hi        <= sampled_hi + 32'(sampled_carry);
+      capture_hi        <= count_value(sampled_hi) + 32'(sampled_carry);
     end
   end
 
@@ -376,5 +411,17 @@ module mts_csr_counters
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // A pending carry leaves the high half room to take it
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_carry_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_bytes_carry[port] |-> rx_bytes_lo[port].high == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_frames[port].carry |-> rx_frames[port].low == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_bytes_hi[port].carry |-> rx_bytes_hi[port].low == '0);
+  end
+`endif
 
 endmodule
