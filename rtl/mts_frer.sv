@@ -99,6 +99,8 @@ module mts_frer
   logic scrub_go;
   logic [StreamW-1:0] scrub_index;
   op_t issue_op;
+  logic rd_req;
+  logic [StreamW-1:0] rd_stream;
 
   assign slot_free = init_done && !issued_last;
   assign cmd_ready = slot_free;
@@ -176,27 +178,27 @@ module mts_frer
 
   assign correction_write = correction_pending && !result_write && !watch_dirty;
 
+  // The three writers never overlap (no operation or scrub runs during init, and a correction
+  // waits for a cycle without a result), so the write port takes an AND-OR of them with selects
+  // that come straight from registers. A priority mux put three gates of select logic ahead of the
+  // ECC encoder, whose path into the table was at the edge of the clock.
+  localparam entry_t InitEntry = entry_after_reset('0);
+
   always_comb begin
-    wr_req = 1'b0;
-    wr_addr = newest.stream;
-    wr_entry = newest.entry;
-    wr_counters = 1'b0;
-    wr_counters_data = newest.counters;
-    if (init_busy) begin
-      wr_req = 1'b1;
-      wr_addr = init_index;
-      wr_entry = entry_after_reset('0);
-      wr_counters = 1'b1;
-      wr_counters_data = '0;
-    end else if (result_write) begin
-      wr_req = 1'b1;
-      wr_counters = 1'b1;
-    end else if (correction_write) begin
-      wr_req   = 1'b1;
-      wr_addr  = watch_stream;
-      wr_entry = correction_entry;
-    end
+    wr_req = init_busy || result_write || correction_write;
+    wr_counters = init_busy || result_write;
+    wr_addr = (init_index & {StreamW{init_busy}}) | (newest.stream & {StreamW{result_write}}) |
+        (watch_stream & {StreamW{correction_write}});
+    wr_entry = (InitEntry & {EntryW{init_busy}}) | (newest.entry & {EntryW{result_write}}) |
+        (correction_entry & {EntryW{correction_write}});
+    wr_counters_data = newest.counters & {CountersW{result_write}};
   end
+
+  // The table is read in every free slot, used or not, so the late frame request from admission
+  // reaches only the last address select and never the read enable. A read that no operation
+  // takes is dropped by the pipeline valid bits.
+  assign rd_req = slot_free || (cfg_scrub_enable && init_done && !watch_active);
+  assign rd_stream = frame_go ? req.stream : cmd_go ? cmd.stream : scrub_index;
 
   // Stream table
   logic [  EntryW-1:0] rd_entry_bits;
@@ -230,8 +232,8 @@ module mts_frer
     ) u_ram (
         .clk       (clk),
         .rst_n     (rst_n),
-        .rd_req    (op_go || scrub_go),
-        .rd_addr   (issue_op.stream),
+        .rd_req    (rd_req),
+        .rd_addr   (rd_stream),
         .wr_req    (wr_req),
         .wr_addr   (wr_addr),
         .wdata     (lane_wdata),
@@ -530,6 +532,12 @@ module mts_frer
   assert property (@(posedge clk) disable iff (!rst_n) cmd_rsp_valid |-> $past(
       cmd_go, FrameLatency
   ));
+
+  // Write port and read enable
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {init_busy, result_write, correction_write}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) op_go || scrub_go |-> rd_req);
 
   // No write-back of a word read with an uncorrectable error
   assert property (@(posedge clk) disable iff (!rst_n)
