@@ -43,7 +43,8 @@ module mts_csr_counters
     input logic               evt_tmr_gcl,
     input logic               evt_tmr_gate  [NUM_PORTS],
 
-    // Read port: group words one cycle after the address, side effect with rd_done
+    // Read port: group words from registers loaded one cycle after the address, side effect with
+    // rd_done
     input  logic        rd_done,
     input  logic [15:0] rd_addr,
     output logic [31:0] port_count_data,
@@ -311,7 +312,8 @@ module mts_csr_counters
   // ---------------------------------------------------------------------------------------------
   // Read
 
-  // The addressed counter is chosen with its pending carry, which is added once behind the select.
+  // The addressed counter is registered with its pending carry, which is added behind the group
+  // register. Added ahead of it, the carry made the increment follow the wide address select.
   logic   [PortW-1:0] sel_port;
   logic   [      3:0] sel_word;
   logic   [  TcW-1:0] sel_tc;
@@ -383,24 +385,31 @@ module mts_csr_counters
   count_t        sampled_hi;
   logic          sampled_carry;
   logic   [31:0] capture_hi;
+  count_t        port_count;
+  count_t        queue_drop;
+  count_t        global_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_count_data   <= '0;
-      queue_drop_data   <= '0;
-      global_count_data <= '0;
-      sampled_hi        <= '0;
-      sampled_carry     <= 1'b0;
-      capture_hi        <= '0;
+      port_count    <= '0;
+      queue_drop    <= '0;
+      global_count  <= '0;
+      sampled_hi    <= '0;
+      sampled_carry <= 1'b0;
+      capture_hi    <= '0;
     end else begin
-      port_count_data   <= hit_port ? count_value(port_word) : '0;
-      queue_drop_data   <= hit_queue ? count_value(queue_word) : '0;
-      global_count_data <= hit_global ? count_value(global_word) : '0;
-      sampled_hi        <= sampled_hi_next;
-      sampled_carry     <= sampled_carry_next;
-      capture_hi        <= count_value(sampled_hi) + 32'(sampled_carry);
+      port_count    <= hit_port ? port_word : '0;
+      queue_drop    <= hit_queue ? queue_word : '0;
+      global_count  <= hit_global ? global_word : '0;
+      sampled_hi    <= sampled_hi_next;
+      sampled_carry <= sampled_carry_next;
+      capture_hi    <= count_value(sampled_hi) + 32'(sampled_carry);
     end
   end
+
+  assign port_count_data   = count_value(port_count);
+  assign queue_drop_data   = count_value(queue_drop);
+  assign global_count_data = count_value(global_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
