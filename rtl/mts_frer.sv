@@ -344,13 +344,6 @@ module mts_frer
   assign any_single = |lane_single;
   assign any_double = |lane_double;
 
-  // A result is forwarded while its write could have come after this read: from the cycle in
-  // which it is written (age 0) until BypassWindow cycles later.
-  assign hit_newest = newest_valid && newest_age <= AgeW'(BypassWindow) &&
-      newest.stream == data_op.stream;
-  assign hit_older = older_valid && older_age <= AgeW'(BypassWindow) &&
-      older.stream == data_op.stream;
-
   // Every source of the counters is incremented in 16-bit halves before the select, because the
   // select lines fan out to hundreds of bits and leave no time for an adder behind them.
   function automatic counters_t halves_plus_one(input counters_t counters);
@@ -431,6 +424,39 @@ module mts_frer
   // A result is written while it is newest at age 0, which is the cycle after x2 wrote it. Its own
   // flop gives that bit without the age compare, because the write select fans out to every entry
   // bit ahead of the ECC encoder.
+  logic newest_valid_next;
+  logic older_valid_next;
+  logic [AgeW-1:0] newest_age_next;
+  logic [AgeW-1:0] older_age_next;
+  logic [StreamW-1:0] newest_stream_next;
+  logic [StreamW-1:0] older_stream_next;
+  logic [StreamW-1:0] next_data_stream;
+
+  always_comb begin
+    if (x2_valid && x2_write) begin
+      newest_valid_next = 1'b1;
+      newest_age_next = '0;
+      newest_stream_next = x2_stream;
+      older_valid_next = newest_valid;
+      older_age_next = newest_age + (newest_age != '1 ? AgeW'(1) : AgeW'(0));
+      older_stream_next = newest.stream;
+    end else begin
+      newest_valid_next = newest_valid;
+      newest_age_next = newest_age + (newest_age != '1 ? AgeW'(1) : AgeW'(0));
+      newest_stream_next = newest.stream;
+      older_valid_next = older_valid;
+      older_age_next = older_age + (older_age != '1 ? AgeW'(1) : AgeW'(0));
+      older_stream_next = older.stream;
+    end
+  end
+
+  // A result is forwarded while its write could have come after this read: from the cycle in
+  // which it is written (age 0) until BypassWindow cycles later. The hits are found a cycle ahead,
+  // from the next state of the forwarding registers and the operation that enters the data cycle
+  // next, so a frame in the slot after one of its stream hits the result that x2 writes now. Found
+  // in the data cycle, the stream compare sat ahead of the select of every forwarded bit.
+  assign next_data_stream = pipe_op[ReadLatency-2].stream;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_valid <= 1'b0;
@@ -438,17 +464,18 @@ module mts_frer
       older_valid <= 1'b0;
       older_age <= '0;
       result_write <= 1'b0;
+      hit_newest <= 1'b0;
+      hit_older <= 1'b0;
     end else begin
       result_write <= x2_valid && x2_write;
-      if (x2_valid && x2_write) begin
-        newest_valid <= 1'b1;
-        newest_age <= '0;
-        older_valid <= newest_valid;
-        older_age <= newest_age + (newest_age != '1 ? AgeW'(1) : AgeW'(0));
-      end else begin
-        if (newest_age != '1) newest_age <= newest_age + 1'b1;
-        if (older_age != '1) older_age <= older_age + 1'b1;
-      end
+      newest_valid <= newest_valid_next;
+      newest_age <= newest_age_next;
+      older_valid <= older_valid_next;
+      older_age <= older_age_next;
+      hit_newest <= newest_valid_next && newest_age_next <= AgeW'(BypassWindow) &&
+          newest_stream_next == next_data_stream;
+      hit_older <= older_valid_next && older_age_next <= AgeW'(BypassWindow) &&
+          older_stream_next == next_data_stream;
     end
   end
 
@@ -532,6 +559,14 @@ module mts_frer
   assert property (@(posedge clk) disable iff (!rst_n) cmd_rsp_valid |-> $past(
       cmd_go, FrameLatency
   ));
+
+  // Forwarding hits found a cycle ahead
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_newest == (newest_valid && newest_age <= AgeW'(BypassWindow) &&
+      newest.stream == data_op.stream));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_older == (older_valid && older_age <= AgeW'(BypassWindow) &&
+      older.stream == data_op.stream));
 
   // Write port and read enable
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
