@@ -20,7 +20,7 @@ module tb_csr;
 
   localparam int Ports = BusNumPorts;
   localparam int SmallPorts = PayloadNumPorts;
-  localparam int WatchdogCycles = 3000000;
+  localparam int WatchdogCycles = 5000000;
 
   logic clk = 1'b0;
   logic rst_n;

@@ -1492,6 +1492,118 @@ task automatic test_reset_mid_traffic();
   apb.expect_read(16'h214, 32'h0, "FDB_STATUS after reset");
 endtask
 
+// One event at a cycle offset from the first access cycle of a counter read, then the read again.
+// The event counts in the read when it comes two or more cycles earlier, and at offset -2 the carry
+// into the counter's high half is still pending in the cycle that the read samples.
+typedef enum int {
+  RaceTxFrame,
+  RaceRxByte,
+  RaceTxFlush
+} race_event_e;
+
+task automatic race_pulse(race_event_e source, int port, logic level);
+  unique case (source)
+    RaceTxFrame: evt_tx_frame[port] <= level;
+    RaceTxFlush: evt_tx_flush[port] <= level;
+    default: begin
+      adm_evt.port   <= 3'(port);
+      adm_evt.drop   <= DropNone;
+      adm_evt.length <= 11'd1;
+      adm_evt_valid  <= level;
+    end
+  endcase
+endtask
+
+task automatic race_read(int address, int offset, race_event_e source, int port);
+  fork
+    begin
+      repeat (2) @(posedge clk);
+      read_counter(address);
+    end
+    begin
+      repeat (3 + offset) @(posedge clk);
+      race_pulse(source, port, 1'b1);
+      @(posedge clk);
+      race_pulse(source, port, 1'b0);
+    end
+  join
+  repeat (3) @(posedge clk);
+  read_counter(address);
+endtask
+
+// Counters read in the cycles around the carry from 0xFFFF to 0x10000 and the wrap at 2^32
+task automatic test_counter_carry();
+  int tx_left[Ports];
+  int most = 0;
+  longint wrap_left;
+
+  // TX_FRAMES of every port up to 0xFFFF, then one carry per port at offsets -3 to 2
+  repeat (4) @(posedge clk);
+  for (int port = 0; port < Ports; port++) begin
+    tx_left[port] = 32'hFFFF - int'(model_value(port_counter(port, 3)) % 64'h10000);
+    if (tx_left[port] > most) most = tx_left[port];
+  end
+  for (int cycle = 0; cycle < most; cycle++) begin
+    @(posedge clk);
+    for (int port = 0; port < Ports; port++) evt_tx_frame[port] <= cycle < tx_left[port];
+  end
+  @(posedge clk);
+  clear_events();
+  repeat (4) @(posedge clk);
+  for (int port = 0; port < Ports; port++) begin
+    check(model_value(port_counter(port, 3)) % 64'h10000 == 64'hFFFF, "TX_FRAMES ramp");
+    read_counter(port_counter(port, 3));
+    race_read(port_counter(port, 3), port % 6 - 3, RaceTxFrame, port);
+    check(model_value(port_counter(port, 3)) % 64'h10000 == 0, "TX_FRAMES carry");
+  end
+
+  // RX_BYTES_LO of port 3 up to a multiple of 0x10000 less one, then one byte at offsets -3 to 2
+  for (int offset = -3; offset <= 2; offset++) begin
+    longint left = 64'hFFFF - model_bytes[3] % 64'h10000;
+    while (left > 0) begin
+      @(posedge clk);
+      adm_evt_valid  <= 1'b1;
+      adm_evt.port   <= 3'd3;
+      adm_evt.drop   <= DropNone;
+      adm_evt.length <= 11'(left > 2047 ? 2047 : left);
+      left -= left > 2047 ? 2047 : left;
+    end
+    @(posedge clk);
+    clear_events();
+    repeat (4) @(posedge clk);
+    race_read(port_counter(3, 1), offset, RaceRxByte, 3);
+    read_counter(port_counter(3, 2));
+    check(model_bytes[3] % 64'h10000 == 0, "RX_BYTES_LO carry");
+  end
+
+  // FLUSH_LOST up to 0xFFFF_FFFF by queue clears, then the wrap to zero at offsets -3 and -2
+  for (int offset = -3; offset <= -2; offset++) begin
+    repeat (4) @(posedge clk);
+    wrap_left = 64'hFFFF_FFFF - model_value(32'h34) % 64'h1_0000_0000;
+    while (wrap_left > 0) begin
+      @(posedge clk);
+      flush_clear <= 1'b1;
+      for (int port = 0; port < Ports; port++) begin
+        for (int tc = 0; tc < NumTc; tc++) begin
+          queue_level[port][tc] <= 7'(wrap_left > 127 ? 127 : wrap_left);
+          wrap_left -= wrap_left > 127 ? 127 : wrap_left;
+        end
+      end
+    end
+    @(posedge clk);
+    flush_clear <= 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      for (int tc = 0; tc < NumTc; tc++) queue_level[port][tc] <= '0;
+    end
+    repeat (5) @(posedge clk);
+    check(model_value(32'h34) % 64'h1_0000_0000 == 64'hFFFF_FFFF, "FLUSH_LOST ramp");
+    read_counter(32'h34);
+    race_read(32'h34, offset, RaceTxFlush, 5);
+    check(model_value(32'h34) % 64'h1_0000_0000 == 0, "FLUSH_LOST wrap");
+    read_counter(port_counter(5, 12));
+  end
+endtask
+
 // ---------------------------------------------------------------------------------------------
 // Sequence
 
@@ -1514,6 +1626,7 @@ initial begin
   test_counter_race();
   test_flush_counts();
   test_byte_carry();
+  test_counter_carry();
   test_interrupts();
   test_ts_fifo();
   test_fdb();
