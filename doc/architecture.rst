@@ -274,6 +274,32 @@ frame every two cycles. That is far more than needed, since even the payload var
 through a bypass. The scrubber's corrections go through the same pipeline, which is the only writer
 of the table, and are dropped if the entry was written after the scrubber read it.
 
+The loop is tight because a frame in the next slot reads the result of the frame before it in the
+same cycle in which that result is written. We therefore do all the arithmetic on the sequence
+number in the data cycle, once against each source of the state (the RAM word and the two bypass
+registers), and choose the finished values afterwards. For every source the data cycle finds the
+sequence delta and its class, the history bit of an older frame, the history with that bit set,
+the history shifted for a newer frame, and whether the reset timer has run out. The recovery stage
+then only decides between these registered values and picks the next entry and counters.
+
+Which source a frame takes is found a cycle before its data cycle, from the state that the two
+bypass registers will hold and the stream of the operation that comes next. A frame in the slot
+right after one of its own stream hits the result that the recovery stage writes in that cycle.
+The select of the several hundred forwarded bits then comes straight from a register. The table is
+read in every free slot whether or not an operation takes it, so the frame request from admission,
+which arrives late in the cycle, reaches only the last select of the read address.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+Every 32-bit counter in ``mts_csr_counters`` adds in two 16-bit halves. The low half adds the
+increment and registers its carry, and the high half adds that carry in the next cycle. A read
+adds a pending carry back in after the address select, so it returns exactly the value that a
+single 32-bit adder would hold, and software cannot tell the two apart. The 64-bit byte count is
+two such counters with one more registered carry between them. For example, a count at 0x0000_FFFF
+that takes one more event holds 0x0000 with a pending carry for one cycle, and a read in that cycle
+returns 0x0001_0000.
+
 Egress
 ~~~~~~
 
