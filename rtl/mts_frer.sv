@@ -180,17 +180,18 @@ module mts_frer
 
   // The three writers never overlap (no operation or scrub runs during init, and a correction
   // waits for a cycle without a result), so the write port takes an AND-OR of them with selects
-  // that come straight from registers. A priority mux put three gates of select logic ahead of the
-  // ECC encoder, whose path into the table was at the edge of the clock.
+  // that come straight from registers. The entry to write is registered a cycle ahead (the result
+  // of x2, else the scrubbed word), because any select between the registers and the ECC encoder
+  // put the encoder's path into the table past the edge of the clock.
   localparam entry_t InitEntry = entry_after_reset('0);
+  entry_t write_entry;
 
   always_comb begin
     wr_req = init_busy || result_write || correction_write;
     wr_counters = init_busy || result_write;
     wr_addr = (init_index & {StreamW{init_busy}}) | (newest.stream & {StreamW{result_write}}) |
         (watch_stream & {StreamW{correction_write}});
-    wr_entry = (InitEntry & {EntryW{init_busy}}) | (newest.entry & {EntryW{result_write}}) |
-        (correction_entry & {EntryW{correction_write}});
+    wr_entry = (InitEntry & {EntryW{init_busy}}) | (write_entry & {EntryW{!init_busy}});
     wr_counters_data = newest.counters & {CountersW{result_write}};
   end
 
@@ -526,6 +527,12 @@ module mts_frer
     if (data_scrub) correction_entry <= rd_entry_bits;
   end
 
+  always_ff @(posedge clk) begin
+    if (x2_valid && x2_write) write_entry <= x2_next;
+    else if (data_scrub) write_entry <= rd_entry_bits;
+    else write_entry <= correction_entry;
+  end
+
   // Error events, one per read that found any
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,6 +576,9 @@ module mts_frer
       older.stream == data_op.stream));
 
   // Write port and read enable
+  assert property (@(posedge clk) disable iff (!rst_n) result_write |-> write_entry == newest.entry);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      correction_write |-> write_entry == correction_entry);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {init_busy, result_write, correction_write}
   ));
