@@ -205,25 +205,61 @@ the synthesized netlist.
 ========================  =======  ==========  =================  ======================================  ======================================
 Top                       Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check                          Target
 ========================  =======  ==========  =================  ======================================  ======================================
-``mts_switch_bus``        936,450  222,479     60.7 / 0           passed, 24 x 2,485, 6 x 101, 3 x 683    ``make synth TOP=mts_switch_bus``
-``mts_switch_payload``    597,665  179,576     -5.8 / -52.6       passed, 12 x 2,485, 6 x 101, 3 x 674    ``make synth TOP=mts_switch_payload``
+``mts_switch_bus``        945,641  222,727     -25.1 / -650.3     passed, 24 x 2,485, 6 x 101, 3 x 683    ``make synth TOP=mts_switch_bus``
+``mts_switch_payload``    600,293  179,686     50.5 / 0           passed, 12 x 2,485, 6 x 101, 3 x 674    ``make synth TOP=mts_switch_payload``
 ========================  =======  ==========  =================  ======================================  ======================================
 
-Both rows are from the present RTL. The bus top meets the 1,876 ps period with 60.7 ps to spare,
-with its worst paths in the close times of the gate controls. The payload top misses it by 5.8 ps
-(TNS -52.6 ps) at nine bits of the stream table's newest entry (``newest`` in ``mts_frer``). The path starts at
-the recovery stage's sequence delta (``x2_delta``), which drives a register of 27 loads and then
-an inverter of 40, and goes through the history index, the pass decision and the counter select.
-Registering the history index and the two compares of the delta a stage earlier gave 48.6 ps for
-the payload top, but the bus top then missed by 35.0 ps at the low half of an RX_BYTES counter
-(``adm_length`` into ``rx_bytes_lo`` in ``mts_csr_counters``, a path that change does not reach),
-so the change was not kept. The TMR copy check counts the registers of every gate engine copy
-(2,485), every time copy (101) and the gate list store's read pipeline copies (683 bus, 674
-payload).
+Both rows are from the RTL before the write entry of the stream table was registered a cycle
+ahead (the last change below), and no full-size run of the present RTL has finished. The payload
+top meets the 1,876 ps period at every endpoint, with its worst path at ``close_ns`` of gate
+control 0 from ``open_base`` (50.5 ps). The bus top misses it by 25.1 ps at the stream table's
+write data (below). No other path of the FRER unit or of the counters is among the ten worst of
+either run. The TMR copy check counts the registers of every gate engine copy (2,485), every time
+copy (101) and the gate list store's read pipeline copies (683 bus, 674 payload).
 
-The changes below brought the tops to these figures. The two paths on which the bus top used to
-miss are now short. Before these changes it missed by 45.9 ps (TNS -81.9 ps, 909,876 cells) at
-five endpoints:
+The payload top used to miss by 5.8 ps (TNS -52.6 ps) at nine bits of the stream table's newest
+entry (``newest`` in ``mts_frer``), on the path from the recovery stage's sequence delta
+(``x2_delta``) through the history index, the pass decision and the counter select. Registering
+the history index and two compares of the delta a stage earlier had moved the bus top's worst
+path to the low half of an RX_BYTES counter (-35.0 ps). These changes fixed both paths:
+
+* The data cycle now finds, against each of the three sources of a stream's state (the RAM word
+  and the two forwarding registers), the class of the sequence delta, the history bit of an older
+  frame, the history with that bit set, the shifted and masked history of a newer frame, and the
+  reset timeout. They are chosen by the same AND-OR as the rest of the order, and the recovery
+  stage decides from the registered flags, so no arithmetic on the delta is left in the loop. The
+  frame of the same stream in the next slot takes them from the newest result in the cycle in
+  which that result is written, as before.
+* With that change alone the payload top missed by 41.2 ps at the stream table's read register,
+  on the path from the admission issue pointer (``pend_issue``) through the frame handshake into
+  the read address, and by 7.5 ps at the table's write data, from ``init_busy`` through the write
+  select and the ECC encoder. The table is now read in every free slot, so the frame request
+  reaches only the last select of the read address and never the read enable, and the write port
+  takes an AND-OR of its three writers with selects straight from registers.
+* A bus run with the two changes above and the counter change below missed by 180.6 ps at the
+  shifted history (``x2_shifted``), from the stream of the newest result (``newest``), where a run
+  before the port change had met the period with 62.6 ps. Synthesis had merged the
+  three shifters into one behind the source select, and the select itself came from the stream
+  compare of the data cycle through nets of up to 267 loads. The forwarding hits are now found a
+  cycle ahead, from the next state of the forwarding registers and the stream of the operation
+  that enters the data cycle next, so the select comes from a register. A frame in the slot after
+  one of its own stream hits the result that the recovery stage writes in that cycle, as the
+  forwarding requires.
+* The bus top then missed by 25.1 ps at the table's write data, from ``result_write`` through
+  the select of the write port and the ECC encoder. The entry to write is now registered a cycle
+  ahead (the result of the recovery stage, else the scrubbed word), and only the init constant is
+  selected behind that register.
+* Every statistics counter now adds in 16-bit halves with a registered carry, and the 64-bit byte
+  count registers one more carry between its words. A read registers the addressed counter with
+  its pending carry and adds the carry behind that register, which gives the same value as one
+  32-bit adder in every cycle. A first version added the carry ahead of the register and missed by
+  42.4 ps at ``queue_drop_data``, behind the address select.
+
+No output or register read changes in any cycle. The extra table reads are dropped by the pipeline
+valid bits, and the FRER decisions, the counters and their reads are those of the RTL before.
+
+An earlier round of changes brought the bus top from a miss to a pass. Before it the bus top
+missed by 45.9 ps (TNS -81.9 ps, 909,876 cells) at five endpoints:
 
 * The FRER recovery missed by 45.9 ps at the high half of its counter increment
   (``x2_counted_high``). The path started at the stream table's newest entry (``newest`` in
@@ -377,7 +413,8 @@ which failed on a wrong close time.
 Misses and limits
 -----------------
 
-- The payload top misses the 533 MHz clock at full size by 5.8 ps (above). The bus top meets it.
+- The bus top misses the 533 MHz clock at full size by 25.1 ps at the stream table's write data in
+  the last finished run, which was before the fix of that path (above). The payload top meets it.
 - The payload variant's cell manager ends with 38 router DRC violations at the pin edges of its
   register files (above).
 - The port side is proved with the RTL's unknown values open to any netlist value (above).
