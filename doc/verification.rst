@@ -250,7 +250,9 @@ other proofs passed (hsiao 130 s, tmr 4 s, queue_mgr 335 s, cell_mgr 299 s). Run
 pair on the same loaded machine, cdc_fifo passed in 411 s and frer in 513 s. In a run of .ci/run
 beside coverage and another test run, at a load average of about 30, all nine proofs passed in
 938 s, the slowest being cdc_fifo (547 s) and cell_mgr (466 s). The frer proof later took
-1,051 s at a load average of about 20, so ``FORMAL_TIMEOUT`` is now 1,800 s.
+1,051 s at a load average of about 20, so ``FORMAL_TIMEOUT`` is now 1,800 s. After the FRER data
+cycle and forwarding hits were restructured, it was cut at 1,800 s once at a load average of about
+65, and passed in 2,309 s with ``FORMAL_TIMEOUT=3300`` at about 60.
 The gate_ctrl times are from ``make -j3 formal FORMAL_PROOFS=gate_ctrl``, which ran the four
 tasks side by side on three job slots at a load average of about 14 and passed in 162 s. The
 cover task took 121 s.
