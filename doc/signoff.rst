@@ -205,17 +205,18 @@ the synthesized netlist.
 ========================  =======  ==========  =================  ======================================  ======================================
 Top                       Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check                          Target
 ========================  =======  ==========  =================  ======================================  ======================================
-``mts_switch_bus``        945,641  222,727     -25.1 / -650.3     passed, 24 x 2,485, 6 x 101, 3 x 683    ``make synth TOP=mts_switch_bus``
+``mts_switch_bus``        940,722  222,758     -42.4 / -101.2     passed, 24 x 2,485, 6 x 101, 3 x 684    ``make synth TOP=mts_switch_bus``
 ``mts_switch_payload``    599,533  179,736     15.8 / 0           passed, 12 x 2,485, 6 x 101, 3 x 674    ``make synth TOP=mts_switch_payload``
 ========================  =======  ==========  =================  ======================================  ======================================
 
-The payload row is from the present RTL. It meets the 1,876 ps period at every endpoint, with its
-worst path in the gate list store, at ``follow_duration`` of its precompute stage from
-``seq_index`` (15.8 ps). The bus row is from the RTL before the write entry of the stream table
-was registered a cycle ahead (the last FRER change below), and misses by 25.1 ps at that write
-data. No other path of the FRER unit or of the counters is among the ten worst of either run. The
-TMR copy check counts the registers of every gate engine copy (2,485), every time copy (101) and
-the gate list store's read pipeline copies (683 bus, 674 payload).
+Both rows are from the present RTL. The payload top meets the 1,876 ps period at every endpoint,
+with its worst path in the gate list store, at ``follow_duration`` of its precompute stage from
+``seq_index`` (15.8 ps). The bus top misses it by 42.4 ps (TNS -101.2 ps) at three bits of the
+queue manager's RAM address (``ram_addr``, from ``refill_last``) and by up to 2.4 ps at
+``close_ns`` of gate control 7 (from ``open_base``). No path of the FRER unit or of the counters
+has negative slack in either run. The TMR copy check counts the registers of every gate engine
+copy (2,485), every time copy (101) and the gate list store's read pipeline copies (684 bus, 674
+payload).
 
 The payload top used to miss by 5.8 ps (TNS -52.6 ps) at nine bits of the stream table's newest
 entry (``newest`` in ``mts_frer``), on the path from the recovery stage's sequence delta
@@ -413,9 +414,8 @@ which failed on a wrong close time.
 Misses and limits
 -----------------
 
-- The bus top missed the 533 MHz clock at full size by 25.1 ps at the stream table's write data
-  in its last finished run, which was before the fix of that path (above). The payload top meets
-  it.
+- The bus top misses the 533 MHz clock at full size by 42.4 ps at the queue manager's RAM address
+  and by 2.4 ps in gate control 7 (above). The payload top meets it.
 - The payload variant's cell manager ends with 38 router DRC violations at the pin edges of its
   register files (above).
 - The port side is proved with the RTL's unknown values open to any netlist value (above).
