@@ -99,6 +99,8 @@ module mts_frer
   logic scrub_go;
   logic [StreamW-1:0] scrub_index;
   op_t issue_op;
+  logic rd_req;
+  logic [StreamW-1:0] rd_stream;
 
   assign slot_free = init_done && !issued_last;
   assign cmd_ready = slot_free;
@@ -176,27 +178,28 @@ module mts_frer
 
   assign correction_write = correction_pending && !result_write && !watch_dirty;
 
+  // The three writers never overlap (no operation or scrub runs during init, and a correction
+  // waits for a cycle without a result), so the write port takes an AND-OR of them with selects
+  // that come straight from registers. The entry to write is registered a cycle ahead (the result
+  // of x2, else the scrubbed word), because any select between the registers and the ECC encoder
+  // put the encoder's path into the table past the edge of the clock.
+  localparam entry_t InitEntry = entry_after_reset('0);
+  entry_t write_entry;
+
   always_comb begin
-    wr_req = 1'b0;
-    wr_addr = newest.stream;
-    wr_entry = newest.entry;
-    wr_counters = 1'b0;
-    wr_counters_data = newest.counters;
-    if (init_busy) begin
-      wr_req = 1'b1;
-      wr_addr = init_index;
-      wr_entry = entry_after_reset('0);
-      wr_counters = 1'b1;
-      wr_counters_data = '0;
-    end else if (result_write) begin
-      wr_req = 1'b1;
-      wr_counters = 1'b1;
-    end else if (correction_write) begin
-      wr_req   = 1'b1;
-      wr_addr  = watch_stream;
-      wr_entry = correction_entry;
-    end
+    wr_req = init_busy || result_write || correction_write;
+    wr_counters = init_busy || result_write;
+    wr_addr = (init_index & {StreamW{init_busy}}) | (newest.stream & {StreamW{result_write}}) |
+        (watch_stream & {StreamW{correction_write}});
+    wr_entry = (InitEntry & {EntryW{init_busy}}) | (write_entry & {EntryW{!init_busy}});
+    wr_counters_data = newest.counters & {CountersW{result_write}};
   end
+
+  // The table is read in every free slot, used or not, so the late frame request from admission
+  // reaches only the last address select and never the read enable. A read that no operation
+  // takes is dropped by the pipeline valid bits.
+  assign rd_req = slot_free || (cfg_scrub_enable && init_done && !watch_active);
+  assign rd_stream = frame_go ? req.stream : cmd_go ? cmd.stream : scrub_index;
 
   // Stream table
   logic [  EntryW-1:0] rd_entry_bits;
@@ -230,8 +233,8 @@ module mts_frer
     ) u_ram (
         .clk       (clk),
         .rst_n     (rst_n),
-        .rd_req    (op_go || scrub_go),
-        .rd_addr   (issue_op.stream),
+        .rd_req    (rd_req),
+        .rd_addr   (rd_stream),
         .wr_req    (wr_req),
         .wr_addr   (wr_addr),
         .wdata     (lane_wdata),
@@ -274,34 +277,52 @@ module mts_frer
 
   // Data cycle: forwarding
 
-  // Sequence delta and its class, and the time since the last pass, of a frame against an entry.
-  // Rogue when the delta reaches the history length either way. For a negative delta, ~delta is
-  // -delta - 1, so no negation is needed.
+  // Sequence delta and its class, the history after each outcome, and the reset timeout, of a
+  // frame against an entry. Rogue when the delta reaches the history length either way. For a
+  // negative delta, ~delta is -delta - 1, so no negation is needed.
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the sequence number and times of the frame and the entry are read.
   function automatic order_t order_of(input op_t op, input entry_t entry);
     logic [HistoryLenW-1:0] length;
     logic [SeqW-1:0] delta;
+    logic [HistoryIdxW-1:0] step;
+    logic [HistoryIdxW-1:0] back;
+    logic elapsed_borrow;
+    logic [StreamTimeoutW-1:0] elapsed_low;
     logic [ElapsedHighW-1:0] now_high;
     logic [ElapsedHighW-1:0] last_high;
     logic [ElapsedHighW-1:0] carry;
+    logic high_same;
+    logic high_next;
     length = effective_length(entry.cfg.history_length);
     delta = op.seq - entry.recov_seq;
-    order_of.delta = delta;
+    step = delta[HistoryIdxW-1:0];
+    back = HistoryIdxW'(-delta);
     order_of.rogue = delta[SeqW-1] ?
         !(&delta[SeqW-2:HistoryLenW]) || ~delta[HistoryLenW-1:0] >= length - 1'b1 :
         |delta[SeqW-2:HistoryLenW] || delta[HistoryLenW-1:0] >= length;
     order_of.older_seq = delta[SeqW-1] || delta == '0;
-    {order_of.elapsed_borrow, order_of.elapsed_low} =
-        {1'b0, op.now[StreamTimeoutW-1:0]} - {1'b0, entry.last_pass[StreamTimeoutW-1:0]};
+    order_of.duplicate = op.seq == entry.recov_seq;
+    order_of.in_order = delta == SeqW'(1);
 
-    // The high parts are compared for equal and for one apart without a carry chain: now equals
-    // last + 1 when each bit of now is that of last flipped by the carry from the bit below.
+    // History bit of an older frame, and the history after a newer one before the length mask
+    order_of.seen = entry.history[back];
+    order_of.marked = entry.history | (FrerHistory'(1) << back);
+    order_of.shifted = (entry.history << step) | FrerHistory'(1);
+
+    // Reset timeout. The high parts of the times are compared for equal and for one apart without
+    // a carry chain: now equals last + 1 when each bit of now is that of last flipped by the carry
+    // from the bit below. The upper part of t - t_last is then nonzero exactly when the upper parts
+    // are neither equal (no borrow from the lower part) nor one apart (a borrow).
+    {elapsed_borrow, elapsed_low} =
+        {1'b0, op.now[StreamTimeoutW-1:0]} - {1'b0, entry.last_pass[StreamTimeoutW-1:0]};
     now_high = op.now[StampW-1:StreamTimeoutW];
     last_high = entry.last_pass[StampW-1:StreamTimeoutW];
     carry = {last_high[ElapsedHighW-2:0] & ~now_high[ElapsedHighW-2:0], 1'b1};
-    order_of.high_same = now_high == last_high;
-    order_of.high_next = (now_high ^ last_high) == carry;
+    high_same = now_high == last_high;
+    high_next = (now_high ^ last_high) == carry;
+    order_of.expired = entry.cfg.timeout != '0 && !entry.take_any &&
+        ((elapsed_borrow ? !high_next : !high_same) || elapsed_low >= entry.cfg.timeout);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -323,13 +344,6 @@ module mts_frer
   assign data_scrub = pipe_valid[ReadLatency-1] && data_op.kind == OpScrub;
   assign any_single = |lane_single;
   assign any_double = |lane_double;
-
-  // A result is forwarded while its write could have come after this read: from the cycle in
-  // which it is written (age 0) until BypassWindow cycles later.
-  assign hit_newest = newest_valid && newest_age <= AgeW'(BypassWindow) &&
-      newest.stream == data_op.stream;
-  assign hit_older = older_valid && older_age <= AgeW'(BypassWindow) &&
-      older.stream == data_op.stream;
 
   // Every source of the counters is incremented in 16-bit halves before the select, because the
   // select lines fan out to hundreds of bits and leave no time for an adder behind them.
@@ -358,8 +372,8 @@ module mts_frer
   end
 
   // The order is found against each source and chosen by an AND-OR after it, because the choice
-  // drives hundreds of bits and leaves no time for a subtraction after it. Written as a mux, the
-  // three subtractions are merged into one behind the mux by synthesis.
+  // drives hundreds of bits and leaves no time for a subtraction or a shift after it. Written as a
+  // mux, the three copies are merged into one behind the mux by synthesis.
   order_t order_newest;
   order_t order_older;
   order_t order_read;
@@ -411,6 +425,39 @@ module mts_frer
   // A result is written while it is newest at age 0, which is the cycle after x2 wrote it. Its own
   // flop gives that bit without the age compare, because the write select fans out to every entry
   // bit ahead of the ECC encoder.
+  logic newest_valid_next;
+  logic older_valid_next;
+  logic [AgeW-1:0] newest_age_next;
+  logic [AgeW-1:0] older_age_next;
+  logic [StreamW-1:0] newest_stream_next;
+  logic [StreamW-1:0] older_stream_next;
+  logic [StreamW-1:0] next_data_stream;
+
+  always_comb begin
+    if (x2_valid && x2_write) begin
+      newest_valid_next = 1'b1;
+      newest_age_next = '0;
+      newest_stream_next = x2_stream;
+      older_valid_next = newest_valid;
+      older_age_next = newest_age + (newest_age != '1 ? AgeW'(1) : AgeW'(0));
+      older_stream_next = newest.stream;
+    end else begin
+      newest_valid_next = newest_valid;
+      newest_age_next = newest_age + (newest_age != '1 ? AgeW'(1) : AgeW'(0));
+      newest_stream_next = newest.stream;
+      older_valid_next = older_valid;
+      older_age_next = older_age + (older_age != '1 ? AgeW'(1) : AgeW'(0));
+      older_stream_next = older.stream;
+    end
+  end
+
+  // A result is forwarded while its write could have come after this read: from the cycle in
+  // which it is written (age 0) until BypassWindow cycles later. The hits are found a cycle ahead,
+  // from the next state of the forwarding registers and the operation that enters the data cycle
+  // next, so a frame in the slot after one of its stream hits the result that x2 writes now. Found
+  // in the data cycle, the stream compare sat ahead of the select of every forwarded bit.
+  assign next_data_stream = pipe_op[ReadLatency-2].stream;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_valid <= 1'b0;
@@ -418,17 +465,18 @@ module mts_frer
       older_valid <= 1'b0;
       older_age <= '0;
       result_write <= 1'b0;
+      hit_newest <= 1'b0;
+      hit_older <= 1'b0;
     end else begin
       result_write <= x2_valid && x2_write;
-      if (x2_valid && x2_write) begin
-        newest_valid <= 1'b1;
-        newest_age <= '0;
-        older_valid <= newest_valid;
-        older_age <= newest_age + (newest_age != '1 ? AgeW'(1) : AgeW'(0));
-      end else begin
-        if (newest_age != '1) newest_age <= newest_age + 1'b1;
-        if (older_age != '1) older_age <= older_age + 1'b1;
-      end
+      newest_valid <= newest_valid_next;
+      newest_age <= newest_age_next;
+      older_valid <= older_valid_next;
+      older_age <= older_age_next;
+      hit_newest <= newest_valid_next && newest_age_next <= AgeW'(BypassWindow) &&
+          newest_stream_next == next_data_stream;
+      hit_older <= older_valid_next && older_age_next <= AgeW'(BypassWindow) &&
+          older_stream_next == next_data_stream;
     end
   end
 
@@ -479,6 +527,12 @@ module mts_frer
     if (data_scrub) correction_entry <= rd_entry_bits;
   end
 
+  always_ff @(posedge clk) begin
+    if (x2_valid && x2_write) write_entry <= x2_next;
+    else if (data_scrub) write_entry <= rd_entry_bits;
+    else write_entry <= correction_entry;
+  end
+
   // Error events, one per read that found any
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -512,6 +566,23 @@ module mts_frer
   assert property (@(posedge clk) disable iff (!rst_n) cmd_rsp_valid |-> $past(
       cmd_go, FrameLatency
   ));
+
+  // Forwarding hits found a cycle ahead
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_newest == (newest_valid && newest_age <= AgeW'(BypassWindow) &&
+      newest.stream == data_op.stream));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_older == (older_valid && older_age <= AgeW'(BypassWindow) &&
+      older.stream == data_op.stream));
+
+  // Write port and read enable
+  assert property (@(posedge clk) disable iff (!rst_n) result_write |-> write_entry == newest.entry);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      correction_write |-> write_entry == correction_entry);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {init_busy, result_write, correction_write}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) op_go || scrub_go |-> rd_req);
 
   // No write-back of a word read with an uncorrectable error
   assert property (@(posedge clk) disable iff (!rst_n)
