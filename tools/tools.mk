@@ -2,9 +2,13 @@
 
 ZLIB_LIB := $(basename $(abspath $(shell $(CC) -print-file-name=libz.so)))
 
+# Options of every simulator run. One build thread per run, because make already runs a test
+# per core, and the extra build threads cost about 40% more CPU time for the same run.
+SIM_OPTIONS ?= --build-threads 1
+
 # Simulation run: file list, C sources, top module, seed, extra options.
 # C sources are compiled by the simulator and linked with zlib.
-sim_run = poppy sim -F $(1) $(2) $(if $(strip $(2)),-sv_lib $(ZLIB_LIB)) --top $(3) --seed $(4) $(5)
+sim_run = poppy sim $(SIM_OPTIONS) -F $(1) $(2) $(if $(strip $(2)),-sv_lib $(ZLIB_LIB)) --top $(3) --seed $(4) $(5)
 
 # Random start state of every instance of the named modules, all else four-state
 sim_random_state = --two-state=random:$(1) $(foreach module,$(2),--two-state-module $(module))
@@ -53,5 +57,5 @@ EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(foreach macro,$(1),$(ASAP7_LIB_DIR)/$(macro).l
 # The cell models' specify blocks are left out, so the run is zero delay.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-gate_sim_run = poppy sim -F $(1) $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify $(6) $(if $(strip $(6)),-sv_lib $(ZLIB_LIB)) \
+gate_sim_run = poppy sim $(SIM_OPTIONS) -F $(1) $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify $(6) $(if $(strip $(6)),-sv_lib $(ZLIB_LIB)) \
   --top $(3) --seed $(4) $(5)
