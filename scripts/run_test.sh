@@ -11,10 +11,14 @@ limit=${TEST_TIMEOUT:-900}
 
 mkdir -p "$dir/$name"
 rm -f "$result"
-start=$SECONDS
-timeout "$limit" "$@" > "$log" 2>&1
+
+# CPU time counts every process of the test, so it means something on a loaded machine too
+TIMEFORMAT='%R %U %S'
+{ time timeout "$limit" "$@" > "$log" 2>&1; } 2> "$dir/$name.time"
 status=$?
-seconds=$((SECONDS - start))
+read -r wall user kernel < "$dir/$name.time"
+seconds=${wall%.*}
+cpu=$(awk -v user="$user" -v kernel="$kernel" 'BEGIN { printf "%.0f", user + kernel }')
 
 # Exit 0 alone is not enough, because a testbench that ends early also exits 0
 if [ $status -eq 124 ]; then
@@ -29,7 +33,7 @@ fi
 
 echo "$verdict" > "$result"
 if [ "$verdict" = pass ]; then
-  echo "PASS $name ($seconds s)"
+  echo "PASS $name ($seconds s, $cpu s cpu)"
 else
-  echo "FAIL $name ($seconds s) ${verdict#fail }, see $log"
+  echo "FAIL $name ($seconds s, $cpu s cpu) ${verdict#fail }, see $log"
 fi
