@@ -19,7 +19,7 @@ include tools/tools.mk
 .DELETE_ON_ERROR:
 
 help:
-	@echo "make test | test-NAME | lint | elab | mutants | formal | coverage | model | synth TOP=MODULE | pnr | gatesim | clean"
+	@echo "make test | test-NAME | lint | elab | mutants | formal | coverage | model | soak | synth TOP=MODULE | pnr | gatesim | clean"
 	@echo "units: $(UNITS)"
 	@echo "top-level tests: $(TOP_TESTS)"
 
@@ -49,6 +49,9 @@ LIBRARY_DIRS := +incdir+rtl -y rtl $(if $(MACRO_MODELS),-y dv/macros)
 # dv/top/files.f with top module tb_top and the C files of dv/top/ and
 # dv/model/, and passes its arguments (plusargs such as +frames=200, or
 # parameters such as -GVARIANT=1) to the simulator.
+#
+# A test named in a SHORT.NAME variable gets those arguments too, which thin a
+# long sweep. make soak runs these tests again without them, outside CI.
 #
 # Every test runs from the repository root with seed SEED and assertions on,
 # gets +out_dir=BUILD/test/NAME for files it writes, and passes when the
@@ -101,8 +104,23 @@ $(foreach unit,$(UNITS),$(TEST_DIR)/$(unit).random.result): $(TEST_DIR)/%.random
 	  echo "fail (no DUT module)" > $@; \
 	fi
 
+# The size sweeps repeat the same states for every length, so make test and
+# coverage take every fourth length, and make soak runs the whole sweep.
+SHORT.top_sizes := +size_stride=32
+SHORT.top_payload_sizes := +size_stride=16
+SOAK_TESTS := $(filter $(patsubst SHORT.%,%,$(filter SHORT.%,$(.VARIABLES))),$(TOP_TESTS))
+SOAK_DIR := $(BUILD)/soak
+
 $(foreach test,$(TOP_TESTS),$(TEST_DIR)/$(test).result): $(TEST_DIR)/%.result: FORCE
-	@scripts/run_test.sh $* $(TEST_DIR) $(call sim_run,dv/top/files.f,$(wildcard dv/top/*.c dv/model/*.c),tb_top,$(SEED),$(call test_out,$*) $(call top_args,$*))
+	@scripts/run_test.sh $* $(TEST_DIR) $(call sim_run,dv/top/files.f,$(wildcard dv/top/*.c dv/model/*.c),tb_top,$(SEED),$(call test_out,$*) $(call top_args,$*) $(SHORT.$*))
+
+# Soak: the long forms of the shortened tests, outside continuous integration
+.PHONY: soak
+soak: $(foreach test,$(SOAK_TESTS),$(SOAK_DIR)/$(test).result)
+	@scripts/test_summary.sh $(SOAK_DIR) $(KNOWN_FAILURES) $(SOAK_TESTS)
+
+$(foreach test,$(SOAK_TESTS),$(SOAK_DIR)/$(test).result): $(SOAK_DIR)/%.result: FORCE
+	@scripts/run_test.sh $* $(SOAK_DIR) $(call sim_run,dv/top/files.f,$(wildcard dv/top/*.c dv/model/*.c),tb_top,$(SEED),+out_dir=$(SOAK_DIR)/$* $(call top_args,$*))
 
 $(foreach test,$(MODEL_TESTS),$(TEST_DIR)/$(test).result): FORCE
 	@scripts/run_test.sh model $(TEST_DIR) bash -c 'set -o pipefail; \
@@ -536,8 +554,4 @@ $(COV_DIR)/run/$(1).dat: $(COV_DIR)/build/$(2)/Vtb
 endef
 $(foreach unit,$(UNITS),$(eval $(call cov_run,$(unit),unit-$(unit))))
 $(foreach unit,$(UNITS),$(eval $(call cov_run,$(unit).random,unit-$(unit),$(COV_RANDOM_OPTIONS))))
-# The size sweeps repeat the same states for every length, so their coverage
-# runs take every fourth length. make test runs the whole sweep.
-COV_SHORT.top_sizes := +size_stride=32
-COV_SHORT.top_payload_sizes := +size_stride=16
-$(foreach test,$(TOP_TESTS),$(eval $(call cov_run,$(test),$(call top_build,$(test)),$(filter-out -G%,$(call top_args,$(test))) $(COV_SHORT.$(test)))))
+$(foreach test,$(TOP_TESTS),$(eval $(call cov_run,$(test),$(call top_build,$(test)),$(filter-out -G%,$(call top_args,$(test))) $(SHORT.$(test)))))
