@@ -33,3 +33,15 @@ grep -vE '^[[:space:]]*(#|$|cover[[:space:]])' "$1" | while read -r pattern line
     exit 1
   fi
 done
+
+# Only rtl/ counts, so the testbenches and macro models get no line or branch points, which
+# would only make every build larger. Their cover groups stay. The gate-level testbenches are
+# never built for coverage, and they share names with RTL files.
+for file in $(find dv/top dv/unit dv/macros dv/bind -name '*.sv' -o -name '*.svh' | sort); do
+  name=${file##*/}
+  if [ -e "rtl/$name" ]; then
+    echo "testbench file $file has the name of an RTL file" >&2
+    exit 1
+  fi
+  echo "coverage_off -file \"*/$name\""
+done
