@@ -19,7 +19,7 @@ include tools/tools.mk
 .DELETE_ON_ERROR:
 
 help:
-	@echo "make test | test-NAME | lint | elab | mutants | formal | coverage | model | soak | synth TOP=MODULE | pnr | gatesim | clean"
+	@echo "make test | test-NAME | lint | elab | mutants | mutants-prove | formal | coverage | model | soak | synth TOP=MODULE | pnr | gatesim | clean"
 	@echo "units: $(UNITS)"
 	@echo "top-level tests: $(TOP_TESTS)"
 
@@ -436,9 +436,15 @@ FORCE:
 # tree under BUILD/mutants and runs that test there. sim-build-NAME only
 # compiles the testbench of unit NAME, so that a mutant that does not build
 # is never counted as caught.
-.PHONY: mutants
+.PHONY: mutants mutants-prove
 mutants:
 	scripts/mutants.py --build $(BUILD)/mutants run
+
+# The rows marked equivalent were proved with eqy on their own. make
+# mutants-prove proves them again on the present RTL, outside CI, each with the
+# settings of dv/mutants/ID.eqy where a row needs more than the defaults.
+mutants-prove:
+	scripts/mutants.py --build $(BUILD)/mutants prove -j $(or $(PROVE_JOBS),3)
 
 $(foreach unit,$(UNITS),sim-build-$(unit)): sim-build-%: FORCE
 	@$(call sim_build,dv/unit/$*/files.f,tb_$*)
@@ -497,7 +503,7 @@ $(COV_DIR)/summary.txt: $(foreach run,$(COV_RUNS),$(COV_DIR)/run/$(run).dat) scr
 	else cat $(COV_DIR)/summary.last; exit 1; fi
 
 # The configuration is rewritten only when it changes, because every build depends on it
-$(COV_DIR)/waivers.vlt: $(COV_WAIVERS) scripts/coverage_waivers.sh
+$(COV_DIR)/waivers.vlt: $(COV_WAIVERS) scripts/coverage_waivers.sh FORCE
 	@mkdir -p $(@D)
 	@scripts/coverage_waivers.sh $< > $@.part
 	@cmp -s $@.part $@ && rm $@.part || mv $@.part $@

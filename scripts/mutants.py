@@ -3,6 +3,7 @@
 
   mutants.py draw --seed N UNIT...   add the share of newly landed units to the table
   mutants.py run [--update] [-j N]   apply each mutant to a copy and run its unit test
+  mutants.py prove [-j N] [ID...]    prove the rows marked equivalent again with eqy
 """
 
 import argparse
@@ -18,6 +19,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
+PROOF_SETTINGS = ROOT / "dv" / "mutants"
 COLUMNS = ["id", "file", "line", "class", "old", "new", "test", "status", "reason"]
 TOTAL = 30
 
@@ -400,6 +402,71 @@ def run(args):
     return 0 if passed + excused == len(rows) else 1
 
 
+def proof_job(row, number, folder):
+    """Write the eqy job of one row: the RTL as gold, the mutated copy as gate, the row's file's
+    module as top, one partition per matched word, and any settings of dv/mutants/ID.eqy."""
+    for side in ("gold", "gate"):
+        shutil.copytree(ROOT / "rtl", folder / side)
+    target = folder / "gate" / Path(row["file"]).name
+    lines = target.read_text().splitlines(keepends=True)
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    top = Path(row["file"]).stem
+    packages = sorted(p.name for p in (ROOT / "rtl").glob("*_pkg.sv"))
+    packages.sort(key=lambda name: name != "mts_pkg.sv")
+    job = []
+    for side in ("gold", "gate"):
+        sources = " ".join(f"{side}/{name}" for name in packages + [Path(row["file"]).name])
+        job += [f"[{side}]", f"read_slang {sources} -y {side} --libext .sv -I {side} --top {top}",
+                f"prep -top {top}", "memory_map", ""]
+    settings = PROOF_SETTINGS / f"{row['id']}.eqy"
+    extra = settings.read_text() if settings.exists() else ""
+    job += [extra.rstrip(), "", "[collect *]", "group * \\1", ""]
+    # SAT proves most words at once, but not the wide XOR trees of a CRC, which pdr on the
+    # structurally hashed miter closes at once, so the second strategy takes what the first leaves
+    if "[strategy" not in extra:
+        job += ["[strategy sat]", "use sat", "depth 2", "timeout 60", "",
+                "[strategy pdr]", "use sby", "engine abc pdr", ""]
+    (folder / "job.eqy").write_text("\n".join(job))
+
+
+def prove_one(row, build, jobs):
+    number = locate(row)
+    if number is None:
+        return "gone"
+    folder = build / "prove" / row["id"]
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    proof_job(row, number, folder)
+    with open(build / f"{row['id']}.prove.log", "w") as log:
+        finished = subprocess.run(["eqy", "-f", "-j", str(jobs), "job.eqy"], cwd=folder,
+                                  stdout=log, stderr=subprocess.STDOUT,
+                                  env=dict(os.environ, TMPDIR="/tmp"))
+    text = (build / f"{row['id']}.prove.log").read_text()
+    # Only a run that ends in PASS proves the row, whatever eqy's exit code
+    if finished.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
+        return "equivalent"
+    return "not proved"
+
+
+def prove(args):
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    _, rows = read_table()
+    chosen = [r for r in rows if (r["id"] in args.ids if args.ids else r["status"] == "equivalent")]
+    if not chosen:
+        sys.exit("no rows to prove")
+    failed = 0
+    for row in chosen:
+        status = prove_one(row, build, args.jobs)
+        failed += status != "equivalent"
+        print(f"{row['id']} {status:10} {row['file']}:{locate(row) or row['line']}  {row['new']}")
+    print(f"{len(chosen) - failed} proved, {failed} failed")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--build", default="build/mutants", help="folder for copies and logs")
@@ -415,8 +482,11 @@ def main():
     running.add_argument("--update", action="store_true", help="write the status back to the table")
     running.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
     running.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
+    proving = commands.add_parser("prove")
+    proving.add_argument("-j", "--jobs", type=int, default=3, help="eqy jobs")
+    proving.add_argument("ids", nargs="*", help="rows to prove (default: every row marked equivalent)")
     args = parser.parse_args()
-    sys.exit(draw(args) if args.command == "draw" else run(args))
+    sys.exit({"draw": draw, "run": run, "prove": prove}[args.command](args))
 
 
 if __name__ == "__main__":
