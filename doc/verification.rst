@@ -721,24 +721,64 @@ it fails.
 Run time
 ~~~~~~~~
 
-Most of the time goes into the C++ compile of the Verilator models. The runtime library is now
-compiled once and copied into every build, which leaves two compile units for a small unit
-testbench instead of eight, and every compile runs under make's own job limit, so ``make -jN
-coverage`` never runs more than N compiles. All bus-variant top-level tests share one build and
-the payload-variant test a second one. The top-level build is the longest single step, with about
-170 C++ files. On the eight-core machine with other jobs running, the unit builds and runs took
-about 6 minutes at ``make -j6``, each top-level build about 8 minutes, and the top-level runs 20
-to 300 s each. The size sweeps repeat the same states for every frame length, so their coverage
-runs take every fourth length (``COV_SHORT`` in the Makefile), while ``make test`` runs the whole
-sweep.
+Most of the coverage time goes into the C++ compile of the Verilator models. The runtime library
+is compiled once and copied into every build, and every compile runs under make's own job limit,
+so ``make -jN coverage`` never runs more than N compiles. All bus-variant top-level tests share
+one build and the payload-variant tests a second one, and each unit testbench is built once for
+its run from X and its run from a random start. The top-level build is the longest single step,
+with about 230 C++ files, most of them the testbench's own tasks. Only rtl/ is counted, so the
+testbenches and macro models get no line or branch points (scripts/coverage_waivers.sh turns
+them off), which keeps their code out of the counters while their cover groups stay.
 
-Continuous integration runs ``make formal``, ``make coverage``, ``make lint`` and ``make elab``
-on one job server with a job per core, so the long proofs and the Verilator builds start first and
-share the cores. ``make mutants`` and ``make test`` follow. A clean-clone run of .ci/run with an
-empty HOME passed every step except coverage, which then missed the three bins now waived, and
-took 58 minutes (46 for the first four targets, 1 for the mutants and 11 for the tests). Synthesis
-and layout runs were loading the machine at the same time. The run used 285 minutes of CPU, so
-alone on the eight cores it needs at least 36 minutes.
+The size sweeps repeat the same states for every frame length, so ``make test`` and coverage
+take every fourth length (``SHORT.NAME`` in the Makefile). ``make soak`` runs the whole sweep of
+both variants outside continuous integration.
+
+Continuous integration
+----------------------
+
+.ci/run installs tshark and zlib1g-dev, then runs ``make formal``, ``make coverage``, ``make
+lint``, ``make elab`` and ``make test`` as child makes of one job server (.ci/steps.mk) with a
+job per core, so the long proofs and the Verilator builds start first and the tests fill the
+cores around them. ``make mutants`` follows alone. Each step's make runs under bash's ``time``,
+which counts the CPU of every process below it, and the log ends with a table of wall and CPU
+minutes per step and their total. CPU minutes are the figure to compare, because wall time on a
+shared machine says little. Two cores need at least half the total in wall time.
+
+Every test run also records its own wall and CPU time (``BUILD/test/NAME.time``), and
+scripts/run_test.sh prints both with its verdict.
+
+The simulator builds each run's model with several threads by default. Because make already runs
+one test per core, each run now gets one build thread (``SIM_OPTIONS`` in tools/tools.mk). On
+top_runt, measured with ``/usr/bin/time`` around the simulator at a load average of about 60,
+this cut the CPU time from 35.8 s to 25.5 s, with the same result. The simulator cannot share one
+model between the top-level tests, because it keeps no build of a design with C code, in a cache
+or between the rows of a batch, so every top-level test still builds its own model.
+
+The figures below were measured on the eight-core machine at a load average of 55 to 75 from the
+other work on it, so every figure is high. Each is the sum of the per-run ``.time`` records of
+``make -j3 test``, for the runs that had finished, against the same runs before the change.
+
+=====================================  ==========  ==========
+Runs                                   CPU before  CPU after
+=====================================  ==========  ==========
+50 unit runs                           4.8 min     4.6 min
+14 top-level runs, top_sizes left out  13.4 min    8.0 min
+top_sizes                              139 s       85 s
+=====================================  ==========  ==========
+
+A whole .ci/run was not measured after these changes. The last clean-clone run before them used
+285 CPU minutes (58 minutes wall on the shared machine, coverage the largest part).
+
+Mutants
+-------
+
+dv/mutants.tsv holds 30 deliberate one-line faults, each applied to a copy of the tree under
+BUILD/mutants and run against its unit test by ``make mutants``. The rows marked equivalent were
+proved with eqy, and ``make mutants-prove`` proves them again on the present RTL, outside
+continuous integration. The job takes the RTL as gold and the mutated copy as gate, with the
+row's own module as top, one partition per matched word and abc pdr as the engine. A row that
+needs more, such as unmatched state, has its settings in dv/mutants/ID.eqy.
 
 Payload variant
 ---------------
