@@ -424,11 +424,10 @@ def proof_job(row, number, folder):
     settings = PROOF_SETTINGS / f"{row['id']}.eqy"
     extra = settings.read_text() if settings.exists() else ""
     job += [extra.rstrip(), "", "[collect *]", "group * \\1", ""]
-    # SAT proves most words at once, but not the wide XOR trees of a CRC, which pdr on the
-    # structurally hashed miter closes at once, so the second strategy takes what the first leaves
+    # pdr, unlike SAT, closes the wide XOR trees of a CRC at once on the structurally hashed
+    # miter, and needs no induction depth where unmatched state sits inside a partition
     if "[strategy" not in extra:
-        job += ["[strategy sat]", "use sat", "depth 2", "timeout 60", "",
-                "[strategy pdr]", "use sby", "engine abc pdr", ""]
+        job += ["[strategy pdr]", "use sby", "engine abc pdr", ""]
     (folder / "job.eqy").write_text("\n".join(job))
 
 

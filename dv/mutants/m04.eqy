@@ -1,7 +1,6 @@
 # The feed state and every net it drives stay unmatched, so each partition that reads them holds
 # the feed logic of both sides. feed_index is read only while feeding, and only a commit starts
-# a feed and reloads it, so its reset value is never seen. A word read while feeding reaches a
-# matched net within 16 cycles (FeedFirst + FeedStep), which the induction depth covers.
+# a feed and reloads it, so its reset value is never seen.
 [match *]
 gold-nomatch feed_*
 gate-nomatch feed_*
@@ -12,7 +11,3 @@ gate-nomatch commit
 gold-nomatch edit_pop
 gate-nomatch edit_pop
 
-[strategy sat]
-use sat
-depth 20
-timeout 600
