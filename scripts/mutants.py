@@ -461,7 +461,7 @@ def prove(args):
     for row in chosen:
         status = prove_one(row, build, args.jobs)
         failed += status != "equivalent"
-        print(f"{row['id']} {status:10} {row['file']}:{locate(row) or row['line']}  {row['new']}")
+        print(f"{row['id']} {status:10} {row['file']}:{locate(row) or row['line']}  {row['new']}", flush=True)
     print(f"{len(chosen) - failed} proved, {failed} failed")
     return 1 if failed else 0
 
