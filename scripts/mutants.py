@@ -417,9 +417,12 @@ def proof_job(row, number, folder):
     packages = sorted(p.name for p in (ROOT / "rtl").glob("*_pkg.sv"))
     packages.sort(key=lambda name: name != "mts_pkg.sv")
     job = []
+    # slang refuses a select past the end of a vector, which the simulator reads as x, as the
+    # language says, so a mutant that widens a select is read as it runs
     for side in ("gold", "gate"):
         sources = " ".join(f"{side}/{name}" for name in packages + [Path(row["file"]).name])
-        job += [f"[{side}]", f"read_slang {sources} -y {side} --libext .sv -I {side} --top {top}",
+        job += [f"[{side}]", f"read_slang {sources} -y {side} --libext .sv -I {side} --top {top} "
+                "-Wno-error=range-oob",
                 f"prep -top {top}", "memory_map", ""]
     settings = PROOF_SETTINGS / f"{row['id']}.eqy"
     extra = settings.read_text() if settings.exists() else ""
