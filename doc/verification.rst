@@ -778,7 +778,11 @@ BUILD/mutants and run against its unit test by ``make mutants``. The rows marked
 proved with eqy, and ``make mutants-prove`` proves them again on the present RTL, outside
 continuous integration. The job takes the RTL as gold and the mutated copy as gate, with the
 row's own module as top, one partition per matched word and abc pdr as the engine. A row that
-needs more, such as unmatched state, has its settings in dv/mutants/ID.eqy.
+needs more, such as unmatched state, has its settings in dv/mutants/ID.eqy. The two transmit
+reader rows m09 and m10 were proved again on their present lines, 67 partitions each in about
+two minutes at a load average near 60. slang refuses the select past the end of a vector that
+m10 makes, so the proof reads it as a warning, and the bits past the end read as x, as in the
+simulator.
 
 Payload variant
 ---------------
