@@ -750,25 +750,28 @@ scripts/run_test.sh prints both with its verdict.
 
 The simulator builds each run's model with several threads by default. Because make already runs
 one test per core, each run now gets one build thread (``SIM_OPTIONS`` in tools/tools.mk). On
-top_runt, measured with ``/usr/bin/time`` around the simulator at a load average of about 60,
-this cut the CPU time from 35.8 s to 25.5 s, with the same result. The simulator cannot share one
-model between the top-level tests, because it keeps no build of a design with C code, in a cache
-or between the rows of a batch, so every top-level test still builds its own model.
+top_runt, measured back to back with ``/usr/bin/time`` around the simulator at a load average of
+about 60, this cut the CPU time from 35.8 s to 25.5 s, with the same result. The simulator cannot
+share one model between the top-level tests, because it keeps no build of a design with C code,
+in a cache or between the rows of a batch, so every top-level test still builds its own model.
 
-The figures below were measured on the eight-core machine at a load average of 55 to 75 from the
-other work on it, so every figure is high. Each is the sum of the per-run ``.time`` records of
-``make -j3 test``, for the runs that had finished, against the same runs before the change.
+The figures below were measured on the eight-core machine at a load average of 55 to 75 from
+other work, so every figure is high and single runs vary by about a fifth. Each is the sum of
+the per-run ``.time`` records of ``make -j3 test`` against the same runs before the change, for
+the runs that had finished in both.
 
-=====================================  ==========  ==========
-Runs                                   CPU before  CPU after
-=====================================  ==========  ==========
-50 unit runs                           4.8 min     4.6 min
-14 top-level runs, top_sizes left out  13.4 min    8.0 min
-top_sizes                              139 s       85 s
-=====================================  ==========  ==========
+========================================  ==========  ==========
+Runs                                      CPU before  CPU after
+========================================  ==========  ==========
+50 unit runs                              4.8 min     4.6 min
+17 top-level runs, top_sizes left out     15.6 min    14.4 min
+top_sizes (every fourth length now)       139 s       85 s
+========================================  ==========  ==========
 
-A whole .ci/run was not measured after these changes. The last clean-clone run before them used
-285 CPU minutes (58 minutes wall on the shared machine, coverage the largest part).
+A whole .ci/run was not measured after these changes, so no step total is given here. The last
+clean-clone run before them used 285 CPU minutes (58 minutes wall on the shared machine), with
+coverage the largest part. Each top-level test costs 25 to 110 CPU seconds in the simulator, of
+which about 6 s are the tshark check of its pcap files, one tshark process per file.
 
 Mutants
 -------
