@@ -3,7 +3,8 @@
 ZLIB_LIB := $(basename $(abspath $(shell $(CC) -print-file-name=libz.so)))
 
 # Options of every simulator run. One build thread per run, because make already runs a test
-# per core, and the extra build threads cost about 40% more CPU time for the same run.
+# per core, and the default build threads cost more CPU time for the same run (35.8 s against
+# 25.5 s on top_runt).
 SIM_OPTIONS ?= --build-threads 1
 
 # Simulation run: file list, C sources, top module, seed, extra options.
