@@ -785,7 +785,10 @@ needs more, such as unmatched state, has its settings in dv/mutants/ID.eqy. The 
 reader rows m09 and m10 were proved again on their present lines, 67 partitions each in about
 two minutes at a load average near 60. slang refuses the select past the end of a vector that
 m10 makes, so the proof reads it as a warning, and the bits past the end read as x, as in the
-simulator.
+simulator. The proof of m04 on its present line, with the feed state unmatched and both sides
+started from reset (dv/mutants/m04.eqy), proved 132 of its 133 partitions. The last one, the PTP
+correction field (ctx_field), was still open in pdr after 28 minutes, so m04 is not yet proved
+again on the present RTL and keeps the status of its earlier proof.
 
 Payload variant
 ---------------
