@@ -454,8 +454,9 @@ $(foreach unit,$(UNITS),sim-build-$(unit)): sim-build-%: FORCE
 # Line and branch coverage of rtl/ and the cover points of the testbenches,
 # from Verilator, running the tests of make test with the same seed and with
 # assertions on: every unit test from X and from a random start, and every
-# top-level test. Each testbench, and each set of top-level -G parameters, is
-# built once. Every run writes its counts, also when it fails or is cut at
+# top-level test, without the tshark check of the pcap files, which make test
+# runs. Each testbench, and each set of top-level -G parameters, is built
+# once. Every run writes its counts, also when it fails or is cut at
 # COV_TIMEOUT seconds (dv/coverage_main.cpp), but only runs that pass are
 # merged into BUILD/coverage/merged.dat. The merged counts are annotated in
 # BUILD/coverage/annotated/ and summed by RTL file and cover point in
@@ -473,7 +474,7 @@ COV_BUILD_OPTIONS := --cc --exe --timing --coverage-line --coverage-user \
   -Wno-TIMESCALEMOD -Wno-ENUMVALUE
 COV_MAKE_OPTIONS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_ZLIB := $(abspath $(shell $(CC) -print-file-name=libz.so))
-COV_RUN_OPTIONS = +verilator+seed+$(SEED) +verilator+error+limit+1000
+COV_RUN_OPTIONS = +verilator+seed+$(SEED) +verilator+error+limit+1000 +no_pcap_check
 COV_RANDOM_OPTIONS := +verilator+rand+reset+2
 COV_TIMEOUT ?= 1800
 

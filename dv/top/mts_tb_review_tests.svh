@@ -816,7 +816,7 @@ endtask
 task automatic finish_without_counters();
   int status;
   mts_pcap_close_all();
-  status = $system($sformatf("python3 dv/top/pcap_check.py %0s", out_dir));
+  status = check_pcaps();
   if (status != 0) $error("tshark check of the pcap files failed");
   $display("%0s: %0d frames matched, %0d lost in flushes, %0d scoreboard errors", test_name,
            scoreboard.matched, scoreboard.lost, scoreboard.errors);
@@ -1171,7 +1171,7 @@ task automatic test_frer_burst();
   // The run ends here, because the common end would compare DROP_FRER port by port
   check_counters_by_pair();
   mts_pcap_close_all();
-  status = $system($sformatf("python3 dv/top/pcap_check.py %0s", out_dir));
+  status = check_pcaps();
   if (status != 0) $error("tshark check of the pcap files failed");
   $display("%0s: %0d frames matched, %0d scoreboard errors", test_name, scoreboard.matched,
            scoreboard.errors);

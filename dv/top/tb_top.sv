@@ -397,13 +397,19 @@ module tb_top;
     if (mts_free_cells() != 1024) $error("model holds %0d free cells at the end", mts_free_cells());
   endtask
 
+  // The coverage runs leave the tshark check to the same tests under make test
+  function automatic int check_pcaps();
+    if ($test$plusargs("no_pcap_check")) return 0;
+    return $system($sformatf("python3 dv/top/pcap_check.py %0s", out_dir));
+  endfunction
+
   task automatic finish();
     int status;
     switch_config.check_counters();
     switch_config.check_queue_drops();
     mts_pcap_close_all();
     u_known.report();
-    status = $system($sformatf("python3 dv/top/pcap_check.py %0s", out_dir));
+    status = check_pcaps();
     if (status != 0) $error("tshark check of the pcap files failed");
     $display("%0s: %0d frames matched, %0d PTP corrections checked, %0d scoreboard errors",
              test_name, scoreboard.matched, scoreboard.checked_ptp, scoreboard.errors);
