@@ -1,7 +1,11 @@
 // Unit testbench of the stream table against a one-frame-at-a-time recovery model
-module tb_frer;
+module tb_frer
   import mts_pkg::*;
   import mts_csr_pkg::*;
+#(
+    // Run only the match history case
+    parameter bit MATCH_HISTORY = 0
+);
 
   localparam int unsigned Latency = 5;
   localparam int unsigned WatchdogCycles = 400_000;
@@ -1198,6 +1202,32 @@ module tb_frer;
     read_all();
   endtask
 
+  // Match recovery never touches SequenceHistory, so it reads as the RESET or reset timeout left it
+  task automatic match_history();
+    command(StreamWrite, 5, make_cfg(0, 1, 1, 8, 'hFF, 1));
+    command(StreamReset, 5);
+    drain();
+    time_hold = 1;
+    send(5, 1, 7);
+    drain();
+    read_entry(5);
+    if (last_read.take_any !== 1'b0 || last_read.history !== '0)
+      fail($sformatf("match, first frame: TakeAny %b history %h, expected 0 and 0",
+                     last_read.take_any, last_read.history));
+    send(5, 1, 8);
+    send(5, 1, 10);
+    send(5, 1, 9);
+    drain();
+    set_time(now_ns + (TimeNsW'(1) << 20));
+    send(5, 1, 30);
+    drain();
+    read_entry(5);
+    if (last_read.resets !== 32'd1 || last_read.history !== '0)
+      fail($sformatf("match, after the reset timeout: RESETS %0d history %h, expected 1 and 0",
+                     last_read.resets, last_read.history));
+    time_hold = 0;
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -1229,6 +1259,13 @@ module tb_frer;
     rst_n <= 1'b1;
     drain();
     if (!init_done) fail("init not done");
+
+    if (MATCH_HISTORY) begin
+      match_history();
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "%0d errors", errors);
+      $finish;
+    end
 
     directed_recovery();
     back_to_back();
