@@ -153,7 +153,7 @@ module mts_frer_recovery
           if (x2_take_any) begin
             x2_next.take_any  = 1'b0;
             x2_next.recov_seq = x2_op.seq;
-            x2_next.history   = FrerHistory'(1);
+            if (!x2_entry.cfg.match) x2_next.history = FrerHistory'(1);
             if (x2_expired) x2_next_counters.resets = x2_counted.resets;
           end else if (x2_entry.cfg.match) begin
             if (x2_duplicate) x2_pass = 1'b0;
@@ -215,9 +215,10 @@ module mts_frer_recovery
   assign x2_kind   = x2_op.kind;
 
 `ifndef SYNTHESIS
-  // A vector duplicate of RecovSeqNum is found through history bit 0, which every pass sets
+  // A vector duplicate of RecovSeqNum is found through history bit 0, which every vector pass sets
   assert property (@(posedge clk) disable iff (!rst_n)
-      x2_valid && !x2_broken && x2_recover && !x2_take_any |-> x2_entry.history[0]);
+      x2_valid && !x2_broken && x2_recover && !x2_take_any && !x2_entry.cfg.match
+      |-> x2_entry.history[0]);
 `endif
 
 endmodule

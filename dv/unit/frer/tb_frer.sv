@@ -123,7 +123,7 @@ module tb_frer
     if (model[s].take_any) begin
       model[s].take_any  = 0;
       model[s].recov_seq = seq;
-      model[s].history   = 1;
+      if (!model[s].cfg.match) model[s].history = 1;
       model[s].passed++;
       pass = 1;
     end else if (!model[s].cfg.match) begin
