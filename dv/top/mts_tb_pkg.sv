@@ -348,6 +348,7 @@ package mts_tb_pkg;
     bit good;
     int type_at;
     int length = data.size();
+    if (length == 0) return "0 -1 -1 -1 -1 -1";
     if (length < 18) return $sformatf("%0d 0 -1 -1 -1 -1", length);
     fcs  = ethernet_crc(data, length - 4);
     good = fcs == {data[length-1], data[length-2], data[length-3], data[length-4]};

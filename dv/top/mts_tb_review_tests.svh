@@ -1575,6 +1575,19 @@ task automatic test_flush_at_clear();
   check_cells_full();
 endtask
 
+// An SFD with nothing after it is a runt of no bytes, between good frames
+task automatic test_empty_frame();
+  learn_stations();
+  for (int i = 0; i < 4; i++) begin
+    mts_frame_spec spec = make_frame(station(2), 64, 0, 0, 8'(i));
+    spec.data.delete();
+    send(0, spec);
+    send(0, make_frame(station(2), 100, 0, 0, 8'(100 + i)));
+  end
+  drain();
+  check_cells_full();
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1597,6 +1610,7 @@ task automatic run_review_test(string name, output bit found);
     "frer_quota": test_frer_quota();
     "frer_burst": test_frer_burst();
     "scrub_writes": test_scrub_writes();
+    "empty_frame": test_empty_frame();
     default: found = 0;
   endcase
 endtask

@@ -44,7 +44,8 @@ def check(path):
         # A checksum of -1 means no expectation, as for frames that are not PTP over UDP
         if checksum_want < 0:
             seen = seen[:5] + (-1,)
-        if malformed or seen != want:
+        # A frame of no bytes has no Ethernet header, which tshark can only call malformed
+        if (malformed and length_want != 0) or seen != want:
             errors.append(f"{path} frame {index}: tshark {seen}{' malformed' if malformed else ''},"
                           f" expected {want}")
     return errors
