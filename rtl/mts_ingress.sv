@@ -107,6 +107,8 @@ module mts_ingress
   logic start;
   logic cut_now;
   logic cut_hold;
+  logic cut_pending;
+  logic cut_link;
   logic link_up;
   logic fin_valid;
   logic out_valid;
@@ -119,7 +121,8 @@ module mts_ingress
   // A new frame waits until the previous one has its timestamp, and nothing is taken while a
   // lookup request or a cut is on its way, so at most one of each is ever pending. The link and
   // the cut come from flops to keep the inputs off the long handshake paths.
-  assign rx_ready = link_up && !out_valid && !lk_busy && !cut_hold && !(rx_word.first && cur_owed);
+  assign rx_ready = link_up && !out_valid && !lk_busy && !cut_hold && !cut_pending &&
+      !(rx_word.first && cur_owed);
 
   // Header parser
   logic [MacW-1:0] parsed_da;
@@ -367,24 +370,32 @@ module mts_ingress
       // Cut by a flush or a falling link: the record goes now, the rest is discarded
       if (cut_now) begin
         mode <= ModeDiscard;
-        if (!rx_link_up) in_frame <= 1'b0;
+        if (cut_link) in_frame <= 1'b0;
       end
     end
   end
 
   // A frame under reception is cut when the link falls or a flush starts. A cell request in
   // flight is answered first on a link cut, because the cell manager still serves it.
+  //
+  // A link cut stays pending until it is made, because the record of the frame before can hold
+  // it off past the end of a short link drop. Without it the next frame would restart the frame
+  // state and the cut frame would never get its record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cut_hold <= 1'b0;
-      link_up  <= 1'b0;
+      cut_hold    <= 1'b0;
+      cut_pending <= 1'b0;
+      link_up     <= 1'b0;
     end else begin
       cut_hold <= in_frame && mode != ModeDiscard && (flush_active || !rx_link_up);
-      link_up  <= rx_link_up;
+      if (cut_now) cut_pending <= 1'b0;
+      else if (in_frame && mode != ModeDiscard && !rx_link_up) cut_pending <= 1'b1;
+      link_up <= rx_link_up;
     end
   end
 
-  assign cut_now = cut_hold && in_frame && mode != ModeDiscard && !fin_valid &&
+  assign cut_link = cut_pending || !rx_link_up;
+  assign cut_now = (cut_hold || cut_pending) && in_frame && mode != ModeDiscard && !fin_valid &&
       !(alloc_pending && !flush_active);
 
   // Lookup request, three cycles after the second word so the parser has the tag
@@ -453,7 +464,7 @@ module mts_ingress
   end
 
   always_comb begin
-    if (cut_now) end_drop = rx_link_up ? DropFlush : DropRxError;
+    if (cut_now) end_drop = cut_link ? DropRxError : DropFlush;
     else if (last_status != MacOk) end_drop = drop_of(last_status);
     else if (mode == ModeDrop) end_drop = cut_reason;
     else if (flush_active) end_drop = DropFlush;
@@ -493,7 +504,7 @@ module mts_ingress
       // A frame cut by a receive reset or aborted by a full receive FIFO adds nothing to
       // RX_BYTES, because how much of it came through before the cut depends on the clock
       // crossing. Its ncells still frees the cells.
-      fin.length <= (cut_now && !rx_link_up) || (!cut_now && last_status == MacAborted) ? '0 : length;
+      fin.length <= (cut_now && cut_link) || (!cut_now && last_status == MacAborted) ? '0 : length;
       fin.ctag <= parsed_ctag;
       fin.rtag_present <= parsed_rtag;
       fin.seq <= parsed_seq;
