@@ -132,6 +132,7 @@ module mts_gmii_rx
         emit_word.data = pack_data | (64'(rxd) << (8 * pack_count));
         emit_word.bytes_m1 = pack_count[2:0];
       end else if (pack_count == '0) begin
+        emit_word.empty = 1'b1;
         emit_word.bytes_m1 = '0;
       end
       if (error_seen || (data_byte && rx_er)) emit_word.status = MacRxError;
@@ -152,6 +153,7 @@ module mts_gmii_rx
   assign tail_word = '{
           first: 1'b0,
           last: 1'b1,
+          empty: 1'b0,
           status: tail_error ? MacRxError : MacOversize,
           bytes_m1: 3'd0,
           data: {56'd0, tail_byte}

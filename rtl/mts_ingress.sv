@@ -336,7 +336,8 @@ module mts_ingress
 
       if (take) begin
         word_count <= start ? 8'd1 : word_count == 8'hFF ? word_count : word_count + 1'b1;
-        length <= (start ? '0 : length) + (rx_word.last ? LenW'(rx_word.bytes_m1) + 1'b1 : LenW'(8));
+        length <= (start ? '0 : length) + (rx_word.empty ? '0 :
+            rx_word.last ? LenW'(rx_word.bytes_m1) + 1'b1 : LenW'(8));
         in_frame <= !rx_word.last;
         mode <= mode_now;
         if (start) begin
@@ -600,9 +601,10 @@ module mts_ingress
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(lk_outstanding) + 32'(rsp_count) + 32'(lk_req_valid) <= 3);
 
-  // Receive words: only a last word is short
+  // Receive words: only a last word is short or empty
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_valid && !rx_word.last |-> rx_word.bytes_m1 == 3'd7);
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_word.empty |-> rx_word.last);
 `endif
 
 endmodule

@@ -112,10 +112,12 @@ package mts_pkg;
     PtpUdp  = 2'd2
   } ptp_kind_e;
 
-  // Receive FIFO word, MAC to core
+  // Receive FIFO word, MAC to core. A frame that ends right after its SFD still needs a last
+  // word, so empty marks that word as holding no bytes and bytes_m1 is then 0.
   typedef struct packed {
     logic first;
     logic last;
+    logic empty;
     mac_status_e status;
     logic [2:0] bytes_m1;
     logic [63:0] data;

@@ -53,6 +53,7 @@ module mts_rx_queue
       push_word = '{
           first: abort_first,
           last: 1'b1,
+          empty: 1'b0,
           status: MacAborted,
           bytes_m1: 3'd0,
           data: 64'd0

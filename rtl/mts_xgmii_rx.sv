@@ -242,6 +242,7 @@ module mts_xgmii_rx
         end else begin
           emit_word.last = 1'b1;
           emit_word.status = status;
+          emit_word.empty = combined_count == '0;
           emit_word.bytes_m1 = combined_count == '0 ? 3'd0 : 3'(combined_count - 4'd1);
         end
       end else if (combined_count >= 4'd8) begin

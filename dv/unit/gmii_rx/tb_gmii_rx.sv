@@ -161,8 +161,10 @@ module tb_gmii_rx;
         $error("first flag %0d inside frame %0d", fifo_word.first, in_frame);
         errors++;
       end
-      for (int i = 0; i <= int'(fifo_word.bytes_m1); i++)
-      collected.push_back(byte'(fifo_word.data[8*i+:8]));
+      if (!fifo_word.empty) begin
+        for (int i = 0; i <= int'(fifo_word.bytes_m1); i++)
+        collected.push_back(byte'(fifo_word.data[8*i+:8]));
+      end
       in_frame <= !fifo_word.last;
       if (fifo_word.last) check_frame(fifo_word.status);
     end
@@ -199,12 +201,7 @@ module tb_gmii_rx;
         $error("frame %0d: status %s, expected %s", id, status.name(), expected_status[id].name());
         errors++;
       end
-      if (expected_data[id].size() == 0) begin
-        if (collected.size() != 1) begin
-          $error("empty frame %0d: %0d bytes", id, collected.size());
-          errors++;
-        end
-      end else if (collected != expected_data[id]) begin
+      if (collected != expected_data[id]) begin
         $error("frame %0d: %0d bytes received, %0d expected, or contents differ", id,
                collected.size(), expected_data[id].size());
         errors++;
