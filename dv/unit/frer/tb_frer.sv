@@ -4,7 +4,9 @@ module tb_frer
   import mts_csr_pkg::*;
 #(
     // Run only the match history case
-    parameter bit MATCH_HISTORY = 0
+    parameter bit MATCH_HISTORY = 0,
+    // Run only the reset timeout of a stream turned from vector to match
+    parameter bit MATCH_TIMEOUT = 0
 );
 
   localparam int unsigned Latency = 5;
@@ -1228,6 +1230,30 @@ module tb_frer
     time_hold = 0;
   endtask
 
+  // A WRITE keeps the vector history when the stream turns to match, and the reset timeout clears it
+  task automatic match_timeout();
+    command(StreamWrite, 6, make_cfg(0, 1, 0, 8, 'hFF, 1));
+    command(StreamReset, 6);
+    drain();
+    time_hold = 1;
+    send(6, 1, 3);
+    send(6, 1, 4);
+    send(6, 1, 6);
+    drain();
+    read_entry(6);
+    if (last_read.history === '0) fail("vector: history still zero after three passes");
+    command(StreamWrite, 6, make_cfg(0, 1, 1, 8, 'hFF, 1));
+    drain();
+    set_time(now_ns + (TimeNsW'(1) << 20));
+    send(6, 1, 40);
+    drain();
+    read_entry(6);
+    if (last_read.resets !== 32'd1 || last_read.take_any !== 1'b0 || last_read.history !== '0)
+      fail($sformatf("match, after the reset timeout: RESETS %0d TakeAny %b history %h, expected 1 0 0",
+                     last_read.resets, last_read.take_any, last_read.history));
+    time_hold = 0;
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -1259,6 +1285,13 @@ module tb_frer
     rst_n <= 1'b1;
     drain();
     if (!init_done) fail("init not done");
+
+    if (MATCH_TIMEOUT) begin
+      match_timeout();
+      if (errors == 0) $display("TEST PASSED");
+      else $fatal(1, "%0d errors", errors);
+      $finish;
+    end
 
     if (MATCH_HISTORY) begin
       match_history();
