@@ -30,8 +30,10 @@ TakeAny set         pass                                        pass
 ``delta > 1``       pass, OOO                                   pass, OOO
 ==================  ==========================================  ==============
 
-A pass counts passed, and out of order (OOO) where the table says so. A vector pass sets the history bit and moves RecovSeqNum forward when ``delta > 0``. A match
-pass leaves the history alone and always moves RecovSeqNum, and restarts the reset timer. Every discard counts discarded, and a rogue
+A pass counts passed, and out of order (OOO) where the table says so, and restarts the reset
+timer. A vector pass sets the history bit and moves RecovSeqNum forward when ``delta > 0``. A
+match pass always moves RecovSeqNum and leaves the history alone, which a reset has cleared.
+Every discard counts discarded, and a rogue
 frame counts both rogue and discarded, so passed + discarded equals the frames that reached
 recovery. A pass that follows TakeAny counts neither out of order nor rogue.
 

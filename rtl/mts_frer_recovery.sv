@@ -154,6 +154,7 @@ module mts_frer_recovery
             x2_next.take_any  = 1'b0;
             x2_next.recov_seq = x2_op.seq;
             if (!x2_entry.cfg.match) x2_next.history = FrerHistory'(1);
+            else if (x2_expired) x2_next.history = '0;
             if (x2_expired) x2_next_counters.resets = x2_counted.resets;
           end else if (x2_entry.cfg.match) begin
             if (x2_duplicate) x2_pass = 1'b0;

@@ -381,7 +381,8 @@ module mts_ingress
   //
   // A link cut stays pending until it is made, because the record of the frame before can hold
   // it off past the end of a short link drop. Without it the next frame would restart the frame
-  // state and the cut frame would never get its record.
+  // state and the cut frame would never get its record. A frame that ends in the cycle the link
+  // falls is whole, so the pending cut goes with it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_hold    <= 1'b0;
@@ -389,7 +390,7 @@ module mts_ingress
       link_up     <= 1'b0;
     end else begin
       cut_hold <= in_frame && mode != ModeDiscard && (flush_active || !rx_link_up);
-      if (cut_now) cut_pending <= 1'b0;
+      if (cut_now || !in_frame) cut_pending <= 1'b0;
       else if (in_frame && mode != ModeDiscard && !rx_link_up) cut_pending <= 1'b1;
       link_up <= rx_link_up;
     end

@@ -325,7 +325,7 @@ static int recover(struct stream_state *state, int sequence, uint64_t now) {
   if (state->take_any) {
     state->take_any = 0;
     state->recovered_sequence = sequence;
-    state->history = 1;
+    if (state->algorithm != MTS_RECOVERY_MATCH) state->history = 1;
     pass = 1;
   } else {
     int delta = (int16_t)(uint16_t)(sequence - state->recovered_sequence);

@@ -14,7 +14,7 @@ module tb_ingress_link_cut;
   logic clk = 1'b0;
   always #1 clk = !clk;
 
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic rx_valid = 1'b0;
   logic rx_ready;
   rx_word_t rx_word = '0;
@@ -168,7 +168,9 @@ module tb_ingress_link_cut;
     end
   endtask
 
+  // The reset falls after time 0, so a random start state is reset too
   initial begin
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);

@@ -15,7 +15,7 @@ module tb_ingress_link_last;
   logic clk = 1'b0;
   always #1 clk = !clk;
 
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic rx_valid = 1'b0;
   logic rx_ready;
   rx_word_t rx_word = '0;
@@ -183,7 +183,9 @@ module tb_ingress_link_last;
     rx_valid <= 1'b0;
   endtask
 
+  // The reset falls after time 0, so a random start state is reset too
   initial begin
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
