@@ -377,7 +377,10 @@ module mts_csr
       add_frac_reg <= '0;
       flush_cmd    <= 1'b0;
     end else begin
-      flush_cmd <= wr_en && global_hit && offset == RegCmd && wdata[0] && core_ready;
+      // A write in the last cycle of a running flush would reach the flush sequence when it is
+      // idle again, so the command is dropped while the flush is active.
+      flush_cmd <= wr_en && global_hit && offset == RegCmd && wdata[0] && core_ready &&
+          !flush_active;
       if (wr_en && global_hit) begin
         unique case (offset)
           RegCtrl: scrub_enable <= wdata[0];
