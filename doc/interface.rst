@@ -1144,6 +1144,13 @@ and R-TAG action of each head as transmission selection registers them for its f
 valid bit of each head, the ring pointers and counts, and the later stages of the fit check are
 not.
 
+In the cell manager, the init done flag, the walk flag and the state of the flush sequence are
+held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from the
+vote. The walk address and the drain wait counter are single. An upset in the walk address during
+a rebuild can leave some cells with the words they held before, so the free list can be wrong
+until the next flush. An upset in the drain wait can start the rebuild up to four cycles early,
+before every unit has seen the flush.
+
 Some parts of the hardened blocks are shared by their copies. The set and offset values of a PTP
 command and the delayed increment feed all three clock copies, so an upset there shifts all three
 by one cycle's value, the same exposure as INC_NS and INC_FRAC themselves. The close-time adders

@@ -381,6 +381,11 @@ count) and after it (none), a ring flip together with a head flip of a refilled 
 uncorrectable error and a flush), and two bits of a waiting head of each kind, which must never be
 shown, count one uncorrectable error and request a flush.
 
+The cell manager's unit test flips one copy of the flush sequence's init done flag, of its walk
+flag and of its state (from idle to the rebuild) while the buffer is idle. INIT_DONE must stay set,
+no flush or walk may start and the copies must agree again, and a flush requested afterwards must
+run and leave 1,024 free cells.
+
 top_scrub_writes uses the same probes for finding 8 of the design review. It flips an FDB way and
 a gate control list admin entry just after a scrub read, and aims a new write at the cycles around
 the next scrub read, so that some writes land while the correction is pending. The stream table

@@ -51,15 +51,42 @@ module mts_cell_flush
     FlushClear
   } flush_state_e;
 
+  // Sequence state, held in three copies. A flipped init_done would hold every table access and
+  // cell request off for good, and a flipped state or seq_active could jam the sequence or start
+  // a walk that rewrites live cells. flush_active and flush_clear are decoded from the vote.
+  typedef struct packed {
+    logic         init_done;
+    logic         seq_active;
+    flush_state_e state;
+  } control_t;
+
+  localparam control_t ControlReset = '{init_done: 1'b0, seq_active: 1'b1, state: FlushIdle};
+
+  control_t [2:0] control_next;
+  control_t [2:0] control_voted;
+  control_t control;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic control_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   flush_state_e flush_state;
   logic [DrainW-1:0] drain_count;
+  logic drain_done;
   logic all_idle;
   logic flush_trigger;
   logic [CellW:0] frames_live;
 
+  assign control = control_voted[0];
+  assign flush_state = control.state;
+  assign init_done = control.init_done;
+  assign seq_active = control.seq_active;
+  assign flush_active = flush_state != FlushIdle;
+  assign flush_clear = flush_state == FlushClear;
+
   assign seq_last = seq_active && seq_addr == CellW'(NumCells - 1);
   assign flush_trigger = init_done && flush_state == FlushIdle &&
       (flush_req_ext || link_double || info_double || count_double);
+  assign drain_done = drain_count == DrainW'(DrainWait) && all_idle;
 
   always_comb begin
     all_idle = admission_idle && own_idle;
@@ -67,55 +94,60 @@ module mts_cell_flush
     all_idle = all_idle && ingress_idle[port] && egress_idle[port];
   end
 
+  // Next state of each copy from its own vote
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      control_next[copy] = control_voted[copy];
+      if (seq_last) control_next[copy].seq_active = 1'b0;
+      if (seq_last && control_voted[copy].state == FlushIdle) control_next[copy].init_done = 1'b1;
+
+      unique case (control_voted[copy].state)
+        FlushIdle: if (flush_trigger) control_next[copy].state = FlushDrain;
+        FlushDrain: begin
+          if (drain_done) begin
+            control_next[copy].state = FlushRebuild;
+            control_next[copy].seq_active = 1'b1;
+          end
+        end
+        FlushRebuild: if (seq_last) control_next[copy].state = FlushClear;
+        FlushClear: control_next[copy].state = FlushIdle;
+        default: control_next[copy].state = FlushIdle;
+      endcase
+    end
+  end
+
+  mts_tmr_reg #(
+      .WIDTH      ($bits(control_t)),
+      .RESET_VALUE(ControlReset)
+  ) u_control (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .next_state(control_next),
+      .voted     (control_voted),
+      .inj_valid (1'b0),
+      .inj_copy  (2'd0),
+      .inj_mask  ('0),
+      .mismatch  (control_mismatch)
+  );
+
+  // Walk address, drain wait and flush events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_state <= FlushIdle;
-      seq_active <= 1'b1;
       seq_addr <= '0;
-      init_done <= 1'b0;
       drain_count <= '0;
-      flush_active <= 1'b0;
-      flush_clear <= 1'b0;
       evt_flush <= 1'b0;
       evt_frames_lost <= '0;
     end else begin
-      flush_clear <= 1'b0;
-      evt_flush   <= 1'b0;
-      if (seq_active) seq_addr <= seq_addr + 1'b1;
-      if (seq_last) seq_active <= 1'b0;
-      if (seq_last && flush_state == FlushIdle) init_done <= 1'b1;
+      evt_flush <= flush_trigger;
+      if (flush_trigger) evt_frames_lost <= frames_live;
 
-      unique case (flush_state)
-        FlushIdle: begin
-          if (flush_trigger) begin
-            flush_state <= FlushDrain;
-            flush_active <= 1'b1;
-            evt_flush <= 1'b1;
-            evt_frames_lost <= frames_live;
-            drain_count <= '0;
-          end
-        end
-        FlushDrain: begin
-          // Units see flush_active a cycle late, so idle counts only after a few cycles
-          if (drain_count != DrainW'(DrainWait)) drain_count <= drain_count + 1'b1;
-          else if (all_idle) begin
-            flush_state <= FlushRebuild;
-            seq_active <= 1'b1;
-            seq_addr <= '0;
-          end
-        end
-        FlushRebuild: begin
-          if (seq_last) begin
-            flush_state <= FlushClear;
-            flush_clear <= 1'b1;
-          end
-        end
-        FlushClear: begin
-          flush_state  <= FlushIdle;
-          flush_active <= 1'b0;
-        end
-        default: flush_state <= FlushIdle;
-      endcase
+      if (flush_state == FlushDrain && drain_done) seq_addr <= '0;
+      else if (seq_active) seq_addr <= seq_addr + 1'b1;
+
+      // Units see flush_active a cycle late, so idle counts only after a few cycles
+      if (flush_trigger) drain_count <= '0;
+      else if (flush_state == FlushDrain && drain_count != DrainW'(DrainWait))
+        drain_count <= drain_count + 1'b1;
     end
   end
 

@@ -9,6 +9,9 @@
 ../../../rtl/mts_ecc_codec.sv
 ../../../rtl/mts_ecc_ram_sp.sv
 ../../../rtl/mts_ecc_ram_1r1w.sv
+../../../rtl/mts_tmr_vote.sv
+../../../rtl/mts_tmr_copy.sv
+../../../rtl/mts_tmr_reg.sv
 ../../../rtl/mts_cell_count_ram.sv
 ../../../rtl/mts_cell_flush.sv
 ../../../rtl/mts_cell_pool.sv

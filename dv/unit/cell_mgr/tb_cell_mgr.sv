@@ -1141,6 +1141,57 @@ module tb_cell_mgr;
     expect_free(base, "splices under allocation");
   endtask
 
+`ifndef MTS_NETLIST
+  // One copy of the flush sequence's init_done, seq_active or state bits flipped while idle. The
+  // vote must hide it: INIT_DONE stays set, no flush or walk starts, and a later flush still runs.
+  localparam int InitDoneBit = 3;
+  localparam int SeqActiveBit = 2;
+  localparam int StateHighBit = 1;
+
+  task automatic flip_control(input int copy, input int index);
+    @(negedge clk);
+    case (copy)
+      0:
+      dut.u_flush.u_control.gen_copy[0].u_copy.state[index] =
+          ~dut.u_flush.u_control.gen_copy[0].u_copy.state[index];
+      1:
+      dut.u_flush.u_control.gen_copy[1].u_copy.state[index] =
+          ~dut.u_flush.u_control.gen_copy[1].u_copy.state[index];
+      default:
+      dut.u_flush.u_control.gen_copy[2].u_copy.state[index] =
+          ~dut.u_flush.u_control.gen_copy[2].u_copy.state[index];
+    endcase
+  endtask
+
+  task automatic control_flip(input string what, input int copy, input int index);
+    flip_control(copy, index);
+    repeat (20) begin
+      @(posedge clk);
+      #0;
+      if (!init_done || flush_active || dut.u_flush.seq_active || flush_clear) begin
+        $error("%s: init_done %b, flush_active %b, seq_active %b, flush_clear %b", what, init_done,
+               flush_active, dut.u_flush.seq_active, flush_clear);
+        errors++;
+      end
+    end
+    if (dut.u_flush.control_mismatch) begin
+      $error("%s: copies still differ", what);
+      errors++;
+    end
+  endtask
+
+  task automatic control_flips();
+    control_flip("init_done cleared in copy 1", 1, InitDoneBit);
+    control_flip("seq_active set in copy 2", 2, SeqActiveBit);
+    // Idle to the rebuild state
+    control_flip("state of copy 0 set to the rebuild", 0, StateHighBit);
+    start_flush();
+    wait (!flush_active);
+    @(posedge clk);
+    expect_free(NumCells, "flush after the flips of the sequence state");
+  endtask
+`endif
+
   task automatic directed_phases();
     logic [CellW-1:0] heads[Ports][$];
     built_t drops[$];
@@ -1236,6 +1287,7 @@ module tb_cell_mgr;
     // The rebuild's start is seen only inside the RTL
 `ifndef MTS_NETLIST
     offers_during_flush();
+    control_flips();
 `endif
     frames_without_cells();
     quota_timing();
