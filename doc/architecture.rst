@@ -279,7 +279,9 @@ and the syndrome. Each head word has its own decoder in ``mts_queue_heads``, and
 take only ever see the corrected output. One upset in a waiting head therefore changes no choice,
 no byte and no cell pointer. A head whose word is uncorrectable is hidden from selection in the same
 cycle, then withdrawn and counted (one a cycle, lowest queue first), and it starts a flush. Its queue stays stalled
-until the flush clears it.
+until the flush clears it. The valid and refill flags of the heads are held in three copies with a
+vote, because one flag flipped on would show a stale ring word as a head, and its copy would then be
+sent and its cells released twice.
 
 The take is where the specification counts the descriptor as read, so that is where we decode the
 head word once more and count its error. A head that came from the enqueue was never read from

@@ -1141,8 +1141,10 @@ come after the FCS check, so an upset in them can send a wrong field with a good
 
 The waiting queue heads are hardened as DESCRIPTOR code words (see ECC), and so are the length
 and R-TAG action of each head as transmission selection registers them for its fit check. The
-valid bit of each head, the ring pointers and counts, and the later stages of the fit check are
-not.
+valid and refill flags of every head are held in three copies with a vote. The ring pointers and
+counts of each queue and the later stages of the fit check are single. An upset in a pointer or
+count can make its queue send a copy twice or lose one until the next flush, and a copy sent twice
+releases its frame's cells twice, so they can be reused while another port still reads them.
 
 In the cell manager, the init done flag, the walk flag and the state of the flush sequence are
 held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from the

@@ -379,7 +379,11 @@ ECC_CORRECTED and leave the head as enqueued. Further cases flip the ring word u
 the enqueue (one count), both words of such a copy (one count), the ring word before a refill (one
 count) and after it (none), a ring flip together with a head flip of a refilled head (one
 uncorrectable error and a flush), and two bits of a waiting head of each kind, which must never be
-shown, count one uncorrectable error and request a flush.
+shown, count one uncorrectable error and request a flush. Four more cases flip one copy of a
+head's valid or refill flag, on an empty queue and under a waiting head. The vote must hide each
+flip, so no head is shown on the empty queue, the waiting head stays shown until its take, no
+error is counted and the copies agree again. Site 11 flips a copy of the valid flag as well, with
+the field ``HeadValid``.
 
 The cell manager's unit test flips one copy of the flush sequence's init done flag, of its walk
 flag and of its state (from idle to the rebuild) while the buffer is idle. INIT_DONE must stay set,

@@ -397,8 +397,6 @@ module mts_queue_mgr
   // Queue updates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cached <= '0;
-      fill_wait <= '0;
       for (int queue = 0; queue < int'(NumQueues); queue++) begin
         head_ptr[queue] <= '0;
         tail_ptr[queue] <= '0;
@@ -406,8 +404,6 @@ module mts_queue_mgr
         level[queue] <= '0;
       end
     end else if (flush_clear) begin
-      cached <= '0;
-      fill_wait <= '0;
       for (int queue = 0; queue < int'(NumQueues); queue++) begin
         head_ptr[queue] <= '0;
         tail_ptr[queue] <= '0;
@@ -420,25 +416,60 @@ module mts_queue_mgr
         level[queue] <= resv_hit[queue] ? level_up[queue] : level_kept[queue];
         tail_ptr[queue] <= tail_ptr[queue] + PtrW'(enq_hit[queue]);
         head_ptr[queue] <= head_ptr[queue] + PtrW'(deq_hit[queue]);
-
-        // A dequeue leaves a hole until the next head comes back from the ring, even when an
-        // enqueue lands in the same cycle, because its write goes to the RAM ahead of the read.
-        // A withdrawn head is not refilled, and its queue stays stalled until the flush clears it.
-        if (deq_hit[queue]) begin
-          cached[queue] <= 1'b0;
-          fill_wait[queue] <= used[queue] > QueueCntW'(1) || enq_hit[queue];
-        end else if (withdraw && withdraw_queue == QueueIdxW'(queue)) begin
-          cached[queue] <= 1'b0;
-        end else if (enq_direct[queue]) begin
-          cached[queue] <= 1'b1;
-        end else if (fill_done && fill_done_queue == QueueIdxW'(queue)) begin
-          cached[queue] <= 1'b1;
-        end
-
-        if (refill_issue && refill_queue == QueueIdxW'(queue)) fill_wait[queue] <= 1'b0;
       end
     end
   end
+
+  // Head valid and refill wait flags, held in three copies. A flag flipped on would show a stale
+  // ring word as a head, and its copy would be sent and its cells released a second time.
+  logic [NumQueues-1:0] head_clear;
+  logic [NumQueues-1:0] head_set;
+  logic [NumQueues-1:0] wait_set;
+  logic [NumQueues-1:0] wait_clear;
+  logic [2:0][2*NumQueues-1:0] flags_next;
+  logic [2:0][2*NumQueues-1:0] flags_voted;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic flags_mismatch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A dequeue leaves a hole until the next head comes back from the ring, even when an enqueue
+  // lands in the same cycle, because its write goes to the RAM ahead of the read. A withdrawn
+  // head is not refilled, and its queue stays stalled until the flush clears it.
+  always_comb begin
+    for (int queue = 0; queue < int'(NumQueues); queue++) begin
+      head_clear[queue] = deq_hit[queue] || (withdraw && withdraw_queue == QueueIdxW'(queue));
+      head_set[queue]   = enq_direct[queue] || (fill_done && fill_done_queue == QueueIdxW'(queue));
+      wait_set[queue]   = deq_hit[queue] && (used[queue] > QueueCntW'(1) || enq_hit[queue]);
+      wait_clear[queue] = refill_issue && refill_queue == QueueIdxW'(queue);
+    end
+
+    for (int copy = 0; copy < 3; copy++) begin
+      if (flush_clear) begin
+        flags_next[copy] = '0;
+      end else begin
+        flags_next[copy][NumQueues-1:0] = (flags_voted[copy][NumQueues-1:0] | head_set) &
+            ~head_clear;
+        flags_next[copy][2*NumQueues-1:NumQueues] =
+            ((flags_voted[copy][2*NumQueues-1:NumQueues] & ~deq_hit) | wait_set) & ~wait_clear;
+      end
+    end
+  end
+
+  mts_tmr_reg #(
+      .WIDTH(2 * NumQueues)
+  ) u_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .next_state(flags_next),
+      .voted     (flags_voted),
+      .inj_valid (1'b0),
+      .inj_copy  (2'd0),
+      .inj_mask  ('0),
+      .mismatch  (flags_mismatch)
+  );
+
+  assign cached = flags_voted[0][NumQueues-1:0];
+  assign fill_wait = flags_voted[0][2*NumQueues-1:NumQueues];
 
   // Descriptor RAM
   logic ram_req;

@@ -12,7 +12,8 @@ package mts_tb_upset_pkg;
     HeadLength,
     HeadRtagAction,
     HeadCell,
-    HeadCheck
+    HeadCheck,
+    HeadValid
   } head_field_e;
 
   localparam int HeadSite = 11;
@@ -22,7 +23,8 @@ package mts_tb_upset_pkg;
 
   // flip_head(port, class, field, bit) flips bit (modulo the field width) of one field of the
   // head word of the queue (port, class), on a falling clock edge, and returns after the next
-  // one. The head keeps the flipped bit until its copy is taken or it is replaced.
+  // one. The head keeps the flipped bit until its copy is taken or it is replaced. HeadValid
+  // flips copy bit % 3 of the head's valid flag instead, which the vote restores at that edge.
   task automatic flip_head(int port, int traffic_class, head_field_e field, int field_bit);
     site = HeadSite;
     head_port = port;
@@ -111,10 +113,25 @@ module mts_tb_upset_sites;
         end
         HeadSite: begin
           // One bit of one waiting head word, flipped on a falling edge like site 9
+          int queue;
+          queue = (head_port % u_queue_mgr.NUM_PORTS) * mts_pkg::NumTc +
+              head_class % mts_pkg::NumTc;
           @(negedge u_queue_mgr.clk);
-          u_queue_mgr.u_heads.flip_head_bit(
-              (head_port % u_queue_mgr.NUM_PORTS) * mts_pkg::NumTc + head_class % mts_pkg::NumTc,
-              head_bit(head_field, bit_index));
+          if (head_field != HeadValid) begin
+            u_queue_mgr.u_heads.flip_head_bit(queue, head_bit(head_field, bit_index));
+          end else begin
+            case (bit_index % 3)
+              0:
+              u_queue_mgr.u_flags.gen_copy[0].u_copy.state[queue] =
+                  ~u_queue_mgr.u_flags.gen_copy[0].u_copy.state[queue];
+              1:
+              u_queue_mgr.u_flags.gen_copy[1].u_copy.state[queue] =
+                  ~u_queue_mgr.u_flags.gen_copy[1].u_copy.state[queue];
+              default:
+              u_queue_mgr.u_flags.gen_copy[2].u_copy.state[queue] =
+                  ~u_queue_mgr.u_flags.gen_copy[2].u_copy.state[queue];
+            endcase
+          end
           @(negedge u_queue_mgr.clk);
         end
         default: found = 0;

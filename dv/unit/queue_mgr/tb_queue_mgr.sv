@@ -736,6 +736,53 @@ module queue_mgr_upsets
     expect_counts(name, single_start, double_start, flush_start, single_delta, double_delta);
   endtask
 
+  // One copy of a head valid or refill wait flag flipped, on an empty queue or under a waiting
+  // head. The vote hides it, so selection sees no change and no error is counted.
+  task automatic flag_case(string name, int port, int tc, bit waiting, bit wait_flag, int copy);
+    descriptor_t desc;
+    int queue;
+    int flag;
+    int single_start;
+    int double_start;
+    int flush_start;
+    queue = port * NumTc + tc;
+    flag  = wait_flag ? int'(NUM_PORTS * NumTc) + queue : queue;
+    if (waiting) begin
+      desc = next_desc();
+      reserve(port, tc, 1);
+      enqueue(port, tc, desc);
+      wait_head(port, tc);
+    end else if (dut.used[queue] != '0) begin
+      fail($sformatf("%s: queue %0d.%0d is not empty", name, port, tc));
+    end
+    repeat (10) @(negedge clk);
+    single_start = singles;
+    double_start = doubles;
+    flush_start  = flush_requests;
+
+    case (copy)
+      0: dut.u_flags.gen_copy[0].u_copy.state[flag] = ~dut.u_flags.gen_copy[0].u_copy.state[flag];
+      1: dut.u_flags.gen_copy[1].u_copy.state[flag] = ~dut.u_flags.gen_copy[1].u_copy.state[flag];
+      default:
+      dut.u_flags.gen_copy[2].u_copy.state[flag] = ~dut.u_flags.gen_copy[2].u_copy.state[flag];
+    endcase
+    #0;
+
+    if (waiting) begin
+      watch_head(port, tc, desc, 20);
+      take(port, tc, desc);
+    end else begin
+      repeat (20) begin
+        @(negedge clk);
+        if (head_valid[port][tc]) fail($sformatf("%s: head shown on an empty queue", name));
+      end
+    end
+    if (dut.flags_mismatch) fail($sformatf("%s: flag copies still differ", name));
+    expect_counts(name, single_start, double_start, flush_start, 0, 0);
+    if (head_valid[port][tc] || dut.used[queue] != '0)
+      fail($sformatf("%s: queue %0d.%0d not empty at the end", name, port, tc));
+  endtask
+
   initial begin
     string kind;
     int bits[$];
@@ -792,7 +839,13 @@ module queue_mgr_upsets
     head_case("double flip in a refilled head", 7, 0, 1, '{ActionBit, CheckBit + 1}, -1, 0, 0, 0,
               1);
 
-    $display("head upsets: %0d cases, %0d errors", number + 7, errors);
+    // One copy of a flag flipped
+    flag_case("valid flag set on an empty queue", 0, 6, 0, 0, 1);
+    flag_case("refill wait flag set on an empty queue", 1, 7, 0, 1, 2);
+    flag_case("valid flag cleared under a waiting head", 2, 1, 1, 0, 0);
+    flag_case("refill wait flag set under a waiting head", 3, 2, 1, 1, 1);
+
+    $display("head upsets: %0d cases, %0d errors", number + 11, errors);
     done = 1;
   end
 endmodule
