@@ -416,7 +416,10 @@ the buffer's bookkeeping can no longer be trusted, so the cell manager runs a fl
 admission and allocation, lets every egress abort its copy without releasing it, waits for every
 pipeline to go idle, and only then rebuilds the free list and clears the queues. Waiting for idle
 is what keeps a late release from freeing a cell that already belongs to a new frame. Tables and
-schedules survive a flush.
+schedules survive a flush. The state of the flush sequence, the init done flag and the walk flag
+are held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from
+the vote, because one upset there could hold every table access off for good or start a walk over
+live cells.
 
 Statistics, configuration registers and the other control flops are not hardened, and
 doc/interface.rst says what an upset there can do.
