@@ -921,6 +921,10 @@ pending for CT = 11,853 ns and the time stepped to 16,381 ns in the cycle after 
 OPER_START shows 11,853 ns, and once RESYNC clears the gates are those of the entry that runs
 4,528 ns into the new list's cycle (modulo OperCycleTime).
 
+Until a change that is being accepted is pending or refused, the engine cannot tell which list runs
+at the new time. After a step during the acceptance the gates therefore stay closed until then,
+even when the step stays before CT, and ``RESYNC_CYCLES`` counts from the end of the acceptance.
+
 802.1CB
 -------
 

@@ -203,7 +203,8 @@ Proofs
        ``CHANGE_MARGIN``, and the divider is asked with the cycle time of the list. Every gate is
        closed while RESYNC has been set for three cycles, and a pending change swaps within 44
        cycles of the time reaching its change time and of the last time step. RESYNC clearing
-       within 44 cycles of a step (of the swap, after a step during the acceptance) is asserted
+       within 44 cycles of a step (of the end of the acceptance and of the swap, after a step
+       during the acceptance) is asserted
        too, but the depth holds no whole resync (see
        below), and at 62 cycles it fails.
      - smtbmc bitwuzla
@@ -293,7 +294,9 @@ the acceptance. The engine now keeps a flag from such a step until its change ti
 seen the new time, and a swap with the flag set finds its place in the new list. After a step
 during the acceptance, the harness counts the resync bound from the swap, as the spec does.
 Counted from the step, the progress task failed at cycle 48 on a step at cycle 2, during the
-acceptance, whose swap came at cycle 15.
+acceptance, whose swap came at cycle 15. The engine later also waited in its step state until the
+end of the acceptance, so that it never shows the old list before the swap, and the harness counts
+the bound from the end of the acceptance as well.
 The gate_ctrl unit test has both cases as directed tests (ports 2 and 3 after the reset in
 mid-traffic), and they failed on the RTL before the fix. At the top level a time step is itself
 a register write, and a CONFIG_CHANGE write completes only once the change is pending or
@@ -896,11 +899,6 @@ picks the case, in a folder of their own, so that a listed failure never hides t
 =========================  ========================================================================
 Test                       Case, expected and seen
 =========================  ========================================================================
-top_flush_at_clear         A CMD.FLUSH write is timed from the rebuild address so that its access
-                           cycle is the last cycle of a running flush, in which FLUSH_BUSY still
-                           reads 1. A probe bound into the core checks that it met the flush. The
-                           flush must stay the only one (FLUSH_COUNT 1), but a second flush runs
-                           and FLUSH_COUNT reads 2.
 gcl_store_init_flip        After two admin entries are written, the store's init sequence flag is
                            flipped. Both entries must read back as written, but the flag reruns
                            the init walk and both read zero in all three copies.
@@ -908,11 +906,13 @@ gcl_store_busy_flip        The store's register access flag is flipped with no r
                            flight. A later admin read must be granted within 64 cycles on a free
                            store, but it is never granted, so the APB access would wait with
                            ``pready`` low until a core reset.
-gate_ctrl_accepted_step    A port with an oper list accepts a 64-entry change, and three cycles
-                           in, the time steps 1 ms past the change time. The gates must stay
-                           closed until the engine has found its place in the new list, but they
-                           show the old list's gates at the new time for 322 cycles, from 131
-                           cycles after the step until the swap. The register port cannot produce
-                           this step, because the ConfigChange write holds APB until it is
-                           accepted.
 =========================  ========================================================================
+
+Two tests of this kind now pass and are no longer listed. top_flush_at_clear times a CMD.FLUSH write so
+that its access cycle is the last cycle of a running flush, in which FLUSH_BUSY still reads 1, and
+FLUSH_COUNT must then read 1. A second flush ran until the register block dropped the command
+while the flush is active. gate_ctrl_accepted_step steps the time 1 ms past the change time three
+cycles into the acceptance of a 64-entry change on a port with an oper list. The gates showed the
+old list's gates for 322 cycles before the swap, until the engine waited in its step state for the
+end of the acceptance. The register port cannot produce this step, because the ConfigChange write
+holds APB until it is accepted.

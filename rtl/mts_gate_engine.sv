@@ -310,6 +310,13 @@ module mts_gate_engine
 
   assign change_due = voted.pending && change_reached && voted.change_age == 2'd3;
 
+  // After a step during the acceptance we only know which list runs at the new time once the
+  // change is pending and its compare has settled, so the gates stay closed until then.
+  logic change_unsettled;
+
+  assign change_unsettled = voted.change_stepped &&
+      (voted.change != CfgIdle || voted.pending && voted.change_age != 2'd3);
+
   // Next state
   /* verilator lint_off UNOPTFLAT */
   // Part of the same false loop as the change outputs
@@ -367,7 +374,7 @@ module mts_gate_engine
         end else if (voted.last || voted.next_valid && voted.age >= 3'd3) begin
           // Gates reopen after a time step once the engine is in the running entry and
           // ready for its end
-          next.show = 1'b1;
+          if (!change_unsettled) next.show = 1'b1;
         end
       end
     end
@@ -399,7 +406,7 @@ module mts_gate_engine
 
     // Resync after a time step
     if (voted.mode_onehot[ModeStep]) begin
-      if (!voted.hold && !voted.fetching) begin
+      if (!voted.hold && !voted.fetching && !change_unsettled) begin
         if (change_due) begin
           swap = 1'b1;
         end else if (voted.oper_valid) begin

@@ -59,9 +59,10 @@ module mts_gate_ctrl_sva
       enable_last <= '0;
       step_last <= '0;
     end else begin
-      // After a step during the acceptance, the place in the new list is found only after the
-      // swap, so the bound counts from there
-      if (time_step || evt_swapped && step_accepting) begin
+      // After a step during the acceptance, the engine finds its place only once the change is
+      // pending or refused, and in the new list only after the swap, so the bound counts from
+      // the end of the acceptance and again from the swap
+      if (time_step || step_accepting && (evt_swapped || change_ready)) begin
         since_step <= 0;
         stepped <= 1'b1;
       end else if (since_step != 32'hFFFF_FFFF) begin

@@ -372,9 +372,10 @@ module gate_ctrl_props
       oper_last <= '0;
       due_cycles <= '0;
     end else begin
-      // After a step during the acceptance, the place in the new list is found only after the
-      // swap, so the bound counts from there
-      if (time_step || swapped && step_accepting) begin
+      // After a step during the acceptance, the engine finds its place only once the change is
+      // pending or refused, and in the new list only after the swap, so the bound counts from
+      // the end of the acceptance and again from the swap
+      if (time_step || step_accepting && (swapped || change_ready)) begin
         since_step <= '0;
         stepped <= 1'b1;
       end else if (since_step != '1) begin
