@@ -71,12 +71,17 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 
 The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
-``mts_queue_mgr``, ``mts_egress``, ``mts_frer``, ``mts_gate_ctrl``, ``mts_port`` and
-``mts_gcl_store`` are from the present RTL, and so are those of ``mts_cell_mgr``, ``mts_csr`` and
-``mts_ptp_clock``, whose RTL has not changed since they were laid out. The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut
-to one metadata word, which widened the FIFO word by the 48-bit residence stamp, and the
-``mts_gcl_store`` row from 38,895 cells when its read pipeline was triplicated. The rest predate
-the RAM wrapper refactoring and checks that synthesis does not see.
+``mts_egress``, ``mts_frer``, ``mts_port`` and ``mts_gcl_store`` are from the present RTL, and so is
+that of ``mts_ptp_clock``, whose RTL has not changed since it was laid out. The rows of
+``mts_queue_mgr``, ``mts_cell_mgr``, ``mts_csr`` and ``mts_gate_ctrl`` were laid out before the head
+flags of the queue manager and the flush sequence state of the cell manager were triplicated, before
+CMD.FLUSH was dropped during a flush, and before the gate engine waited for the end of a change's
+acceptance after a time step. Synthesized alone after those changes, ``make synth
+TOP=mts_queue_mgr`` gives 106.2 ps of setup slack with 27,583 cells, and ``make synth
+TOP=mts_cell_mgr`` gives 48.6 ps with 9,846 cells. The ``mts_port`` row grew from 20,017 cells when
+each copy in the transmit FIFO was cut to one metadata word, which widened the FIFO word by the
+48-bit residence stamp, and the ``mts_gcl_store`` row from 38,895 cells when its read pipeline was
+triplicated. The rest predate the RAM wrapper refactoring and checks that synthesis does not see.
 
 Since its release path became a pipeline, the cell manager's count RAM is eight 128x64 register
 files. Each register file has a signal pin on every third M4 track along one edge, and its own M4
@@ -272,6 +277,9 @@ the carry of the lower byte. Alone, with the usual 30% input delay on its ``copi
 more bit, the flag of a time step that came before the change time compare had settled, and the
 same run gives 44.9 ps. ``make synth TOP=mts_gate_ctrl`` gives 150.3 ps with it and 194.7 ps
 without, with the worst path in the close times, and counts 2,485 registers in each engine copy.
+With the wait in the step state after a step during a change's acceptance, ``make synth
+TOP=mts_gate_engine`` gives 8.4 ps, on a path from the voter through an adder's carry chain into
+bit 60 of the engine state.
 
 The clock crossing FIFO reads its storage through a one-hot copy of the read address
 (``rd_select``). The binary read select fanned the read pointer out to every storage bit on the

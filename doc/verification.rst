@@ -143,7 +143,7 @@ Proofs
      - smtbmc bitwuzla
      - 45 cycles (13 after the ring init)
      - pass
-     - 969 s at a load average of about 55
+     - 1,536 s at a load average of about 45
    * - cell_mgr (16 cells, 1 port)
      - A tracked cell is granted only while it is in no open, ended or admitted frame. The count of
        an admitted frame reaches zero only after its last release, exactly once, and within 6
@@ -152,7 +152,7 @@ Proofs
      - smtbmc bitwuzla
      - 42 cycles (26 after the init walk)
      - pass
-     - 252 s
+     - 481 s at a load average of about 45
    * - cdc_fifo (depth 2)
      - Words leave in write order, every word read was written, and words are skipped only when a
        reset ended the write session that held them, for any clock ratio and resets of either side.
@@ -204,9 +204,8 @@ Proofs
        closed while RESYNC has been set for three cycles, and a pending change swaps within 44
        cycles of the time reaching its change time and of the last time step. RESYNC clearing
        within 44 cycles of a step (of the end of the acceptance and of the swap, after a step
-       during the acceptance) is asserted
-       too, but the depth holds no whole resync (see
-       below), and at 62 cycles it fails.
+       during the acceptance) is asserted too, but the depth holds no whole resync (see below),
+       and at 62 cycles it fails.
      - smtbmc bitwuzla
      - 58 cycles
      - pass
@@ -255,7 +254,8 @@ beside coverage and another test run, at a load average of about 30, all nine pr
 1,051 s at a load average of about 20, so ``FORMAL_TIMEOUT`` is now 1,800 s.
 The gate_ctrl times are from ``make -j3 formal FORMAL_PROOFS=gate_ctrl``, which ran the four
 tasks side by side on three job slots at a load average of about 14 and passed in 162 s. The
-cover task took 121 s.
+cover task took 121 s. With the wait for the end of the acceptance after a step, ``make -j1
+formal-gate_ctrl`` passed in 1,194 s at a load average of about 40.
 
 The gate_ctrl proof runs the gate control from reset through one config change. In the progress
 task the list comes into force only through a time step to the change time or later, because
