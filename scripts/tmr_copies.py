@@ -48,6 +48,12 @@ def instantiated_modules(top, rtl_dir):
     return used
 
 
+def copy_group(parent, name):
+    """Copies of one register share the instance path above their generate index."""
+    name = name.lstrip("\\")
+    return name.split(".gen_copy[")[0] if ".gen_copy[" in name else parent
+
+
 def copies_agree(counts):
     """Copies of one register come in threes of equal, non-zero size."""
     return len(counts) % 3 == 0 and min(counts) > 0 and len(set(counts)) == 1
@@ -90,7 +96,8 @@ def routed_check(modules, top, families, routed):
             if cell == family or cell.startswith((family + "__", family + "$")):
                 # The router flattens a kept module with / after its instance name
                 prefixes = (path + ".", path + "/")
-                groups[parent or top].append(sum(name.startswith(prefixes) for name in registers))
+                groups[copy_group(parent or top, path)].append(
+                    sum(name.startswith(prefixes) for name in registers))
         for parent, counts in sorted(groups.items()):
             good = copies_agree(counts)
             print(f"routed {family} under {parent}: {len(counts)} copies, registers per copy "
@@ -120,7 +127,7 @@ def main():
         for parent, instances in modules.items():
             for cell, name in instances:
                 if cell in members:
-                    groups[parent].append(register_count(modules, cell, cache))
+                    groups[copy_group(parent, name)].append(register_count(modules, cell, cache))
         if not groups and family not in used:
             print(f"{family}: not instantiated under {top}")
             continue
