@@ -330,7 +330,9 @@ and the syndrome. Each head word has its own decoder in ``mts_queue_heads``, and
 take only ever see the corrected output. One upset in a waiting head therefore changes no choice,
 no byte and no cell pointer. A head whose word is uncorrectable is hidden from selection in the same
 cycle, then withdrawn and counted (one a cycle, lowest queue first), and it starts a flush. Its queue stays stalled
-until the flush clears it.
+until the flush clears it. The valid and refill flags of the heads are held in three copies with a
+vote, because one flag flipped on would show a stale ring word as a head, and its copy would then be
+sent and its cells released twice.
 
 The take is where the specification counts the descriptor as read, so that is where we decode the
 head word once more and count its error. A head that came from the enqueue was never read from
@@ -522,7 +524,10 @@ the buffer's bookkeeping can no longer be trusted, so the cell manager runs a fl
 admission and allocation, lets every egress abort its copy without releasing it, waits for every
 pipeline to go idle, and only then rebuilds the free list and clears the queues. Waiting for idle
 is what keeps a late release from freeing a cell that already belongs to a new frame. Tables and
-schedules survive a flush.
+schedules survive a flush. The state of the flush sequence, the init done flag and the walk flag
+are held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from
+the vote, because one upset there could hold every table access off for good or start a walk over
+live cells.
 
 Statistics, configuration registers and the other control flops are not hardened, and
 doc/interface.rst says what an upset there can do.

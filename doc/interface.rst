@@ -995,6 +995,10 @@ pending for CT = 11,853 ns and the time stepped to 16,381 ns in the cycle after 
 OPER_START shows 11,853 ns, and once RESYNC clears the gates are those of the entry that runs
 4,528 ns into the new list's cycle (modulo OperCycleTime).
 
+Until a change that is being accepted is pending or refused, the engine cannot tell which list runs
+at the new time. After a step during the acceptance the gates therefore stay closed until then,
+even when the step stays before CT, and ``RESYNC_CYCLES`` counts from the end of the acceptance.
+
 802.1CB
 -------
 
@@ -1226,8 +1230,17 @@ come after the FCS check, so an upset in them can send a wrong field with a good
 
 The waiting queue heads are hardened as DESCRIPTOR code words (see ECC), and so are the length
 and R-TAG action of each head as transmission selection registers them for its fit check. The
-valid bit of each head, the ring pointers and counts, and the later stages of the fit check are
-not.
+valid and refill flags of every head are held in three copies with a vote. The ring pointers and
+counts of each queue and the later stages of the fit check are single. An upset in a pointer or
+count can make its queue send a copy twice or lose one until the next flush, and a copy sent twice
+releases its frame's cells twice, so they can be reused while another port still reads them.
+
+In the cell manager, the init done flag, the walk flag and the state of the flush sequence are
+held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from the
+vote. The walk address and the drain wait counter are single. An upset in the walk address during
+a rebuild can leave some cells with the words they held before, so the free list can be wrong
+until the next flush. An upset in the drain wait can start the rebuild up to four cycles early,
+before every unit has seen the flush.
 
 Some parts of the hardened blocks are shared by their copies. The set and offset values of a PTP
 command and the delayed increment feed all three clock copies, so an upset there shifts all three

@@ -71,15 +71,19 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 
 The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
-``mts_cell_mgr``, ``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_port`` are from the present RTL
-and config, with a tie cell for every tie load (see the TMR section below), and ``mts_port`` is
-proved under the strict rule for unknown values. The cell manager, with a tie cell for each of the
-write mask pins of its register files, still routes with no violation. The ``mts_queue_mgr`` row is
-from the RTL with protected queue heads but before their valid bits were triplicated, and the rows
-of ``mts_egress``, ``mts_frer`` and ``mts_csr`` predate the tie cell setting and the last changes of
-the FRER stage and the statistics counters. The ``mts_gcl_store`` row predates the triplicated
-writer, init sequence and register response, which took the store from 40,750 to 138,776 cells in
-synthesis, and the store has not been laid out since.
+``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_port`` are from the present RTL and config, with a
+tie cell for every tie load (see the TMR section below), and ``mts_port`` is proved under the
+strict rule for unknown values. The ``mts_cell_mgr`` row has the tie setting too, and with a tie
+cell for each of the write mask pins of its register files it still routes with no violation. The
+rows of ``mts_queue_mgr``, ``mts_cell_mgr``, ``mts_csr`` and ``mts_gate_ctrl`` were laid out before
+the head flags of the queue manager and the flush sequence state of the cell manager were
+triplicated, before CMD.FLUSH was dropped during a flush, and before the gate engine waited for the
+end of a change's acceptance after a time step. Synthesized alone after those changes, ``make synth
+TOP=mts_queue_mgr`` gives 106.2 ps of setup slack with 27,583 cells, and ``make synth
+TOP=mts_cell_mgr`` gives 48.6 ps with 9,846 cells. The rows of ``mts_egress``, ``mts_frer`` and
+``mts_csr`` predate the tie cell setting and the last changes of the FRER stage and the statistics
+counters. The ``mts_gcl_store`` row predates the triplicated writer, init sequence and register
+response, which took the store from 40,750 to 138,776 cells in synthesis.
 The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
 metadata word, which widened the FIFO word by the 48-bit residence stamp. With a tie cell for
 every load the gate control grew by 3,823 cells and 171 um2 (4,680 tie cells), while the PTP
@@ -358,6 +362,9 @@ the carry of the lower byte. Alone, with the usual 30% input delay on its ``copi
 more bit, the flag of a time step that came before the change time compare had settled, and the
 same run gives 44.9 ps. ``make synth TOP=mts_gate_ctrl`` gives 150.3 ps with it and 194.7 ps
 without, with the worst path in the close times, and counts 2,485 registers in each engine copy.
+With the wait in the step state after a step during a change's acceptance, ``make synth
+TOP=mts_gate_engine`` gives 8.4 ps, on a path from the voter through an adder's carry chain into
+bit 60 of the engine state.
 
 The clock crossing FIFO reads its storage through a one-hot copy of the read address
 (``rd_select``). The binary read select fanned the read pointer out to every storage bit on the

@@ -143,7 +143,7 @@ Proofs
      - smtbmc bitwuzla
      - 45 cycles (13 after the ring init)
      - pass
-     - 969 s at a load average of about 55
+     - 1,536 s at a load average of about 45
    * - cell_mgr (16 cells, 1 port)
      - A tracked cell is granted only while it is in no open, ended or admitted frame. The count of
        an admitted frame reaches zero only after its last release, exactly once, and within 6
@@ -152,7 +152,7 @@ Proofs
      - smtbmc bitwuzla
      - 42 cycles (26 after the init walk)
      - pass
-     - 252 s
+     - 481 s at a load average of about 45
    * - cdc_fifo (depth 2)
      - Words leave in write order, every word read was written, and words are skipped only when a
        reset ended the write session that held them, for any clock ratio and resets of either side.
@@ -203,9 +203,9 @@ Proofs
        ``CHANGE_MARGIN``, and the divider is asked with the cycle time of the list. Every gate is
        closed while RESYNC has been set for three cycles, and a pending change swaps within 44
        cycles of the time reaching its change time and of the last time step. RESYNC clearing
-       within 44 cycles of a step (of the swap, after a step during the acceptance) is asserted
-       too, but the depth holds no whole resync (see
-       below), and at 62 cycles it fails.
+       within 44 cycles of a step (of the end of the acceptance and of the swap, after a step
+       during the acceptance) is asserted too, but the depth holds no whole resync (see below),
+       and at 62 cycles it fails.
      - smtbmc bitwuzla
      - 58 cycles
      - pass
@@ -256,7 +256,8 @@ cycle and forwarding hits were restructured, it was cut at 1,800 s once at a loa
 65, and passed in 2,309 s with ``FORMAL_TIMEOUT=3300`` at about 60.
 The gate_ctrl times are from ``make -j3 formal FORMAL_PROOFS=gate_ctrl``, which ran the four
 tasks side by side on three job slots at a load average of about 14 and passed in 162 s. The
-cover task took 121 s.
+cover task took 121 s. With the wait for the end of the acceptance after a step, ``make -j1
+formal-gate_ctrl`` passed in 1,194 s at a load average of about 40.
 
 The gate_ctrl proof runs the gate control from reset through one config change. In the progress
 task the list comes into force only through a time step to the change time or later, because
@@ -295,7 +296,9 @@ the acceptance. The engine now keeps a flag from such a step until its change ti
 seen the new time, and a swap with the flag set finds its place in the new list. After a step
 during the acceptance, the harness counts the resync bound from the swap, as the spec does.
 Counted from the step, the progress task failed at cycle 48 on a step at cycle 2, during the
-acceptance, whose swap came at cycle 15.
+acceptance, whose swap came at cycle 15. The engine later also waited in its step state until the
+end of the acceptance, so that it never shows the old list before the swap, and the harness counts
+the bound from the end of the acceptance as well.
 The gate_ctrl unit test has both cases as directed tests (ports 2 and 3 after the reset in
 mid-traffic), and they failed on the RTL before the fix. At the top level a time step is itself
 a register write, and a CONFIG_CHANGE write completes only once the change is pending or
@@ -413,7 +416,16 @@ ECC_CORRECTED and leave the head as enqueued. Further cases flip the ring word u
 the enqueue (one count), both words of such a copy (one count), the ring word before a refill (one
 count) and after it (none), a ring flip together with a head flip of a refilled head (one
 uncorrectable error and a flush), and two bits of a waiting head of each kind, which must never be
-shown, count one uncorrectable error and request a flush.
+shown, count one uncorrectable error and request a flush. Four more cases flip one copy of a
+head's valid or refill flag, on an empty queue and under a waiting head. The vote must hide each
+flip, so no head is shown on the empty queue, the waiting head stays shown until its take, no
+error is counted and the copies agree again. Site 11 flips a copy of the valid flag as well, with
+the field ``HeadValid``.
+
+The cell manager's unit test flips one copy of the flush sequence's init done flag, of its walk
+flag and of its state (from idle to the rebuild) while the buffer is idle. INIT_DONE must stay set,
+no flush or walk may start and the copies must agree again, and a flush requested afterwards must
+run and leave 1,024 free cells.
 
 top_scrub_writes uses the same probes for finding 8 of the design review. It flips an FDB way and
 a gate control list admin entry just after a scrub read, and aims a new write at the cycles around
@@ -1172,18 +1184,6 @@ transmission selection of port 0, since its fault needs both.
 =========================  ========================================================================
 Test                       Case, expected and seen
 =========================  ========================================================================
-top_flush_at_clear         A CMD.FLUSH write is timed from the rebuild address so that its access
-                           cycle is the last cycle of a running flush, in which FLUSH_BUSY still
-                           reads 1. A probe bound into the core checks that it met the flush. The
-                           flush must stay the only one (FLUSH_COUNT 1), but a second flush runs
-                           and FLUSH_COUNT reads 2.
-gate_ctrl_accepted_step    A port with an oper list accepts a 64-entry change, and three cycles
-                           in, the time steps 1 ms past the change time. The gates must stay
-                           closed until the engine has found its place in the new list, but they
-                           show the old list's gates at the new time for 322 cycles, from 131
-                           cycles after the step until the swap. The register port cannot produce
-                           this step, because the ConfigChange write holds APB until it is
-                           accepted.
 queue_mgr_flush_held       A port takes a head that entered an empty queue, and its read-back
                            holds the next enqueue with ``enq_ready`` low. In the next cycle a flush
                            starts and the enqueue is withdrawn, as admission withdraws every
@@ -1199,3 +1199,12 @@ queue_mgr_flip_after_take  A head that entered an empty queue is taken, and its 
                            must never be seen, but the read-back reads the word later and counts
                            one ECC_CORRECTED.
 =========================  ========================================================================
+
+Two tests of this kind now pass and are no longer listed. top_flush_at_clear times a CMD.FLUSH write so
+that its access cycle is the last cycle of a running flush, in which FLUSH_BUSY still reads 1, and
+FLUSH_COUNT must then read 1. A second flush ran until the register block dropped the command
+while the flush is active. gate_ctrl_accepted_step steps the time 1 ms past the change time three
+cycles into the acceptance of a 64-entry change on a port with an oper list. The gates showed the
+old list's gates for 322 cycles before the swap, until the engine waited in its step state for the
+end of the acceptance. The register port cannot produce this step, because the ConfigChange write
+holds APB until it is accepted.

@@ -55,6 +55,12 @@ def variant_of(cell):
     return re.sub(r"\$\d+$", "", cell)
 
 
+def copy_group(parent, name):
+    """Copies of one register share the instance path above their generate index."""
+    name = name.lstrip("\\")
+    return name.split(".gen_copy[")[0] if ".gen_copy[" in name else parent
+
+
 def copies_agree(counts):
     """Copies of one register come in threes of equal, non-zero size."""
     return len(counts) % 3 == 0 and min(counts) > 0 and len(set(counts)) == 1
@@ -97,7 +103,7 @@ def routed_check(modules, top, families, routed):
             if cell == family or cell.startswith((family + "__", family + "$")):
                 # The router flattens a kept module with / after its instance name
                 prefixes = (path + ".", path + "/")
-                groups[(parent or top, variant_of(cell))].append(
+                groups[(copy_group(parent or top, path), variant_of(cell))].append(
                     sum(name.startswith(prefixes) for name in registers))
         for (parent, cell), counts in sorted(groups.items()):
             good = copies_agree(counts)
@@ -294,7 +300,8 @@ def main():
         for parent, instances in modules.items():
             for cell, name in instances:
                 if cell in members:
-                    groups[(parent, variant_of(cell))].append(register_count(modules, cell, cache))
+                    groups[(copy_group(parent, name), variant_of(cell))].append(
+                        register_count(modules, cell, cache))
         if not groups and family not in used:
             print(f"{family}: not instantiated under {top}")
             continue
