@@ -51,10 +51,6 @@ def instantiated_modules(top, rtl_dir):
     return used
 
 
-def variant_of(cell):
-    return re.sub(r"\$\d+$", "", cell)
-
-
 def copy_group(parent, name):
     """Copies of one register share the instance path above their generate index."""
     name = name.lstrip("\\")
@@ -103,7 +99,7 @@ def routed_check(modules, top, families, routed):
             if cell == family or cell.startswith((family + "__", family + "$")):
                 # The router flattens a kept module with / after its instance name
                 prefixes = (path + ".", path + "/")
-                groups[(copy_group(parent or top, path), variant_of(cell))].append(
+                groups[(copy_group(parent or top, path), family)].append(
                     sum(name.startswith(prefixes) for name in registers))
         for (parent, cell), counts in sorted(groups.items()):
             good = copies_agree(counts)
@@ -300,7 +296,7 @@ def main():
         for parent, instances in modules.items():
             for cell, name in instances:
                 if cell in members:
-                    groups[(copy_group(parent, name), variant_of(cell))].append(
+                    groups[(copy_group(parent, name), family)].append(
                         register_count(modules, cell, cache))
         if not groups and family not in used:
             print(f"{family}: not instantiated under {top}")
