@@ -427,6 +427,7 @@ module mts_egress_reader
           meta: 1'b1,
           last: 1'b0,
           bad: 1'b0,
+          cut: 1'b0,
           bytes_m1: 3'd7,
           data: meta_word,
           res_stamp: info.res_stamp
@@ -441,6 +442,7 @@ module mts_egress_reader
           meta: 1'b0,
           last: out_left == LenW'(1),
           bad: stage_bad[stage_read],
+          cut: 1'b0,
           bytes_m1: out_left == LenW'(1) ? 3'(length - 1'b1) : 3'd7,
           data: lane_data,
           res_stamp: '0
@@ -450,6 +452,7 @@ module mts_egress_reader
           meta: 1'b0,
           last: 1'b1,
           bad: 1'b1,
+          cut: 1'b1,
           bytes_m1: 3'd7,
           data: 64'h0,
           res_stamp: '0

@@ -127,6 +127,8 @@ package mts_pkg;
     logic meta;
     logic last;
     logic bad;
+    // Closing word of a copy cut by a flush, which stands for eight zero bytes
+    logic cut;
     logic [2:0] bytes_m1;
     logic [63:0] data;
     logic [ResStampW-1:0] res_stamp;

@@ -188,13 +188,13 @@ module mts_tx_editor
         feed_seq <= commit_seq;
         commit_seq <= commit_seq + 1'b1;
         feed_words <= info_head.words;
-        feeding <= info_head.words != WordW'(1);
+        feeding <= info_head.words != WordW'(1) && !edit_head.last;
         feed_index <= WordW'(1);
         feed_timer <= 4'(FeedFirst + FeedStep - 1);
       end else if (feeding && feed_timer == '0) begin
         feed_index <= feed_index + 1'b1;
         feed_timer <= 4'(FeedStep - 1);
-        if (feed_index == feed_words - 1'b1 || feed_underrun) feeding <= 1'b0;
+        if (feed_index == feed_words - 1'b1 || feed_underrun || edit_head.last) feeding <= 1'b0;
       end
 
       // After an underrun the rest of the frame is dropped from the edit buffer
@@ -356,7 +356,10 @@ module mts_tx_editor
         ctx_captured[commit_seq] <= info_head.ptp_kind == PtpNone;
         ctx_sum_valid[commit_seq] <= 1'b0;
       end
-      if (capture_second) ctx_captured[feed_word_seq] <= 1'b1;
+      // A copy cut ahead of its correctionField still takes its stamp, so later sums stay in order
+      if (capture_second || (feed_valid && feed_word.word.last)) begin
+        ctx_captured[feed_word_seq] <= 1'b1;
+      end
 
       // Stamps in commit order
       stamp_count <= stamp_count + 2'(egress_stamp_valid) - 2'(sum_start);

@@ -163,6 +163,12 @@ module mts_tx_editor_reader
         & ~({112{1'b1}} << (8 * (chunk_limit - chunk_tail))))
         << (8 * (chunk_head + (chunk_tag ? 4'd6 : 4'd0))));
     chunk_count = chunk_head + (chunk_tag ? 4'd6 : 4'd0) + (chunk_limit - chunk_tail);
+
+    // The closing word of a cut copy adds its eight zero bytes as they are, wherever it falls
+    if (fifo_word.cut) begin
+      chunk = '0;
+      chunk_count = 4'd8;
+    end
   end
 
   // Re-check over the stored bytes, FCS included
@@ -327,6 +333,8 @@ module mts_tx_editor_reader
         end else begin
           comp_appended <= comp_appended + 11'(chunk_count);
         end
+        // A cut copy ends after its zero bytes, with no padding
+        if (fifo_word.cut) comp_total <= (stored_index == '0 ? '0 : comp_appended) + 11'd8;
         acc <= acc_after_emit | ({16'd0, chunk} << (8 * count_after_emit));
         acc_count <= count_after_emit + 5'(chunk_count);
         if (stored_last || fifo_word.last) comp_stored_done <= 1'b1;

@@ -235,7 +235,7 @@ module tb_tx_editor_env #(
     bad_word[id] = bad_index;
     late[id] = late_stamp;
 
-    source_q.push_back('{meta: 1'b1, last: 1'b0, bad: 1'b0, bytes_m1: 3'd7, data: meta[id],
+    source_q.push_back('{meta: 1'b1, last: 1'b0, bad: 1'b0, cut: 1'b0, bytes_m1: 3'd7, data: meta[id],
                        res_stamp: ingress[id]});
     for (int w = 0; w < (frame.size() + 7) / 8; w++) begin
       tx_word_t word = '0;
