@@ -107,6 +107,9 @@ module mts_ingress
   logic start;
   logic cut_now;
   logic cut_hold;
+  logic flush_cut;
+  logic flush_fin;
+  logic rsp_owed;
   logic link_up;
   logic fin_valid;
   logic out_valid;
@@ -387,6 +390,11 @@ module mts_ingress
   assign cut_now = cut_hold && in_frame && mode != ModeDiscard && !fin_valid &&
       !(alloc_pending && !flush_active);
 
+  // A frame cut by a flush is still received to its end in discard mode, and its record waits
+  // for that end so that RX_BYTES gets its whole length. It owns no cells, because the rebuild
+  // returns them, and its lookup answer is dropped when it comes.
+  assign flush_fin = flush_cut && ((take && rx_word.last) || !rx_link_up);
+
   // Lookup request, three cycles after the second word so the parser has the tag
   logic [2:0] lk_due;
   logic [1:0] lk_outstanding;
@@ -437,6 +445,20 @@ module mts_ingress
     end
   end
 
+  // Flush cut state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_cut <= 1'b0;
+      rsp_owed  <= 1'b0;
+    end else begin
+      if (cut_now && rx_link_up) flush_cut <= 1'b1;
+      else if (flush_fin) flush_cut <= 1'b0;
+
+      if (cut_now && rx_link_up && lk_wanted) rsp_owed <= 1'b1;
+      else if (rsp_count != '0) rsp_owed <= 1'b0;
+    end
+  end
+
   // End of frame: waits for its words to be written, its lookup and the admission
   logic [StageW:0] fin_pending;
   logic fin_lookup;
@@ -446,14 +468,15 @@ module mts_ingress
   drop_reason_e end_drop;
   mac_status_e last_status;
 
-  assign fin_load = out_end || cut_now;
+  assign fin_load = out_end || (cut_now && !rx_link_up) || flush_fin;
 
   always_ff @(posedge clk) begin
     if (take && rx_word.last) last_status <= rx_word.status;
   end
 
   always_comb begin
-    if (cut_now) end_drop = rx_link_up ? DropFlush : DropRxError;
+    if (flush_fin) end_drop = DropFlush;
+    else if (cut_now) end_drop = rx_link_up ? DropFlush : DropRxError;
     else if (last_status != MacOk) end_drop = drop_of(last_status);
     else if (mode == ModeDrop) end_drop = cut_reason;
     else if (flush_active) end_drop = DropFlush;
@@ -470,8 +493,8 @@ module mts_ingress
       rxts_valid <= rec_valid && rec_ready && rec.drop == DropNone && rec.ptp_kind != PtpNone;
       if (fin_load) begin
         fin_valid <= 1'b1;
-        fin_lookup <= lk_wanted;
-        fin_pending <= flush_active ? '0 : stage_count + (StageW + 1)'(stage_push) -
+        fin_lookup <= lk_wanted && !flush_fin;
+        fin_pending <= flush_active || flush_fin ? '0 : stage_count + (StageW + 1)'(stage_push) -
             (StageW + 1)'(bw_ack);
       end else begin
         if (rec_valid && rec_ready) fin_valid <= 1'b0;
@@ -486,14 +509,18 @@ module mts_ingress
       fin <= '0;
       fin.port <= PortW'(PORT);
       fin.drop <= end_drop;
-      fin.has_cells <= has_cells;
+      fin.has_cells <= has_cells && !flush_fin;
       fin.head <= head_cell;
       fin.tail <= tail_cell;
       fin.ncells <= ncells;
       // A frame cut by a receive reset or aborted by a full receive FIFO adds nothing to
       // RX_BYTES, because how much of it came through before the cut depends on the clock
       // crossing. Its ncells still frees the cells.
-      fin.length <= (cut_now && !rx_link_up) || (!cut_now && last_status == MacAborted) ? '0 : length;
+      if (flush_fin) begin
+        fin.length <= !rx_link_up ? '0 : length + LenW'(rx_word.bytes_m1) + 1'b1;
+      end else begin
+        fin.length <= (cut_now && !rx_link_up) || (!cut_now && last_status == MacAborted) ? '0 : length;
+      end
       fin.ctag <= parsed_ctag;
       fin.rtag_present <= parsed_rtag;
       fin.seq <= parsed_seq;
@@ -511,8 +538,9 @@ module mts_ingress
     end
   end
 
-  assign rec_valid = fin_valid && fin_pending == '0 && (!fin_lookup || rsp_count != '0);
-  assign rsp_pop   = rec_valid && rec_ready && fin_lookup;
+  assign rec_valid = fin_valid && fin_pending == '0 &&
+      (!fin_lookup || (rsp_count != '0 && !rsp_owed));
+  assign rsp_pop = (rec_valid && rec_ready && fin_lookup) || (rsp_owed && rsp_count != '0);
 
   always_comb begin
     rec = fin;
@@ -588,6 +616,10 @@ module mts_ingress
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> lk_outstanding != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(lk_outstanding) + 32'(rsp_count) + 32'(lk_req_valid) <= 3);
+
+  // The record of a flush cut never waits behind another
+  assert property (@(posedge clk) disable iff (!rst_n) flush_fin |-> !fin_valid)
+  else $error("record of a frame cut by a flush while another record waits");
 
   // Receive words: only a last word is short
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -461,12 +461,14 @@ module ingress_harness
         if (rec.drop !== drop && !(item.flushed && rec.drop == DropFlush))
           fail($sformatf(
                "frame %0d: drop %s, expected %s", item.frame.number, rec.drop.name(), drop.name()));
-        if (rec.drop != DropFlush && rec.length !== LenW'(length))
+        if (rec.length !== LenW'(length))
           fail($sformatf(
                "frame %0d: length %0d, expected %0d", item.frame.number, rec.length, length));
-        if (rec.has_cells !== (item.cells.size() > 0) || (item.cells.size() > 0 &&
-            (rec.head !== item.cells[0] || rec.tail !== item.cells[$] ||
-             rec.ncells !== CellCntW'(item.cells.size()))))
+        // A frame cut by a flush leaves its cells to the rebuild, so its record carries none
+        if (!(item.flushed && rec.drop == DropFlush && !rec.has_cells) &&
+            (rec.has_cells !== (item.cells.size() > 0) || (item.cells.size() > 0 &&
+             (rec.head !== item.cells[0] || rec.tail !== item.cells[$] ||
+              rec.ncells !== CellCntW'(item.cells.size())))))
           fail($sformatf("frame %0d: cells", item.frame.number));
         if (!item.cut && !item.flushed && drop == DropNone) begin
           key.port = PortW'(PORT);
@@ -500,7 +502,7 @@ module ingress_harness
         end
         if (item.flushed && !item.cut && rec.drop == DropNone && rec.ptp_kind != PtpNone)
           rxts_expected.push_back(item.frame.number);
-        if (!flush_active) free_chain(item);
+        if (!flush_active && rec.has_cells) free_chain(item);
       end
     end
 
