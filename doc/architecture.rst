@@ -386,6 +386,11 @@ correctionField reaches the adder, because the path is longer than the round tri
 the editor checks the stored FCS over the bytes as received, adds the residence time, and clears a
 UDP checksum, and the MAC appends the new FCS.
 
+When a flush cuts a copy that the egress is reading, the egress closes it with one FIFO word
+marked cut, which stands for eight zero bytes. The editor appends those bytes as they are, ends
+the frame there without padding and marks it aborted. The feed stops at that last word, while the
+gap timer still runs for the whole copy, so the time from commit to the next frame is unchanged.
+
 On XGMII the reader takes one FIFO word a cycle, the same rate at which the path takes edited
 words. Each copy is led by a single metadata word, and the FIFO word is wide enough to carry the
 48-bit residence stamp beside the frame's metadata, so a copy never needs more FIFO words than it
@@ -497,6 +502,12 @@ admission and allocation, lets every egress abort its copy without releasing it,
 pipeline to go idle, and only then rebuilds the free list and clears the queues. Waiting for idle
 is what keeps a late release from freeing a cell that already belongs to a new frame. Tables and
 schedules survive a flush.
+
+A frame under reception at the flush is cut at once and its cells are left to the rebuild, but
+the ingress goes on taking its words in discard mode and sends its record only at its last word,
+with no cells and its whole length, so RX_BYTES matches the line. Its lookup answer is dropped
+when it arrives. The ingress is idle for the flush as soon as the frame is in discard mode, so a
+long frame does not stretch the flush.
 
 Statistics, configuration registers and the other control flops are not hardened, and
 doc/interface.rst says what an upset there can do.

@@ -608,7 +608,11 @@ Every frame handed to the core counts in RX_FRAMES and its length in RX_BYTES (2
 frame). Only the first 2,001 bytes of an oversize frame are checked, so an error or a lost /T/ after
 them leaves its status at oversize. A frame cut by a receive reset counts in RX_FRAMES and
 DROP_RX_ERROR but adds nothing to RX_BYTES, because the number of its bytes that reached the core
-before the cut depends on the timing of the clock crossing. A frame that starts while
+before the cut depends on the timing of the clock crossing. A frame under reception when a flush
+starts is dropped (DROP_FLUSH), but the MAC still receives it from the line to its end, so it adds
+its whole length to RX_BYTES. Its RX_FRAMES, RX_BYTES and DROP_FLUSH counts are made when its
+last byte has been received, which can be after FLUSH_BUSY has cleared, and a receive reset before
+that end makes them at once with nothing added to RX_BYTES. A frame that starts while
 PORT_CTRL.ENABLE of its port is 0, before INIT_DONE, or during a flush is discarded whole and counts
 nowhere.
 
@@ -1116,11 +1120,16 @@ at the take of its copy when it hits:
 
 An upset in the ring word after that read is never seen. In every case
 the copy is selected and sent as if there were no upset. A head word with an uncorrectable error
-is never selected. It counts one ECC_UNCORRECTED when it is found, starts a flush, and its copy is
-then a copy still queued. An uncorrectable ring word found by the read at a take counts in the same
-way and starts a flush, which cuts that copy. A count reaches ECC_CORRECTED or ECC_UNCORRECTED
-within 24 cycles of the take, and one cycle later for each other DESCRIPTOR event still waiting to
-be counted.
+is never selected. It is found in the cycle after it enters the head, without waiting for a take,
+counts one ECC_UNCORRECTED, starts a flush, and its copy is then a copy still queued. We withdraw
+it at once because a head behind a closed gate could otherwise hold a known error for a whole gate
+cycle. A ring word that becomes the head behind an earlier copy therefore starts the flush a few
+cycles after the take of that copy, which its port is then reading, so that copy is cut as well
+(Flush, step 2). For example, with three copies held in one queue, an uncorrectable ring word of
+the third cuts the second and leaves the first whole. An uncorrectable ring word found by the read
+at a take counts in the same way and starts a flush, which cuts that copy. A count reaches
+ECC_CORRECTED or ECC_UNCORRECTED within 24 cycles of the take, and one cycle later for each other
+DESCRIPTOR event still waiting to be counted.
 
 TMR
 ~~~
@@ -1171,16 +1180,23 @@ CMD.FLUSH, starts a flush. It runs in this order:
 
 #. FLUSH_BUSY is set, and admission and cell allocation stop. Frames under reception are cut and
    dropped (DROP_FLUSH at the ingress port) and raise no free, because the rebuild returns their
-   cells. Frames that start during the flush are discarded whole and count nowhere. Until
+   cells. Each of them counts with its whole length when it ends on the line (see the Receive
+   section). Frames that start during the flush are discarded whole and count nowhere. Until
    FLUSH_BUSY clears, the cell manager takes every admit, free and release offered to it in the
    cycle it comes and drops it, and a dropped release reads nothing.
 #. Each egress port cuts the copy it is reading and does not free its cells (DROP_FLUSH at the
-   egress port). A copy that has started into the transmit path ends with eight zero bytes after
-   the bytes already read, and goes out aborted. A copy with nothing sent yet is dropped without
-   leaving anything on the line or a transmit stamp. A release still in flight when the flush
-   starts is suppressed as well, because the rebuild frees every cell anyway. While FLUSH_BUSY is
-   set no copy counts in DROP_LINK_DOWN. A copy being discarded for a transmit reset when the flush
-   starts counts DROP_FLUSH, and no further copy leaves a queue until the clear.
+   egress port). The copy being read is the one committed last, until its last word has entered
+   the transmit FIFO. Copies whose last word is already there are not cut and go out whole, even
+   when none of their bytes has reached the line yet. A copy that has started into the transmit
+   path ends with eight zero bytes after the bytes already read, and goes out aborted, with no
+   padding. For example, an unedited copy of 600 bytes cut after twelve of its 8-byte data words
+   have entered the FIFO leaves a frame of 108 bytes: its first 96 bytes, eight zero bytes and the
+   inverted FCS. The line then stays idle for the rest of the whole copy's wire time. A copy with
+   nothing sent yet is dropped without leaving anything on the line or a transmit stamp. A release
+   still in flight when the flush starts is suppressed as well, because the rebuild frees every
+   cell anyway. While FLUSH_BUSY is set no copy counts in DROP_LINK_DOWN. A copy being discarded
+   for a transmit reset when the flush starts counts DROP_FLUSH, and no further copy leaves a queue
+   until the clear.
 #. The flush waits until every ingress, egress, release and enqueue pipeline is idle.
 #. The free list is rebuilt with all 1,024 cells, and every queue, head cache, reservation and
    CELLS_USED count is cleared. Each copy left in a queue counts DROP_FLUSH at its egress port.
