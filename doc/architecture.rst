@@ -386,8 +386,10 @@ correctionField reaches the adder, because the path is longer than the round tri
 the editor checks the stored FCS over the bytes as received, adds the residence time, and clears a
 UDP checksum, and the MAC appends the new FCS.
 
-When a flush cuts a copy that the egress is reading, the egress closes it with one FIFO word
-marked cut, which stands for eight zero bytes. The editor appends those bytes as they are, ends
+When a flush cuts a copy that the egress is reading, the egress lets out the buffer words it has
+staged and closes the copy with one FIFO word marked cut, which stands for eight zero bytes. The
+metadata word waits for the first buffer word, so even a copy cut at once carries its Ethernet
+header and no runt of bare zero bytes reaches the line. The editor appends those bytes as they are, ends
 the frame there without padding and marks it aborted. The feed stops at that last word, while the
 gap timer still runs for the whole copy, so the time from commit to the next frame is unchanged.
 

@@ -1188,11 +1188,13 @@ CMD.FLUSH, starts a flush. It runs in this order:
    egress port). The copy being read is the one committed last, until its last word has entered
    the transmit FIFO. Copies whose last word is already there are not cut and go out whole, even
    when none of their bytes has reached the line yet. A copy that has started into the transmit
-   path ends with eight zero bytes after the bytes already read, and goes out aborted, with no
-   padding. For example, an unedited copy of 600 bytes cut after twelve of its 8-byte data words
-   have entered the FIFO leaves a frame of 108 bytes: its first 96 bytes, eight zero bytes and the
-   inverted FCS. The line then stays idle for the rest of the whole copy's wire time. A copy with
-   nothing sent yet is dropped without leaving anything on the line or a transmit stamp. A release
+   path ends with eight zero bytes after the bytes that its port had read from the buffer when the
+   flush started, and goes out aborted, with no padding. A copy starts into the transmit path only
+   with its first buffer word, so a cut copy holds at least that word (8 bytes in the bus variant,
+   32 in the payload variant). For example, an unedited copy of 600 bytes whose first 96 bytes had
+   been read leaves a frame of 108 bytes: those 96 bytes, eight zero bytes and the inverted FCS.
+   The line then stays idle for the rest of the whole copy's wire time. A copy with nothing sent
+   yet is dropped without leaving anything on the line or a transmit stamp. A release
    still in flight when the flush starts is suppressed as well, because the rebuild frees every
    cell anyway. While FLUSH_BUSY is set no copy counts in DROP_LINK_DOWN. A copy being discarded
    for a transmit reset when the flush starts counts DROP_FLUSH, and no further copy leaves a queue

@@ -175,10 +175,14 @@ module mts_egress_reader
   assign read_done = br_req && br_ack;
   assign move_cell = read_done && word_in_cell == LastWordInCell && reads_left > LenW'(1);
 
-  assign load_meta = active && !dropping && !cutting && out_phase == OutMeta && fi_have && out_free;
-  assign load_data = active && !dropping && !cutting && out_phase == OutData && stage_count != '0 &&
+  // The metadata word waits for the first buffer word, and a flush still lets the staged words
+  // out ahead of the cut word. A cut copy on the line therefore always holds at least its first
+  // buffer word, which covers the Ethernet header.
+  assign load_meta = active && !dropping && !cutting && out_phase == OutMeta && fi_have &&
+      stage_count != '0 && out_free;
+  assign load_data = active && !dropping && out_phase == OutData && stage_count != '0 && out_free;
+  assign load_filler = active && !dropping && abort && out_phase == OutData && stage_count == '0 &&
       out_free;
-  assign load_filler = active && !dropping && abort && out_phase == OutData && out_free;
 
   assign stage_push = active && br_valid && !dropping && !cutting;
   assign stage_pop = load_data && (lane == LastLane || out_left == LenW'(1));
@@ -355,7 +359,7 @@ module mts_egress_reader
       stage_count <= '0;
       stage_read  <= 1'b0;
       stage_write <= 1'b0;
-    end else if (!active || dropping || cutting) begin
+    end else if (!active || dropping) begin
       stage_count <= '0;
       stage_read  <= 1'b0;
       stage_write <= 1'b0;
