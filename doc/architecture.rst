@@ -414,6 +414,13 @@ correctionField reaches the adder, because the path is longer than the round tri
 the editor checks the stored FCS over the bytes as received, adds the residence time, and clears a
 UDP checksum, and the MAC appends the new FCS.
 
+When a flush cuts a copy that the egress is reading, the egress lets out the buffer words it has
+staged and closes the copy with one FIFO word marked cut, which stands for eight zero bytes. The
+metadata word waits for the first buffer word, so even a copy cut at once carries its Ethernet
+header and no runt of bare zero bytes reaches the line. The editor appends those bytes as they are, ends
+the frame there without padding and marks it aborted. The feed stops at that last word, while the
+gap timer still runs for the whole copy, so the time from commit to the next frame is unchanged.
+
 On XGMII the reader takes one FIFO word a cycle, the same rate at which the path takes edited
 words. Each copy is led by a single metadata word, and the FIFO word is wide enough to carry the
 48-bit residence stamp beside the frame's metadata, so a copy never needs more FIFO words than it
@@ -528,6 +535,12 @@ schedules survive a flush. The state of the flush sequence, the init done flag a
 are held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from
 the vote, because one upset there could hold every table access off for good or start a walk over
 live cells.
+
+A frame under reception at the flush is cut at once and its cells are left to the rebuild, but
+the ingress goes on taking its words in discard mode and sends its record only at its last word,
+with no cells and its whole length, so RX_BYTES matches the line. Its lookup answer is dropped
+when it arrives. The ingress is idle for the flush as soon as the frame is in discard mode, so a
+long frame does not stretch the flush.
 
 Statistics, configuration registers and the other control flops are not hardened, and
 doc/interface.rst says what an upset there can do.

@@ -109,6 +109,9 @@ module mts_ingress
   logic cut_hold;
   logic cut_pending;
   logic cut_link;
+  logic flush_cut;
+  logic flush_fin;
+  logic rsp_owed;
   logic link_up;
   logic fin_valid;
   logic out_valid;
@@ -368,7 +371,7 @@ module mts_ingress
         end
       end
 
-      // Cut by a flush or a falling link: the record goes now, the rest is discarded
+      // Cut by a flush or a falling link: the rest is discarded
       if (cut_now) begin
         mode <= ModeDiscard;
         if (cut_link) in_frame <= 1'b0;
@@ -399,6 +402,11 @@ module mts_ingress
   assign cut_link = cut_pending || !rx_link_up;
   assign cut_now = (cut_hold || cut_pending) && in_frame && mode != ModeDiscard && !fin_valid &&
       !(alloc_pending && !flush_active);
+
+  // A frame cut by a flush is still received to its end in discard mode, and its record waits
+  // for that end so that RX_BYTES gets its whole length. It owns no cells, because the rebuild
+  // returns them, and its lookup answer is dropped when it comes.
+  assign flush_fin = flush_cut && ((take && rx_word.last) || !rx_link_up);
 
   // Lookup request, three cycles after the second word so the parser has the tag
   logic [2:0] lk_due;
@@ -450,6 +458,20 @@ module mts_ingress
     end
   end
 
+  // Flush cut state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_cut <= 1'b0;
+      rsp_owed  <= 1'b0;
+    end else begin
+      if (cut_now && !cut_link) flush_cut <= 1'b1;
+      else if (flush_fin) flush_cut <= 1'b0;
+
+      if (cut_now && !cut_link && lk_wanted) rsp_owed <= 1'b1;
+      else if (rsp_count != '0) rsp_owed <= 1'b0;
+    end
+  end
+
   // End of frame: waits for its words to be written, its lookup and the admission
   logic [StageW:0] fin_pending;
   logic fin_lookup;
@@ -459,14 +481,15 @@ module mts_ingress
   drop_reason_e end_drop;
   mac_status_e last_status;
 
-  assign fin_load = out_end || cut_now;
+  assign fin_load = out_end || (cut_now && cut_link) || flush_fin;
 
   always_ff @(posedge clk) begin
     if (take && rx_word.last) last_status <= rx_word.status;
   end
 
   always_comb begin
-    if (cut_now) end_drop = cut_link ? DropRxError : DropFlush;
+    if (flush_fin) end_drop = DropFlush;
+    else if (cut_now) end_drop = cut_link ? DropRxError : DropFlush;
     else if (last_status != MacOk) end_drop = drop_of(last_status);
     else if (mode == ModeDrop) end_drop = cut_reason;
     else if (flush_active) end_drop = DropFlush;
@@ -483,8 +506,8 @@ module mts_ingress
       rxts_valid <= rec_valid && rec_ready && rec.drop == DropNone && rec.ptp_kind != PtpNone;
       if (fin_load) begin
         fin_valid <= 1'b1;
-        fin_lookup <= lk_wanted;
-        fin_pending <= flush_active ? '0 : stage_count + (StageW + 1)'(stage_push) -
+        fin_lookup <= lk_wanted && !flush_fin;
+        fin_pending <= flush_active || flush_fin ? '0 : stage_count + (StageW + 1)'(stage_push) -
             (StageW + 1)'(bw_ack);
       end else begin
         if (rec_valid && rec_ready) fin_valid <= 1'b0;
@@ -499,14 +522,19 @@ module mts_ingress
       fin <= '0;
       fin.port <= PortW'(PORT);
       fin.drop <= end_drop;
-      fin.has_cells <= has_cells;
+      fin.has_cells <= has_cells && !flush_fin;
       fin.head <= head_cell;
       fin.tail <= tail_cell;
       fin.ncells <= ncells;
       // A frame cut by a receive reset or aborted by a full receive FIFO adds nothing to
       // RX_BYTES, because how much of it came through before the cut depends on the clock
       // crossing. Its ncells still frees the cells.
-      fin.length <= (cut_now && cut_link) || (!cut_now && last_status == MacAborted) ? '0 : length;
+      if (flush_fin) begin
+        fin.length <= !rx_link_up ? '0 :
+            length + (rx_word.empty ? '0 : LenW'(rx_word.bytes_m1) + 1'b1);
+      end else begin
+        fin.length <= (cut_now && cut_link) || (!cut_now && last_status == MacAborted) ? '0 : length;
+      end
       fin.ctag <= parsed_ctag;
       fin.rtag_present <= parsed_rtag;
       fin.seq <= parsed_seq;
@@ -524,8 +552,9 @@ module mts_ingress
     end
   end
 
-  assign rec_valid = fin_valid && fin_pending == '0 && (!fin_lookup || rsp_count != '0);
-  assign rsp_pop   = rec_valid && rec_ready && fin_lookup;
+  assign rec_valid = fin_valid && fin_pending == '0 &&
+      (!fin_lookup || (rsp_count != '0 && !rsp_owed));
+  assign rsp_pop = (rec_valid && rec_ready && fin_lookup) || (rsp_owed && rsp_count != '0);
 
   always_comb begin
     rec = fin;
@@ -601,6 +630,10 @@ module mts_ingress
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> lk_outstanding != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(lk_outstanding) + 32'(rsp_count) + 32'(lk_req_valid) <= 3);
+
+  // The record of a flush cut never waits behind another
+  assert property (@(posedge clk) disable iff (!rst_n) flush_fin |-> !fin_valid)
+  else $error("record of a frame cut by a flush while another record waits");
 
   // Receive words: only a last word is short or empty
   assert property (@(posedge clk) disable iff (!rst_n)
