@@ -215,7 +215,7 @@ $(BUILD)/model/%.ok: formal/murphi/%.m FORCE
 # BUILD/formal/NAME_TASK.
 FORMAL_PROOFS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard formal/*/*.sby)))))
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3000
 
 .PHONY: formal
 formal: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(proof).ok)

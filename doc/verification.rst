@@ -253,7 +253,8 @@ beside coverage and another test run, at a load average of about 30, all nine pr
 938 s, the slowest being cdc_fifo (547 s) and cell_mgr (466 s). The frer proof later took
 1,051 s at a load average of about 20, so ``FORMAL_TIMEOUT`` is now 1,800 s. After the FRER data
 cycle and forwarding hits were restructured, it was cut at 1,800 s once at a load average of about
-65, and passed in 2,309 s with ``FORMAL_TIMEOUT=3300`` at about 60.
+65, and passed in 2,309 s with ``FORMAL_TIMEOUT=3300`` at about 60, so ``FORMAL_TIMEOUT`` is now
+3,000 s. The queue_mgr proof with protected heads took 1,536 s at a load average of 35 to 55.
 The gate_ctrl times are from ``make -j3 formal FORMAL_PROOFS=gate_ctrl``, which ran the four
 tasks side by side on three job slots at a load average of about 14 and passed in 162 s. The
 cover task took 121 s. With the wait for the end of the acceptance after a step, ``make -j1
