@@ -102,7 +102,7 @@ module tb_ingress_link_cut;
 
   always @(posedge clk) begin
     cycle++;
-    if (lk_req_valid && lk_req_ready) begin
+    if (rst_n && lk_req_valid && lk_req_ready) begin
       lk_pipe.push_back(lk_req);
       lk_due.push_back(cycle + LookupLatency);
     end
