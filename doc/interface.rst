@@ -1189,9 +1189,10 @@ CMD.FLUSH, starts a flush. It runs in this order:
    FLUSH_BUSY clears, the cell manager takes every admit, free and release offered to it in the
    cycle it comes and drops it, and a dropped release reads nothing.
 #. Each egress port cuts the copy it is reading and does not free its cells (DROP_FLUSH at the
-   egress port). The copy being read is the one committed last, until its last word has entered
-   the transmit FIFO. Copies whose last word is already there are not cut and go out whole, even
-   when none of their bytes has reached the line yet. A copy that has started into the transmit
+   egress port). The copy being read is the one committed last, until its last word has been read
+   from the buffer. Copies whose last word has been read are not cut and go out whole, even when
+   none of their bytes has reached the line yet, because their data no longer depends on buffer
+   management state. A copy that has started into the transmit
    path ends with eight zero bytes after the bytes that its port had read from the buffer when the
    flush started, and goes out aborted, with no padding. A copy starts into the transmit path only
    with its first buffer word, so a cut copy holds at least that word (8 bytes in the bus variant,

@@ -1,5 +1,8 @@
 // Unit testbench of the egress, bus and payload variants side by side
-module tb_egress;
+module tb_egress #(
+    // Run only the flush of a copy whose last word is staged
+    parameter bit FLUSH_LAST = 1'b0
+);
   logic clk = 1'b0;
   always #1 clk = !clk;
 
@@ -7,14 +10,16 @@ module tb_egress;
   logic payload_done;
 
   egress_bench #(
-      .PAYLOAD(1'b0)
+      .PAYLOAD   (1'b0),
+      .FLUSH_LAST(FLUSH_LAST)
   ) u_bus (
       .clk (clk),
       .done(bus_done)
   );
 
   egress_bench #(
-      .PAYLOAD(1'b1)
+      .PAYLOAD   (1'b1),
+      .FLUSH_LAST(FLUSH_LAST)
   ) u_payload (
       .clk (clk),
       .done(payload_done)
@@ -36,7 +41,8 @@ endmodule
 
 // One egress with stubs of the queue manager, position manager, buffer and transmit FIFO
 module egress_bench #(
-    parameter bit PAYLOAD = 1'b0
+    parameter bit PAYLOAD = 1'b0,
+    parameter bit FLUSH_LAST = 1'b0
 ) (
     input  logic clk,
     output logic done
@@ -956,7 +962,8 @@ module egress_bench #(
   typedef enum int {
     FlushMidCopy,
     FlushEarly,
-    FlushAtEnd
+    FlushAtEnd,
+    FlushLastStaged
   } flush_point_e;
 
   task automatic flush_abort(input flush_point_e point);
@@ -973,6 +980,12 @@ module egress_bench #(
     wait_commit(victim, 40, "flush victim");
     if (point == FlushMidCopy) while (sink_words < 8) cycles(1);
     if (point == FlushAtEnd) while (f_state[victim] != CopyDone) cycles(1);
+    // Every word of the copy is read and staged, and the last one is still short of the FIFO
+    if (point == FlushLastStaged) begin
+      while (!(dut.u_reader.reads_left == '0 && dut.u_reader.inflight == '0 &&
+               dut.u_reader.stage_count != '0 && dut.u_reader.out_left > LenW'(1)))
+      cycles(1);
+    end
     flush_active = 1'b1;
     f_flushed[victim] = 1'b1;
     waited = 0;
@@ -988,6 +1001,8 @@ module egress_bench #(
     if (point == FlushEarly && sink_words != 0)
       fail("copy flushed before its first word was written");
     if (point == FlushAtEnd && f_state[victim] != CopyDone) fail("finished copy lost in a flush");
+    if (point == FlushLastStaged && f_state[victim] != CopyDone)
+      fail("copy read whole from the buffer was cut by a flush");
 
     // Flush clear empties the queues
     for (int tc = 0; tc < int'(NumTc); tc++) begin
@@ -999,7 +1014,7 @@ module egress_bench #(
       queue[tc].delete();
     end
     if (!f_released[victim]) free_frame(victim);
-    if (point != FlushAtEnd) f_state[victim] = CopyAborted;
+    if (point != FlushAtEnd && point != FlushLastStaged) f_state[victim] = CopyAborted;
     update_heads();
     cycles(2);
     flush_active = 1'b0;
@@ -1168,44 +1183,49 @@ module egress_bench #(
     core_reset(1'b1, 3);
     settle_check("reset");
 
-    strict_priority();
-    settle_check("strict priority");
+    if (FLUSH_LAST) begin
+      flush_abort(FlushLastStaged);
+      settle_check("flush of a staged last word");
+    end else begin
+      strict_priority();
+      settle_check("strict priority");
 
-    measure();
-    settle_check("measure");
+      measure();
+      settle_check("measure");
 
-    fit_edge(64, RtagStrip, 1);
-    fit_edge(66, RtagStrip, 2);
-    fit_edge(64, RtagKeep, 0);
-    fit_edge(65, RtagInsert, 7);
-    fit_edge(1500, RtagKeep, 4);
-    fit_edge(2000, RtagInsert, 5);
-    fit_edge(2000, RtagStrip, 6);
-    boundary_fit();
-    settle_check("fit edge");
+      fit_edge(64, RtagStrip, 1);
+      fit_edge(66, RtagStrip, 2);
+      fit_edge(64, RtagKeep, 0);
+      fit_edge(65, RtagInsert, 7);
+      fit_edge(1500, RtagKeep, 4);
+      fit_edge(2000, RtagInsert, 5);
+      fit_edge(2000, RtagStrip, 6);
+      boundary_fit();
+      settle_check("fit edge");
 
-    backlog_edge(1'b1);
-    backlog_edge(1'b0);
-    settle_check("backlog edge");
+      backlog_edge(1'b1);
+      backlog_edge(1'b0);
+      settle_check("backlog edge");
 
-    long_frames_near_close();
-    settle_check("long frames near a close");
+      long_frames_near_close();
+      settle_check("long frames near a close");
 
-    link_down();
-    settle_check("link down");
+      link_down();
+      settle_check("link down");
 
-    flush_abort(FlushMidCopy);
-    flush_abort(FlushEarly);
-    flush_abort(FlushAtEnd);
-    settle_check("flush");
+      flush_abort(FlushMidCopy);
+      flush_abort(FlushEarly);
+      flush_abort(FlushAtEnd);
+      settle_check("flush");
 
-    bad_word();
-    settle_check("bad words");
+      bad_word();
+      settle_check("bad words");
 
-    grant_percent = 30;
-    ready_percent = 50;
-    random_traffic(PAYLOAD ? 600 : 150, 1'b1);
-    settle_check("random traffic");
+      grant_percent = 30;
+      ready_percent = 50;
+      random_traffic(PAYLOAD ? 600 : 150, 1'b1);
+      settle_check("random traffic");
+    end
 
     $display("%s: %0d commits, %0d frames sent (%0d with bad words), %0d aborted, %0d releases",
              Name, commits, sent_frames, sent_bad_frames, aborted_frames, releases);

@@ -5,5 +5,6 @@
 ../../../rtl/mts_egress_select.sv
 ../../../rtl/mts_egress_reader.sv
 ../../../rtl/mts_egress.sv
+../egress/tb_egress.sv
 tb_egress_flush_last.sv
 ../../bind/mts_egress_select_sva.sv
