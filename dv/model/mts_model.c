@@ -754,6 +754,29 @@ int mts_descriptor_upset(int handle, int site, int bits) {
 }
 
 /*
+ * Copies of one queue that leave whole ahead of the flush of an uncorrectable word written for the
+ * copy at a position in it (0 for the head), when the queue sends in order and alone. A flush cuts
+ * only the copy committed last, so every copy ahead of the one being read goes out whole. LINK and
+ * FRAME_INFO are read while the faulty copy is being read, and REFCOUNT at its release, once it
+ * has been read out. A DESCRIPTOR ring word is read at the take when its copy entered an empty
+ * queue, and otherwise found as it enters the head, just after the take of the copy ahead, which
+ * the flush then cuts. Returns -1 for a RAM whose error starts no flush.
+ */
+int mts_flush_whole(int ram, int port, int traffic_class, int position) {
+  int queue = traffic_class & 7;
+  if (position < 0 || position >= queue_count[port][queue]) return -1;
+  int handle = queue_order[port][queue][(queue_first[port][queue] + position) % QUEUE_SLOTS];
+  switch (ram) {
+    case MTS_RAM_LINK:
+    case MTS_RAM_FRAME_INFO: return position;
+    case MTS_RAM_REFCOUNT: return position + 1;
+    case MTS_RAM_DESCRIPTOR:
+      return copies[handle]->entered_empty || position == 0 ? position : position - 1;
+    default: return -1;
+  }
+}
+
+/*
  * The scoreboard retires a copy when it leaves the port (sent) or is discarded by a transmit
  * reset (link down) or a flush. The queue slot and, with the last copy, the cells come back.
  */

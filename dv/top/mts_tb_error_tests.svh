@@ -15,6 +15,12 @@ import "DPI-C" function longint mts_flush_count();
 import "DPI-C" function longint mts_flush_lost();
 import "DPI-C" function int mts_int_status();
 import "DPI-C" function void mts_int_clear(int bits);
+import "DPI-C" function int mts_flush_whole(
+  int ram,
+  int port,
+  int traffic_class,
+  int position
+);
 
 // Registers
 localparam logic [15:0] RegControl = 16'h0010;
@@ -325,20 +331,31 @@ endfunction
 
 // A held run. The frames wait at the ports of egress_mask, the error is armed through INJ_ECC
 // (or flipped into a word that the faulty frame wrote) before or after the faulty frame, and the
-// gates then open. Returns the copies sent intact at each port during the run.
+// gates then open. Returns the copies sent intact at each port during the run, and the copies
+// that the model leaves whole at the first port of the mask when the error starts a flush.
 task automatic held_run(string step, int ram, bit flip, bit [47:0] destination, int egress_mask,
-                        bit flush, output int intact[MaxPorts], output int pin_reads);
+                        bit flush, output int intact[MaxPorts], output int pin_reads,
+                        output int whole);
   int sent_before[MaxPorts];
   int reads_before = probe_reads(ram);
+  int egress = 0;
   logic [31:0] value;
   foreach (sent_before[port]) sent_before[port] = port < NumPorts ? sent_at(port) : 0;
+  while (!egress_mask[egress]) egress++;
   hold_ports(egress_mask, HeldRunClosed);
   for (int i = 0; i < HeldRunFrames; i++) begin
     if (i == HeldRunFaulty) begin
+      // Admission of the frame before can write after its end, so the error is armed only once
+      // those writes are done, or it lands in that frame instead
+      #(2us);
       if (flip) begin
         mts_tb_probe_pkg::writes.delete();
         mts_tb_probe_pkg::logging = 1;
-      end else apb_driver.write(RegInjectEcc, (1 << InjectArm) | (1 << InjectDouble) | ram);
+      end else begin
+        apb_driver.write(RegInjectEcc, (1 << InjectArm) | (1 << InjectDouble) | ram);
+        apb_driver.read(RegInjectEcc, value);
+        if (!value[InjectArm]) $error("%0s: INJ_ECC taken before the faulty frame", step);
+      end
     end
     send(0, make_frame(destination, HeldRunLength, 0, 0, 8'(16 * ram + i)));
     if (i != HeldRunFaulty) continue;
@@ -365,6 +382,7 @@ task automatic held_run(string step, int ram, bit flip, bit [47:0] destination, 
       if (value[InjectArm]) $error("%0s: INJ_ECC still armed after the faulty frame", step);
     end
   end
+  whole = mts_flush_whole(ram, egress, 0, HeldRunFaulty);
   if (flush) await_flush(step, 200_000);
   else wait_until_ptp(ptp_time() + HeldRunClosed);
   drain_lossy();
@@ -381,9 +399,10 @@ task automatic buffer_error(bit flip);
   int intact[MaxPorts];
   int settled[MaxPorts];
   int pin_reads;
+  int whole;
   switch_config.fdb_insert(key, 0, egress_mask);
   scoreboard.lossy = 1;
-  held_run(step, EccBuffer, flip, key, egress_mask, 0, intact, pin_reads);
+  held_run(step, EccBuffer, flip, key, egress_mask, 0, intact, pin_reads, whole);
   settle_aborted(flip ? BufferWordBytes : 0, settled);
   scoreboard.lossy = 0;
   for (int port = 2; port <= 3; port++) begin
@@ -405,17 +424,16 @@ task automatic buffer_error(bit flip);
   check_error_state(step);
 endtask
 
-// A double-bit error in a buffer-management RAM starts a flush when the word is read. A
-// descriptor is read at the commit of its copy and frame information after it, so the faulty
-// copy is lost. A count is read at the release, after the faulty copy has been read out.
+// A double-bit error in a buffer-management RAM starts a flush when the word is read. The model
+// gives the copies that leave whole before it, and at most one more is cut on the line.
 task automatic management_error(int ram, bit flip);
   string step = $sformatf("%0s %0s", EccRamName[ram], flip ? "flip" : "injection");
   int intact[MaxPorts];
   int cuts[MaxPorts];
   int pin_reads;
-  int expected_intact = ram == EccRefcount ? HeldRunFaulty + 1 : HeldRunFaulty;
+  int expected_intact;
   scoreboard.lossy = 1;
-  held_run(step, ram, flip, station(2), 32'b0100, 1, intact, pin_reads);
+  held_run(step, ram, flip, station(2), 32'b0100, 1, intact, pin_reads, expected_intact);
   settle_flush_cuts(cuts);
   scoreboard.retire_lost();
   scoreboard.lossy = 0;

@@ -51,6 +51,7 @@ int mts_copy_taken(int handle);
 int mts_descriptor_upset(int handle, int site, int bits);
 long long mts_ram_single(int ram);
 long long mts_ram_double(int ram);
+int mts_flush_whole(int ram, int port, int traffic_class, int position);
 
 static int passed;
 static int failed;
@@ -616,6 +617,20 @@ static void test_descriptors(void) {
   CHECK(mts_descriptor_upset(handle[2], MTS_DESCRIPTOR_RING, 1) == 0);
   mts_copy_retire(handle[2], 0);
   CHECK(mts_ram_single(MTS_RAM_DESCRIPTOR) == 2 && mts_queue_head(1, 0) == -1);
+
+  /* Copies left whole by a flush of an error in the third of five held copies */
+  for (int i = 0; i < 5; i++) {
+    make_frame(frame, 0x0a0000000002ull, 0, 0, 0x88b5, 100, 16 + i);
+    CHECK(receive(0, frame, 100, 0) == 1);
+  }
+  CHECK(mts_flush_whole(MTS_RAM_LINK, 1, 0, 2) == 2);
+  CHECK(mts_flush_whole(MTS_RAM_FRAME_INFO, 1, 0, 2) == 2);
+  CHECK(mts_flush_whole(MTS_RAM_REFCOUNT, 1, 0, 2) == 3);
+  CHECK(mts_flush_whole(MTS_RAM_DESCRIPTOR, 1, 0, 2) == 1);
+  CHECK(mts_flush_whole(MTS_RAM_DESCRIPTOR, 1, 0, 0) == 0);
+  CHECK(mts_flush_whole(MTS_RAM_BUFFER, 1, 0, 2) == -1);
+  CHECK(mts_flush_whole(MTS_RAM_LINK, 1, 0, 5) == -1);
+  drain();
 
   /* Two bits in one head count one uncorrectable error at once, and the flush reads nothing */
   make_frame(frame, 0x0a0000000002ull, 0, 0, 0x88b5, 64, 9);
