@@ -161,6 +161,7 @@ module tb_ptp_clock;
   logic                expect_ovf_tx   [NumPorts];
   logic                expect_push;
   logic         [ 1:0] expect_tmr      [int];
+  logic         [ 1:0] state_upset;
 
   int                  injections      [       2];
   int                  corrections     [       2];
@@ -195,6 +196,7 @@ module tb_ptp_clock;
     ref_res = '0;
     history.delete();
     expect_tmr.delete();
+    state_upset = 2'b00;
     expect_push = 1'b0;
     for (int port = 0; port < NumPorts; port++) begin
       rx_pending[port].delete();
@@ -260,6 +262,16 @@ module tb_ptp_clock;
     if (evt_tmr_correct !== tmr_now)
       fail($sformatf("cycle %0d evt_tmr_correct %b expected %b", cycle, evt_tmr_correct, tmr_now));
     for (int clock = 0; clock < 2; clock++) corrections[clock] += int'(evt_tmr_correct[clock]);
+
+    // State upsets: the flipped bit is sampled at this edge and counted one cycle on
+    for (int clock = 0; clock < 2; clock++) begin
+      if (state_upset[clock]) begin
+        if (!expect_tmr.exists(cycle + 1)) expect_tmr[cycle+1] = 2'b00;
+        expect_tmr[cycle+1][clock] = 1'b1;
+        injections[clock]++;
+      end
+    end
+    state_upset = 2'b00;
 
     // Receive stamps
     for (int port = 0; port < NumPorts; port++) begin
@@ -628,6 +640,17 @@ module tb_ptp_clock;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
 
+    if ($test$plusargs("upsets_only")) begin
+      // The gate-level run takes the state upsets alone, around a step and some stamps
+      wait_cycles(50);
+      step_request(1'b1, 1'b0, {64'h0000_0000_3B9A_C9F0, 32'h8000_0000});
+      all_ports_at_once();
+      wait_cycles(10);
+      state_upsets();
+      wait_cycles(20);
+      report_and_finish(1'b0);
+    end
+
     // Free run at the reset increment
     wait_cycles(50);
 
@@ -645,6 +668,7 @@ module tb_ptp_clock;
 
     // Upsets in every copy of both clocks at low and high bits
     upset_sweep();
+    state_upsets();
 
     // Random traffic with everything at once
     quiet();
@@ -673,7 +697,10 @@ module tb_ptp_clock;
 
     quiet();
     wait_cycles(20);
+    report_and_finish(1'b1);
+  end
 
+  task automatic report_and_finish(bit full_run);
     $display("cycles %0d, rx stamps %0d, tx stamps %0d, steps %0d", total_cycles, rx_checked,
              tx_checked, steps);
     $display("FIFO pushes %0d, pops %0d, overflows %0d", fifo_pushes, fifo_pops, overflows);
@@ -681,12 +708,12 @@ module tb_ptp_clock;
              corrections[0], corrections[1]);
     if (injections[0] != corrections[0] || injections[1] != corrections[1])
       fail("correction count differs from injections");
-    if (rx_checked < 1000 || tx_checked < 1000 || overflows < 10 || steps < 20)
+    if (full_run && (rx_checked < 1000 || tx_checked < 1000 || overflows < 10 || steps < 20))
       fail("random traffic too thin");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
-  end
+  endtask
 
   task automatic step_request(bit set, bit add, logic [95:0] value);
     @(negedge clk);
@@ -848,6 +875,54 @@ module tb_ptp_clock;
         end
       end
     end
+    wait_cycles(4);
+  endtask
+
+  // Upset of one count flop, deposited on a falling edge so that exactly one rising edge samples
+  // it. It reaches the copy's register directly, not through the injection input. A netlist has no
+  // state vector, so its wrapper forces every flop of the bit for that one cycle.
+  task automatic state_flip(int clock, int copy, int bit_index);
+    @(negedge clk);
+    idle_inputs();
+    state_upset[clock] = 1'b1;
+`ifdef MTS_NETLIST
+    u_dut.upset(clock * 3 + copy, bit_index);
+`else
+    case (clock * 3 + copy)
+      0: u_dut.gen_clock[0].gen_copy[0].u_copy.state[bit_index] =
+          ~u_dut.gen_clock[0].gen_copy[0].u_copy.state[bit_index];
+      1: u_dut.gen_clock[0].gen_copy[1].u_copy.state[bit_index] =
+          ~u_dut.gen_clock[0].gen_copy[1].u_copy.state[bit_index];
+      2: u_dut.gen_clock[0].gen_copy[2].u_copy.state[bit_index] =
+          ~u_dut.gen_clock[0].gen_copy[2].u_copy.state[bit_index];
+      3: u_dut.gen_clock[1].gen_copy[0].u_copy.state[bit_index] =
+          ~u_dut.gen_clock[1].gen_copy[0].u_copy.state[bit_index];
+      4: u_dut.gen_clock[1].gen_copy[1].u_copy.state[bit_index] =
+          ~u_dut.gen_clock[1].gen_copy[1].u_copy.state[bit_index];
+      default: u_dut.gen_clock[1].gen_copy[2].u_copy.state[bit_index] =
+          ~u_dut.gen_clock[1].gen_copy[2].u_copy.state[bit_index];
+    endcase
+`endif
+  endtask
+
+  // State upsets in every copy of both clocks, with time and stamps checked throughout. The RTL
+  // run takes a spread of bits, the netlist every bit that its wrapper lists.
+  task automatic state_upsets();
+`ifdef MTS_NETLIST
+    for (int site = 0; site < u_dut.UpsetSites; site++) begin
+      state_flip(u_dut.site_copy(site) / 3, u_dut.site_copy(site) % 3, u_dut.site_bit(site));
+      wait_cycles($urandom_range(1, 3));
+    end
+`else
+    for (int clock = 0; clock < 2; clock++) begin
+      for (int copy = 0; copy < 3; copy++) begin
+        for (int bit_index = copy; bit_index < CountBits; bit_index += 3 + (bit_index % 4)) begin
+          state_flip(clock, copy, bit_index);
+          wait_cycles($urandom_range(1, 3));
+        end
+      end
+    end
+`endif
     wait_cycles(4);
   endtask
 
