@@ -143,8 +143,9 @@ module mts_gate_ctrl
   // Engine state upsets
   // The include is written from the routed netlist by scripts/upset_flops.py. Its flip_state
   // forces the output net of every flop of one state bit, clones included, to the inverse of
-  // its value, and release_state lets the flops drive again. It lists a sample of the bits, so a
-  // bit that is not listed moves on to the next one that is.
+  // its value, and release_state lets the flops drive again. It lists only part of the bits
+  // (UpsetSites of them, site_copy and site_bit give each one), so a bit that is not listed
+  // moves on to the next one that is.
   int unsigned upsets_applied;
 
   `include "mts_gate_ctrl_upsets.svh"
@@ -160,6 +161,7 @@ module mts_gate_ctrl
       return;
     end
     flip_state(copy, site);
+    $display("gate upset: copy %0d bit %0d", copy, site);
     @(negedge clk);
     release_state(copy, site);
     upsets_applied++;

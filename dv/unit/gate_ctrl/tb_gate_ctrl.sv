@@ -1020,10 +1020,20 @@ module tb_gate_ctrl
       // Upsets in every copy of every engine are outvoted, one mismatch cycle each
       base_mismatches = mismatch_cycles;
       engine_upsets   = upsets_only ? 48 : 240;
+`ifdef MTS_NETLIST
+      // A sweep flips every state bit that the netlist wrapper lists, once each
+      if ($test$plusargs("upset_sweep")) engine_upsets = gen_port[0].u_ctrl.UpsetSites;
+`endif
       for (int n = 0; n < engine_upsets; n++) begin
         automatic int port = n % NumPorts;
         automatic int copy = (n / NumPorts) % 3;
         automatic int bit_index = $urandom_range(0, GateStateW - 1);
+`ifdef MTS_NETLIST
+        if ($test$plusargs("upset_sweep")) begin
+          copy = gen_port[0].u_ctrl.site_copy(n);
+          bit_index = gen_port[0].u_ctrl.site_bit(n);
+        end
+`endif
         case (port)
           0: gen_port[0].upset(copy, bit_index);
           1: gen_port[1].upset(copy, bit_index);
