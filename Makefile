@@ -348,7 +348,8 @@ $(PNR_DIR)/%/equiv.txt: $(PNR_DIR)/%/layout.txt
 	done; \
 	printf 'equivalence %s\nequivalence_seconds %s\n' $$result $$(( $$(date +%s) - start )) > $@
 
-gatesim: $(PNR_DIR)/gatesim.result $(PNR_DIR)/gatesim_upset.result $(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result)
+gatesim: $(PNR_DIR)/gatesim.result $(PNR_DIR)/gatesim_upset.result \
+  $(foreach unit,$(UPSET_SWEEPS),$(call sweep_dir,$(unit))/sweep.result) $(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result)
 	@for result in $^; do \
 	  grep -qx pass $$result || { echo "FAIL gatesim $$result: $$(cat $$result)"; failed=1; }; \
 	done; test -z "$$failed"
@@ -392,6 +393,67 @@ $(PNR_DIR)/gatesim_upset.result: $(PNR_DIR)/$(UPSET_UNIT)/layout.txt
 	    END { exit !(lines > 0 && !quiet && upsets > 0) }' $(PNR_DIR)/gatesim_upset.log; then \
 	  echo "fail (no upset or no reset check)" > $@; echo "FAIL gatesim upsets, no upset applied or control outputs not checked"; \
 	fi
+
+# Upset sweeps
+#
+# A sweep flips every state bit of the swept TMR copies once, in the unit's
+# own upset cases on its routed netlist, with the checks of the RTL run. The
+# bits are dealt round-robin to UPSET_SLICES runs, so that no run forces more
+# nets than the simulator handles quickly, and the runs go one after another.
+# The sweep passes when every run passes and the bits that the runs report
+# flipped are all the bits of the swept copies in the netlist. One run alone is
+# make gatesim-slice UPSET_SWEEP=UNIT UPSET_SLICE=K. The gate control sweeps
+# the state of engine copy 0, and the PTP clock every count copy of both clocks.
+UPSET_SWEEPS := mts_gate_ctrl mts_ptp_clock
+UPSET_SWEEP ?= mts_gate_ctrl
+UPSET_SLICE ?= 0
+UPSET_SLICES.mts_gate_ctrl ?= 12
+UPSET_SLICES.mts_ptp_clock ?= 6
+sweep_dir = $(PNR_DIR)/upsets_$(1:mts_%=%)
+sweep_slices = $(shell seq 0 $$(( $(UPSET_SLICES.$(1)) - 1 )))
+
+# unit, file list, testbench, copy scope, register, copies, swept copies, plusargs
+define upset_sweep
+$(call sweep_dir,$(1))/netlist.v: $(PNR_DIR)/$(1)/layout.txt
+	@rm -rf $$(@D)
+	@mkdir -p $$(@D)
+	@sed -E 's/^module $(1)([ (])/module $(1)_netlist\1/' $$(call pnr_results,$(1))/6_final.v > $$@ 2> /dev/null || : > $$@
+
+$(call sweep_dir,$(1))/slice%.result: $(call sweep_dir,$(1))/netlist.v
+	@rm -rf $$@ $$(@D)/slice$$*
+	@mkdir -p $$(@D)/slice$$*
+	@scripts/upset_flops.py $$< '$(4)' $(5) $(6) --sweep $(7) --slice $$*/$(UPSET_SLICES.$(1)) --bits $$(@D)/bits.txt \
+	    > $$(@D)/slice$$*/$(1)_upsets.svh 2> $$(@D)/slice$$*/flops.txt \
+	  || { echo "fail (no routed netlist or no state flops)" > $$@; \
+	    echo "FAIL gatesim upsets, no state flops in the routed netlist of $(1)"; cat $$(@D)/slice$$*/flops.txt; }
+	@test -f $$@ || TEST_TIMEOUT=$(UPSET_TIMEOUT) scripts/run_test.sh slice$$* $$(@D) \
+	  $$(call gate_sim_run,$(2),$$<,$(3),$(SEED),$(8) +incdir+$$(@D)/slice$$* +out_dir=$$(@D)/slice$$*)
+	@if grep -qx pass $$@ && ! grep -q '^gate upset: ' $$(@D)/slice$$*.log; then \
+	  echo "fail (no upset applied)" > $$@; echo "FAIL gatesim upsets of $(1), no upset applied"; \
+	fi
+
+$(call sweep_dir,$(1))/sweep.result: $(foreach slice,$(call sweep_slices,$(1)),$(call sweep_dir,$(1))/slice$(slice).result)
+	@failed=; for result in $$^; do grep -qx pass $$$$result || failed="$$$$failed $$$$(basename $$$$result .result)"; done; \
+	grep -h '^gate upset: ' $$(^:.result=.log) 2> /dev/null | awk '{ print $$$$4, $$$$6 }' | sort -u > $$(@D)/covered.txt; \
+	sort -u $$(@D)/bits.txt > $$(@D)/swept.txt 2> /dev/null; \
+	bits=$$$$(wc -l < $$(@D)/swept.txt); \
+	covered=$$$$(comm -12 $$(@D)/swept.txt $$(@D)/covered.txt | wc -l); \
+	seconds=$$$$(( $$$$(date +%s) - $$$$(stat -c %Y $$(@D)/netlist.v) )); \
+	summary="$$$$covered of $$$$bits bits in $(UPSET_SLICES.$(1)) runs, $$$$seconds s"; \
+	if [ -z "$$$$failed" ] && [ $$$$bits -gt 0 ] && [ $$$$covered -eq $$$$bits ]; then \
+	  printf 'pass\n%s\n' "$$$$summary" > $$@; echo "PASS upset sweep of $(1), $$$$summary"; \
+	else \
+	  echo "fail ($$$$summary, failed runs:$$$${failed:- none})" > $$@; echo "FAIL upset sweep of $(1), $$$$(cat $$@)"; \
+	fi
+endef
+
+$(eval $(call upset_sweep,mts_gate_ctrl,dv/gate/gate_ctrl.f,tb_gate_ctrl,gen_copy[%d].u_engine,state,3,0,+upsets_only +upset_sweep))
+$(eval $(call upset_sweep,mts_ptp_clock,dv/gate/ptp_clock.f,tb_ptp_clock,gen_clock[%d].gen_copy[%d].u_copy,state,6,0-5,+upsets_only))
+
+gatesim-slice: $(call sweep_dir,$(UPSET_SWEEP))/slice$(UPSET_SLICE).result
+	@grep -qx pass $<
+
+.PHONY: gatesim-slice
 
 # The synthesized netlist of each full top runs the top's smoke test from
 # unknown register values, with the checks of the RTL run and the control
