@@ -382,10 +382,10 @@ group of three copies of 683 registers in the second.
 Gate-level runs
 ---------------
 
-``make gatesim`` takes the routed netlists of the cell manager and the gate control and runs each
-unit's own testbench on it, with the ASAP7 cell models and timing checks off. A thin wrapper
-(``dv/gate/mts_cell_mgr.sv``, ``dv/gate/mts_gate_ctrl.sv``) gives each netlist the RTL's port
-list. It also runs the synthesized netlist of each full top, from ``make synth``, in the top-level
+``make gatesim`` takes the routed netlists of the cell manager, the gate control and the PTP clock
+and runs each unit's own testbench on it, with the ASAP7 cell models and timing checks off. A thin
+wrapper (``dv/gate/mts_cell_mgr.sv``, ``dv/gate/mts_gate_ctrl.sv``, ``dv/gate/mts_ptp_clock.sv``)
+gives each netlist the RTL's port list. It also runs the synthesized netlist of each full top, from ``make synth``, in the top-level
 testbench (``dv/gate/top.f``) with the C model and the tshark check. Every register starts
 unknown. A run passes when its test passes and every control output is known at every clock edge
 after each reset is released: handshakes, counters, events and ``init_done`` of the cell manager,
@@ -428,12 +428,50 @@ from the netlist and takes in any clone that the router made of a state flop. An
 output net of every flop of the bit to its inverse on a falling edge and releases it on the next
 one, so exactly one rising edge sees the flipped value, as in the RTL run.
 
-Every forced net slows the simulator down a lot, so we list only 32 of the 1,194 state bits of
-each copy, spread evenly over the state. With 32 the run took 37 s to 43 s, with 128 it had not finished
-after 4 minutes, and with all of them not after 15 minutes. A drawn bit that is not listed moves on
-to the next listed one. To check the check, we ran it once with upsets that flipped nothing, which
-failed with 24 mismatch cycles for 72 upsets, and once with the same bit flipped in two copies,
-which failed on a wrong close time.
+Every forced net slows the simulator down a lot, so this run lists only 32 of the 1,194 state bits
+of each copy, spread evenly over the state. With 32 the run took 37 s to 43 s, with 128 it had not
+finished after 4 minutes, and with all of them not after 15 minutes. A drawn bit that is not listed
+moves on to the next listed one. To check the check, we ran it once with upsets that flipped
+nothing, which failed with 24 mismatch cycles for 72 upsets, and once with the same bit flipped in
+two copies, which failed on a wrong close time.
+
+Every bit is covered by the upset sweep, which flips each of the 1,194 state bits of engine copy 0
+once. The bits are dealt in turn to 12 runs (``UPSET_SLICES.mts_gate_ctrl``), about 100 each, so
+that no run lists more forced nets than the simulator handles quickly. Each run is the same test
+with ``+upset_sweep``, in which the engine upsets are exactly the listed bits, going round the eight
+ports, followed by the 24 upsets through the injection inputs. The checks are those of the RTL run,
+with one mismatch cycle expected per upset (124 in a run of 100 bits). The sweep passes when every
+run passes and the bits that the runs report flipped are all the bits of the copy in the netlist.
+``make gatesim-slice UPSET_SLICE=3`` runs one of the runs alone.
+
+Upsets in the routed PTP clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PTP clock's unit test flips single count flops of every copy of both clocks
+(``state_flip``), besides the flips that come through the injection input. The flip is deposited
+on a falling edge, so exactly one rising edge samples it before the copy's next state, taken from
+the voted count, overwrites it. The test expects the PTP time, the residence time and every
+timestamp to stay exact, and ``evt_tmr_correct`` to be asserted for that clock in exactly the
+following cycle. In RTL the test flips 148 bits spread over the six copies. With the expected
+correction left out, the RTL run fails at the first of them.
+
+The gate-level sweep runs the same test with ``+upsets_only`` on the routed bus netlist. After a
+time set and a receive and transmit stamp on every port, it flips every count flop that its run
+lists and then checks that the count of corrections equals the count of upsets. The six copies of
+101 bits (606 flops, no clones) are dealt to 6 runs (``UPSET_SLICES.mts_ptp_clock``).
+
+=====================  ====  ===============================  ======  ===========  ===================
+Netlist                Runs  Bits flipped                     Result  Time (s)     Target
+=====================  ====  ===============================  ======  ===========  ===================
+``mts_gate_ctrl``      12    1,194 of 1,194 (engine copy 0)   passed  3,370        ``make gatesim``
+``mts_ptp_clock``      6     not run                          none    none         ``make gatesim``
+=====================  ====  ===============================  ======  ===========  ===================
+
+Both are the routed bus netlists of the RTL at commit 9d7d5b4, from the layouts in the table above,
+and each row is the sweep target of ``make gatesim`` (``build/pnr/upsets_gate_ctrl/sweep.result``
+and ``build/pnr/upsets_ptp_clock/sweep.result``). The time is the sum of the runs. They ran three at
+a time with ``make -j3`` on a loaded machine, where a run of the gate control took 173 s to 365 s
+and the whole sweep 1,429 s.
 
 Misses and limits
 -----------------
@@ -444,8 +482,7 @@ Misses and limits
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
-- The upset run on the routed gate control flips 32 of the 1,194 state bits of each engine copy,
-  and no upset test has run on the routed PTP clock.
+- The upset sweep of the routed PTP clock has not run.
 - The payload variant's PTP clock and gate list store have not been laid out with a tie cell for
   every load, so their copies have not been checked for shared drivers. The list store's writers
   are not yet TMR copies.
