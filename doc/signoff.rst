@@ -116,7 +116,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_cell_mgr``      14,043  11,329      42 / 0    54 / 0   417 / 0   23 / 0   29   all     proved       1558 + 39  ``make pnr``
 ``mts_queue_mgr``     10,793  4,835       553 / 0   56 / 0   970 / 0   18 / 0   0    all     proved       261 + 8    ``make pnr``
 ``mts_egress``        17,698  2,442       469 / 0   41 / 0   915 / 0   20 / 0   0    all     proved       244 + 12   ``make pnr``
-``mts_ptp_clock``     49,647  6,712       210 / 0   49 / 0   470 / 0   22 / 0   0    all     proved       974 + 64   ``make pnr``
+``mts_ptp_clock``     50,802  6,779       215 / 0   46 / 0   471 / 0   17 / 0   0    all     proved       1162 + 44  ``make pnr``
 ``mts_lookup``        47,106  9,632       382 / 0   57 / 0   565 / 0   18 / 0   0    all     proved       933 + 19   ``make pnr``
 ``mts_ingress``       12,418  1,754       642 / 0   32 / 0   697 / 0   26 / 0   0    all     proved       733 + 27   ``make pnr``
 ``mts_csr``           35,394  5,397       272 / 0   48 / 0   520 / 0   31 / 0   0    all     proved       715 + 63   ``make pnr``
@@ -127,9 +127,11 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 
 The cell manager and port side rows are from the present RTL and config, the port side proved
-under the strict rule for unknown values. The queue manager and egress rows are from the RTL before
-the head valid bits were triplicated, and the register block and PTP clock rows predate the tie
-cell setting. The gate list store row predates its triplicated writer. The divider row is from an
+under the strict rule for unknown values. The PTP clock row is from the RTL at commit 9d7d5b4 with
+the tie cell setting, run by the unit's own targets
+(``make build/pnr/mts_ptp_clock.payload/equiv.txt build/pnr/mts_ptp_clock.payload/tmr.txt``). The
+queue manager and egress rows are from the RTL before the head valid bits were triplicated, and the
+register block row predates the tie cell setting. The gate list store row predates its triplicated writer. The divider row is from an
 earlier round. The others are from the RTL before the RAM wrapper refactoring. The
 port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
 macros at four ports, against twelve at eight.
@@ -224,8 +226,9 @@ Unit               Copies                                Registers each  Drivers
 No tie cell or logic cell is shared between copies in any of them. The rows are from
 ``make pnr PNR_UNITS="mts_gate_ctrl mts_ptp_clock mts_gcl_store"`` on the present RTL. Every TMR copy module that synthesis keeps falls
 under the same check, so the list store's writers will too once they are copies. The payload variant's PTP
-clock had the same six copies of 101 registers when it was last laid out, before the tie cell
-setting, and has not been checked for shared drivers. The router cloned none of the gate engine's
+clock, laid out with the tie cell setting at commit 9d7d5b4, has the same six copies of 101
+registers and the same result: no shared tie or logic cell, with 2 input ports, 162 cells outside
+the copies and 606 copy registers reaching several copies. The router cloned none of the gate engine's
 state flops. ``make gatesim`` flips state bits of one engine copy at a time in the routed gate
 control and finds every upset outvoted (see the gate-level runs below).
 
@@ -483,6 +486,6 @@ Misses and limits
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
 - The upset sweep of the routed PTP clock has not run.
-- The payload variant's PTP clock and gate list store have not been laid out with a tie cell for
-  every load, so their copies have not been checked for shared drivers. The list store's writers
+- The payload variant's gate list store has not been laid out with a tie cell for every load, so
+  its copies have not been checked for shared drivers. The list store's writers
   are not yet TMR copies.
