@@ -467,14 +467,19 @@ lists and then checks that the count of corrections equals the count of upsets. 
 Netlist                Runs  Bits flipped                     Result  Time (s)     Target
 =====================  ====  ===============================  ======  ===========  ===================
 ``mts_gate_ctrl``      12    1,194 of 1,194 (engine copy 0)   passed  3,370        ``make gatesim``
-``mts_ptp_clock``      6     not run                          none    none         ``make gatesim``
+``mts_ptp_clock``      6     606 of 606 (all six copies)      passed  52           ``make gatesim``
 =====================  ====  ===============================  ======  ===========  ===================
 
 Both are the routed bus netlists of the RTL at commit 9d7d5b4, from the layouts in the table above,
 and each row is the sweep target of ``make gatesim`` (``build/pnr/upsets_gate_ctrl/sweep.result``
-and ``build/pnr/upsets_ptp_clock/sweep.result``). The time is the sum of the runs. They ran three at
-a time with ``make -j3`` on a loaded machine, where a run of the gate control took 173 s to 365 s
-and the whole sweep 1,429 s.
+and ``build/pnr/upsets_ptp_clock/sweep.result``). The time is the sum of the runs. The gate control's
+ran three at a time with ``make -j3`` on a loaded machine, where one run took 173 s to 365 s and
+the whole sweep 1,429 s. The PTP clock's runs are short (about 300 cycles and 101 upsets each) and
+took 8 s to 9 s. With the expected correction left out of the testbench, the PTP clock's first run
+fails at its first upset, as the RTL run does.
+
+The sample run of the gate control above (32 bits of each copy, all three copies) still passes
+with these changes, in 86 s.
 
 Misses and limits
 -----------------
@@ -485,7 +490,6 @@ Misses and limits
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
-- The upset sweep of the routed PTP clock has not run.
 - The payload variant's gate list store has not been laid out with a tie cell for every load, so
   its copies have not been checked for shared drivers. The list store's writers
   are not yet TMR copies.
