@@ -62,7 +62,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_frer``          53,461  8,330       614 / 0   48 / 0   694 / 0   20 / 0   0    all     proved       627 + 25     ``make pnr``
 ``mts_lookup``        48,961  9,719       304 / 0   58 / 0   536 / 0   21 / 0   0    all     proved       830 + 184    ``make pnr``
 ``mts_gate_ctrl``     54,113  7,511       204 / 0   43 / 0   569 / 0   16 / 0   0    all     proved       1080 + 203   ``make pnr``
-``mts_ingress``       7,361   1,065       643 / 0   21 / 0   698 / 0   27 / 0   0    all     proved       393 + 12     ``make pnr``
+``mts_ingress``       12,911  1,832       658 / 0   33 / 0   705 / 0   25 / 0   0    all     not proved   556          ``make pnr``
 ``mts_csr``           61,731  9,342       245 / 0   43 / 0   500 / 0   25 / 0   0    all     proved       700 + 26     ``make pnr``
 ``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26     ``make pnr``
 ``mts_port``          24,242  3,487       527 / 0   35 / 0   920 / 0   29 / 0   0    all     proved       1553 + 111   ``make pnr``
@@ -79,7 +79,19 @@ from the RTL with protected queue heads but before their valid bits were triplic
 of ``mts_egress``, ``mts_frer`` and ``mts_csr`` predate the tie cell setting and the last changes of
 the FRER stage and the statistics counters. The ``mts_gcl_store`` row predates the triplicated
 writer, init sequence and register response, which took the store from 40,750 to 138,776 cells in
-synthesis, and the store has not been laid out since.
+synthesis, and the store has not been laid out whole since (see the payload variant below).
+
+The ``mts_ingress`` rows of both variants are from the RTL at commit 9d7d5b4, with the change of
+the receive gap, run by the unit's own targets (``make build/pnr/mts_ingress/equiv.txt``, and the
+same for ``mts_ingress.payload``). The unit grew from 7,361 to 12,911 cells in the bus variant and
+from 12,418 to 17,433 in the payload variant. Both route with no violation and meet setup and hold
+at both corners, but neither routed netlist has been proved equal to its RTL. The bus proof ended without an answer at its 3,600 s
+budget (3,404 s for the search). The checker found no relation between the registers and reported
+64 registers of the RTL still unknown after reset, which suggests that the proof needs the
+registers that the reset leaves unset to be chosen after reset. The payload proof had not ended
+when this round closed. The
+gate control and the PTP clock were laid out again at the same commit for the gate-level runs and
+gave the same cell counts and the same slacks to within 1 ps as their rows.
 The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
 metadata word, which widened the FIFO word by the 48-bit residence stamp. With a tie cell for
 every load the gate control grew by 3,823 cells and 171 um2 (4,680 tie cells), while the PTP
@@ -118,7 +130,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_egress``        17,698  2,442       469 / 0   41 / 0   915 / 0   20 / 0   0    all     proved       244 + 12   ``make pnr``
 ``mts_ptp_clock``     50,802  6,779       215 / 0   46 / 0   471 / 0   17 / 0   0    all     proved       1162 + 44  ``make pnr``
 ``mts_lookup``        47,106  9,632       382 / 0   57 / 0   565 / 0   18 / 0   0    all     proved       933 + 19   ``make pnr``
-``mts_ingress``       12,418  1,754       642 / 0   32 / 0   697 / 0   26 / 0   0    all     proved       733 + 27   ``make pnr``
+``mts_ingress``       17,433  2,471       638 / 0   33 / 0   695 / 0   26 / 0   0    all     not proved   348        ``make pnr``
 ``mts_csr``           35,394  5,397       272 / 0   48 / 0   520 / 0   31 / 0   0    all     proved       715 + 63   ``make pnr``
 ``mts_admission``     9,452   1,324       473 / 0   23 / 0   621 / 0   24 / 0   0    all     proved       1208 + 19  ``make pnr``
 ``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31   ``make pnr``
@@ -131,7 +143,12 @@ under the strict rule for unknown values. The PTP clock row is from the RTL at c
 the tie cell setting, run by the unit's own targets
 (``make build/pnr/mts_ptp_clock.payload/equiv.txt build/pnr/mts_ptp_clock.payload/tmr.txt``). The
 queue manager and egress rows are from the RTL before the head valid bits were triplicated, and the
-register block row predates the tie cell setting. The gate list store row predates its triplicated writer. The divider row is from an
+register block row predates the tie cell setting. The gate list store row predates its triplicated writer. With the writer, init sequence and
+response in TMR the payload store synthesizes alone to 138,809 cells with 167.7 ps of setup slack.
+Its layout at commit 9d7d5b4 (``make build/pnr/mts_gcl_store.payload/equiv.txt``) had passed synthesis and reached
+detailed placement after 11 minutes when this round closed, so its routing, timing and proof are
+still to come,
+and the bus store's layout was not started. The divider row is from an
 earlier round. The others are from the RTL before the RAM wrapper refactoring. The
 port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
 macros at four ports, against twelve at eight.
@@ -490,6 +507,7 @@ Misses and limits
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
-- The payload variant's gate list store has not been laid out with a tie cell for every load, so
-  its copies have not been checked for shared drivers. The list store's writers
+- Neither variant's gate list store has been laid out with its triplicated writer, or with a tie
+  cell for every load, so its copies have not been checked for shared drivers.
+- Neither variant's routed ingress has been proved equal to its RTL since the receive gap change. The list store's writers
   are not yet TMR copies.
