@@ -81,17 +81,18 @@ the FRER stage and the statistics counters. The ``mts_gcl_store`` row predates t
 writer, init sequence and register response, which took the store from 40,750 to 138,776 cells in
 synthesis, and the store has not been laid out whole since (see the payload variant below).
 
-The ``mts_ingress`` rows of both variants are from the RTL at commit 9d7d5b4, with the change of
-the receive gap, run by the unit's own targets (``make build/pnr/mts_ingress/equiv.txt``, and the
-same for ``mts_ingress.payload``). The unit grew from 7,361 to 12,911 cells in the bus variant and
-from 12,418 to 17,433 in the payload variant. Both route with no violation and meet setup and hold
-at both corners, but neither routed netlist has been proved equal to its RTL. The bus proof ended without an answer at its 3,600 s
-budget (3,404 s for the search). The checker found no relation between the registers and reported
-64 registers of the RTL still unknown after reset, which suggests that the proof needs the
-registers that the reset leaves unset to be chosen after reset. The payload proof had not ended
-when this round closed. The
-gate control and the PTP clock were laid out again at the same commit for the gate-level runs and
-gave the same cell counts and the same slacks to within 1 ps as their rows.
+The ``mts_ingress`` rows of both variants are from the RTL at commit 9d7d5b4, with the change of the
+receive gap, run by the unit's own targets (``make build/pnr/mts_ingress/equiv.txt``, and the same
+for ``mts_ingress.payload``). The unit grew from 7,361 to 12,911 cells in the bus variant and from
+12,418 to 17,433 in the payload variant. Both route with no violation and meet setup and hold at
+both corners, but neither routed netlist has been proved equal to its RTL. The bus proof ended
+without an answer at its 3,600 s budget (3,404 s for the search). The checker found no relation
+between the registers and reported 64 registers of the RTL still unknown after reset, which suggests
+that the proof needs the registers that the reset leaves unset to be chosen after reset. The payload
+proof had not ended when this round closed. The gate control and the PTP clock were laid out again
+at the same commit for the gate-level runs and gave the same cell counts and the same slacks to
+within 1 ps as their rows.
+
 The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
 metadata word, which widened the FIFO word by the 48-bit residence stamp. With a tie cell for
 every load the gate control grew by 3,823 cells and 171 um2 (4,680 tie cells), while the PTP
@@ -143,15 +144,14 @@ under the strict rule for unknown values. The PTP clock row is from the RTL at c
 the tie cell setting, run by the unit's own targets
 (``make build/pnr/mts_ptp_clock.payload/equiv.txt build/pnr/mts_ptp_clock.payload/tmr.txt``). The
 queue manager and egress rows are from the RTL before the head valid bits were triplicated, and the
-register block row predates the tie cell setting. The gate list store row predates its triplicated writer. With the writer, init sequence and
-response in TMR the payload store synthesizes alone to 138,809 cells with 167.7 ps of setup slack.
-Its layout at commit 9d7d5b4 (``make build/pnr/mts_gcl_store.payload/equiv.txt``) had passed synthesis and reached
-detailed placement after 11 minutes when this round closed, so its routing, timing and proof are
-still to come,
-and the bus store's layout was not started. The divider row is from an
-earlier round. The others are from the RTL before the RAM wrapper refactoring. The
-port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
-macros at four ports, against twelve at eight.
+register block row predates the tie cell setting. The gate list store row predates its triplicated writer. With the writer, init sequence and response
+in TMR the payload store synthesizes alone to 138,809 cells with 167.7 ps of setup slack. Its layout
+at commit 9d7d5b4 (``make build/pnr/mts_gcl_store.payload/equiv.txt``) had passed synthesis and
+reached detailed placement after 11 minutes when this round closed, so its routing, timing and proof
+are still to come, and the bus store's layout was not started. The divider row is from an earlier
+round. The others are from the RTL before the RAM wrapper refactoring. The port side runs with
+``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM macros at four ports,
+against twelve at eight.
 
 The payload variant's cell manager does not close. With its macro pin edges on the M5 grid it ended
 with 38 violations instead of 918, all at the pin edges of six of its register files. They are M5
