@@ -275,8 +275,9 @@ synth:
 # make gatesim runs the routed cell manager in its unit testbench, from
 # unknown register values with the ASAP7 cell models, and checks that every
 # control output is known from the first edge after each reset. It also runs
-# the upset cases of the routed gate control and the synthesized netlist of
-# each full top (see below).
+# the upset cases of the routed gate control, the upset sweeps of the routed
+# gate control and PTP clock, and the synthesized netlist of each full top
+# (see below).
 include pnr/units.mk
 
 PNR_BUS_UNITS := mts_buffer mts_cell_mgr mts_queue_mgr mts_egress mts_ptp_clock mts_frer \
