@@ -6,7 +6,11 @@ part in it: operations that meet on the same state, full queues, errors and rese
 and the budgets recomputed. Each row below is a fault shown with its failing case, the fix now in
 doc/architecture.rst and doc/interface.rst, and the test or run that covers it. Rows 15 to 18
 come from a second review of the changes that the first one caused, and rows 19 to 27 from a
-review of the pipelined release path of the cell manager and the pipelined register read path. The last column names the
+review of the pipelined release path of the cell manager and the pipelined register read path.
+Rows 28 to 59 come from the hardening round: independent readings of the RTL of the release
+pipeline, the register read path, the list store's read pipeline and the gate engine's time step
+handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
+protected heads, the minimum receive gap and the specification's bounds. The last column names the
 tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
 known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
 run on the committed design. A test marked planned does not exist yet.
@@ -293,3 +297,253 @@ run on the committed design. A test marked planned does not exist yet.
      - FLUSH_BUSY, FDB BUSY and STREAM BUSY read 1 from the cycle after the command write, and
        CMD.FLUSH before INIT_DONE has no effect.
      - csr unit test, STATUS read right after CMD.FLUSH (passes). top_flush (passes).
+   * - 28
+     - A CMD.FLUSH write whose access cycle was the last cycle of a running flush, with FLUSH_BUSY
+       still reading 1, started a second flush (FLUSH_COUNT 2), because the command reached the
+       flush sequence a cycle later, when it was idle again.
+     - medium
+     - The register block drops CMD.FLUSH while a flush is active in its write cycle.
+     - top_flush_at_clear, the csr unit test and top_flush (pass).
+   * - 29
+     - One flip of the gate list store's single init sequence flag reran the init walk, so every
+       port's list was cleared in all three copies and fetches waited about 1,024 cycles.
+     - high
+     - The init flag and address are one TMR register with a vote per copy, and each RAM copy and
+       writer copy walks from its own vote. A mismatch counts in TMR_GCL.
+     - gcl_store_init_flip and its random start run (pass).
+   * - 30
+     - One flip of the store's single register access flag held off every later admin list access,
+       so APB waited with ``pready`` low until a core reset.
+     - high
+     - The busy flag is taken from the voted tags of the read pipeline, and the register response is
+       a TMR register counted in TMR_GCL.
+     - gcl_store_busy_flip and its random start run, gcl_store's read pipeline upsets (pass).
+   * - 31
+     - A time step 1 ms past the change time, three cycles into the acceptance of a 64-entry change
+       on a port with an oper list, let the engine find its place in the old list first, so the
+       gates showed the old list for 322 cycles before the swap.
+     - low
+     - The engine stays in its step state with the gates closed until the change is pending or
+       refused. ``RESYNC_CYCLES`` then counts from the end of the acceptance when the step stays
+       before the change time.
+     - gate_ctrl_accepted_step and its random start run, gate_ctrl unit test and proof (pass).
+   * - 32
+     - A copy waiting as a queue head behind a closed gate was held for milliseconds in plain flops,
+       so one upset changed its length, R-TAG action or cell pointer (a wrong fit, a wrong edit or
+       a wrong chain read with a leaked or doubly freed cell). A descriptor that entered an empty
+       queue was never read from the ring, so 12 flips counted 7 corrections.
+     - high
+     - Every waiting head is held as the ring's Hsiao code word and corrected before selection and
+       at the take. An uncorrectable head is hidden, withdrawn and starts a flush. A head from the
+       enqueue has its ring word read back after the take, counted once with the head. Selection's
+       first stage holds the head length and R-TAG action in three copies.
+     - queue_mgr unit test (23 head upset cases), top_upsets_held, top_payload_upsets_held,
+       top_head_upsets and top_payload_head_upsets (pass).
+   * - 33
+     - The list store's open-run precompute and copy-back writer was single, so one upset in its
+       index or held list during a config change wrote the same wrong word into all three list
+       copies.
+     - high
+     - Three voted writer copies, each driving its own RAM copy.
+     - gcl_store unit test, 416 writer upset runs in eight phases (pass).
+   * - 34
+     - The store's owed TMR_GCL count saturated at three, so 24 disagreeing scrub reads meeting a
+       pipeline or writer upset in each of 40 cycles, which owe 20 events, undercounted.
+     - low
+     - The count is sized for one upset per cycle (at most one event per list word) with an
+       assertion at the bound.
+     - gcl_store unit test, a pile-up of 64 events with 20 owed at most (passes).
+   * - 35
+     - Config changes on ports 0 to 6, each swapping again a change margin later, could keep the
+       copy-back of port 7 waiting at every idle point, so COPY_BUSY and its admin accesses had no
+       bound.
+     - medium
+     - Copy-backs of other ports are taken round robin, and ``COPY_BUSY_MAX`` is derived and its job
+       part asserted.
+     - gcl_store unit test, COPY_BUSY against back-to-back config changes (longest 4,007 of 15,408
+       cycles), and the assertion in every test (pass).
+   * - 36
+     - An XGMII frame cut as oversize in its /T/ cycle and followed by a /S/ under 8 idle bytes
+       later lost the next frame, uncounted.
+     - high
+     - A start is looked for in every idle cycle and in the cycle that ends a frame.
+     - xgmii_rx unit test, minimum gap phase; top_payload_rx_gap (pass).
+   * - 37
+     - A frame whose /T/ was lost, followed by a /S/ under 8 idle bytes later, took the next frame
+       in as error bytes of the first.
+     - high
+     - A /S/ in lane 0 or 4 ends the frame as one with a lost /T/ and starts the next.
+     - xgmii_rx unit test; top_payload_rx_gap (pass).
+   * - 38
+     - The specification stated no minimum receive gap, and the tests left 12 bytes.
+     - medium
+     - The receive gap section states 8 bytes at 1 Gb/s and 5 bytes at 10 Gb/s, as IEEE 802.3
+       clause 4.4.2 allows a receiver to see, and the outcome below it.
+     - gmii_rx and xgmii_rx gap phases, the ingress rate check, top_rx_gap and top_payload_rx_gap
+       (pass).
+   * - 39
+     - Short frames at the minimum gap overran the ingress's two-entry timestamp pairing queue and
+       shifted every later timestamp by one frame.
+     - high
+     - The pairing queue holds 12 entries, the events of every frame that can sit between the
+       receive MAC and the ingress.
+     - ingress unit test with events 12 ahead (passes).
+   * - 40
+     - A /S/ one receive cycle after a start gave two start events one cycle apart, faster than the
+       crossing carries them.
+     - low
+     - That start is refused, and an assertion keeps events two cycles apart.
+     - xgmii_rx unit test, below-minimum phase (passes).
+   * - 41
+     - The transmit editor read one entry past its shift queues and its edit buffer tail, the XGMII
+       FCS part-selects and the egress reader's lane select could pass their ends, and the RAM
+       wrappers' row select could too, so the RTL gave x where a netlist gives a value, and the port
+       side was proved only with x taken as any value.
+     - low
+     - Entries shift from a view of the entry above, the tail flag is picked by count, the FCS goes
+       into a word of eight lanes, and lanes and rows are padded to a power of two.
+     - The strict equivalence proofs of mts_port in both variants (``make pnr``), the transmit
+       editor, XGMII transmit, egress and ram unit tests (pass).
+   * - 42
+     - In the routed gate control 469 of 601 tie cells tied flops in more than one engine copy, so
+       one transient could set two copies.
+     - medium
+     - Every tie load gets its own tie cell in layout, and the routed TMR copy check fails on any
+       tie cell, logic cell or constant that reaches two copies of one group.
+     - The routed TMR check of the gate control, PTP clock and list store (``make pnr``, pass).
+   * - 43
+     - A STREAM_CMD RESET or WRITE of an entry with an uncorrectable error left STREAM_STATUS.DOUBLE
+       at 0.
+     - low
+     - DOUBLE is taken from the answer of every stream command.
+     - top_uncorrectable_stream and top_payload_uncorrectable_stream (pass).
+   * - 44
+     - ``EGRESS_LATENCY_MAX`` counted from the fit check alone does not hold for a copy committed
+       while the copy ahead is still on the line: up to 1,937.9 ns on GMII and 302.5 ns on XGMII.
+     - low
+     - The bound counts from the later of the fit check and the free line, which the backlog
+       already assumes, so the fit rule is unchanged.
+     - The egress latency assertion in every top-level test (worst 445.1 of 512 ns bus, 213.9 of
+       256 ns payload).
+   * - 45
+     - A frame in the slot after one of its own stream put the stream compare, the history shift
+       and the pass decision on one recovery loop, which missed the clock at full size (payload
+       -5.8 ps, and -180.6 ps on the bus top when synthesis merged the shifters behind the select),
+       and the 32-bit counter adds were the register block's worst paths.
+     - medium
+     - The FRER data cycle finds the shift, history bit and reset timeout against every forwarding
+       source, with the hits found a cycle ahead, and the counters add in 16-bit halves with a
+       registered carry that a read adds back.
+     - ``make synth`` of both tops (no FRER or counter path negative), the frer and csr unit tests,
+       the FRER proof and the top_frer tests (pass).
+   * - 46
+     - The head valid and refill wait flags of the queue manager were plain flops. A valid flag
+       flipped on shows a stale ring word as a head, so a copy could be sent twice and its cells
+       released twice, and flipped off it hides a head.
+     - high
+     - Both flags of every queue are held in TMR with a vote. The ring pointers and counts stay
+       single, and the protection boundary gives their worst effect.
+     - queue_mgr unit test, four flag flips, and the queue_mgr proof (pass).
+   * - 47
+     - A flip of the flush sequence's ``init_done`` cleared INIT_DONE for good, so every table access
+       hung and every cell request was denied, and a flip of its state into the rebuild jammed the
+       sequence, so no later uncorrectable error started a flush.
+     - medium
+     - ``init_done``, ``seq_active`` and the flush state are held in TMR. The walk address and the
+       drain counter stay single, and the protection boundary gives their worst effect.
+     - cell_mgr unit test, a flip of one copy of each, the cell_mgr proof, top_flush and
+       top_reset_core (pass).
+   * - 48
+     - A receive link drop of 20 cycles while the record of the frame before waited left the frame
+       under reception uncut. It kept its cell, and the next frame took its lookup answer, so every
+       later frame of the port was sent with the answer of the one before.
+     - high
+     - A link cut stays pending in the ingress until the frame is cut, holding off the receive
+       FIFO, and the frame ends as a receive error with no bytes.
+     - ingress_link_cut, the ingress unit test at seeds 1 and 6 and under Verilator, top_reset_rx
+       and top_payload_reset_rx (pass).
+   * - 49
+     - A receive link drop in the cycle in which the ingress took the last word of a frame left the
+       pending cut set with no frame to cut, so the port took no frame until a core reset.
+     - high
+     - A pending cut is dropped when the frame ends.
+     - ingress_link_last and its random start run (pass).
+   * - 50
+     - A frame of no bytes (GMII SFD then ``gmii_rx_dv`` low, XGMII /S/ then /T/ in lane 0 of the
+       next cycle) added 1 to RX_BYTES.
+     - low
+     - The receive word marks an empty last word, and the ingress counts it as no byte.
+     - top_empty_frame, top_payload_empty_frame, gmii_rx and xgmii_rx unit tests (pass).
+   * - 51
+     - A match stream's first frame after a RESET or a reset timeout left STREAM_HISTORY at 1, and a
+       reset timeout of a match stream that kept the history of an earlier vector configuration left
+       that history, which wrongly discards frames if the stream is later written back to vector.
+     - low
+     - A match pass leaves the history alone, and a reset timeout clears it in both modes, as the
+       recovery table states.
+     - frer_match_history and frer_match_timeout with their random start runs, the frer unit test
+       (pass).
+   * - 52
+     - A copy cut by a flush (CMD.FLUSH, or a LINK or DESCRIPTOR uncorrectable error) went out at its
+       full length with zero bytes from the cut on, where the specification ends it with eight zero
+       bytes after the bytes already read, and a copy cut right after its metadata word left a
+       12-byte runt on the line.
+     - medium
+     - The transmit word carries a cut flag, and the editor ends a cut copy after eight zero bytes
+       and aborts it. The metadata word waits for the first buffer word, and the staged words drain
+       before the cut word.
+     - top_drop_flush, top_payload_drop_flush and top_payload_flush (pass).
+   * - 53
+     - A frame under reception when a flush started added only its bytes before the cut to RX_BYTES,
+       a number that depends on timing. The specification was silent on this case.
+     - low
+     - The frame is received to its end in discard mode and counts its whole length, with its
+       lookup answer dropped. A receive reset before the end still counts it with no bytes.
+     - top_drop_flush, top_payload_drop_flush and the ingress unit test (pass).
+   * - 54
+     - An uncorrectable DESCRIPTOR error of the third of several held copies also cut the copy ahead
+       of it, and the specification did not say which copies a flush may cut.
+     - low
+     - No RTL change. The specification states that a copy wholly in the transmit FIFO goes out
+       whole and that an uncorrectable head word is found when it enters the head, so its flush can
+       cut the copy that its port is reading.
+     - top_uncorrectable_chain and top_payload_uncorrectable_chain.
+   * - 55
+     - A frame cut by a flush and still received in discard mode, whose last word came in the cycle
+       the receive link fell, counted no bytes, although it had ended whole.
+     - low
+     - The length is dropped only when the link falls before the last word.
+     - ingress_flush_link_last and its random start run (pass).
+   * - 56
+     - A flush that met a copy whose every word had been read from the buffer, with its last word
+       still short of the transmit FIFO, sent the copy whole and counted it as sent, where the
+       specification cut every copy until its last word entered the FIFO.
+     - medium
+     - No RTL change. The specification cuts a copy only until its last word has been read from the
+       buffer, because its data then no longer depends on buffer management state.
+     - egress_flush_last and its random start run (pass).
+   * - 57
+     - A take of a head from the enqueue made the next cycle's read-back hold an enqueue, and a flush
+       starting in the cycle after withdrew it, as admission does during a flush. The queues cleared
+       correctly, but the queue manager's enqueue handshake assertion fired.
+     - low
+     - The handshake assertion is off while a flush runs, because admission withdraws a held
+       enqueue then.
+     - queue_mgr_flush_held and its random start run (pass).
+   * - 58
+     - Two bits of a head word flipped in the cycle between its commit and its take. The take
+       counted one ECC_UNCORRECTED and asked for a flush, but the head's valid fell under the
+       commit, so the selection's commit check and the queue manager's order checks fired, and the
+       specification did not state the outcome.
+     - low
+     - A committed head stays valid through its take, and the order checks skip an uncorrectable
+       head. The specification states that such a copy is taken and cut by the flush it starts.
+     - queue_mgr_select_double and its random start run (pass).
+   * - 59
+     - A ring flip one cycle after the take of a head that entered an empty queue was counted,
+       because the ring word is read at the read-back, while the specification placed the read at
+       the take.
+     - low
+     - No RTL change. The specification places the read at the read-back, within ``NUM_PORTS`` + 1
+       cycles of the take.
+     - queue_mgr_flip_after_take and its random start run (pass).

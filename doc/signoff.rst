@@ -62,7 +62,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_frer``          53,461  8,330       614 / 0   48 / 0   694 / 0   20 / 0   0    all     proved       627 + 25     ``make pnr``
 ``mts_lookup``        48,961  9,719       304 / 0   58 / 0   536 / 0   21 / 0   0    all     proved       830 + 184    ``make pnr``
 ``mts_gate_ctrl``     54,113  7,511       204 / 0   43 / 0   569 / 0   16 / 0   0    all     proved       1080 + 203   ``make pnr``
-``mts_ingress``       7,361   1,065       643 / 0   21 / 0   698 / 0   27 / 0   0    all     proved       393 + 12     ``make pnr``
+``mts_ingress``       12,911  1,832       658 / 0   33 / 0   705 / 0   25 / 0   0    all     not proved   556          ``make pnr``
 ``mts_csr``           61,731  9,342       245 / 0   43 / 0   500 / 0   25 / 0   0    all     proved       700 + 26     ``make pnr``
 ``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26     ``make pnr``
 ``mts_port``          24,242  3,487       527 / 0   35 / 0   920 / 0   29 / 0   0    all     proved       1553 + 111   ``make pnr``
@@ -84,6 +84,19 @@ TOP=mts_cell_mgr`` gives 48.6 ps with 9,846 cells. The rows of ``mts_egress``, `
 ``mts_csr`` predate the tie cell setting and the last changes of the FRER stage and the statistics
 counters. The ``mts_gcl_store`` row predates the triplicated writer, init sequence and register
 response, which took the store from 40,750 to 138,776 cells in synthesis.
+
+The ``mts_ingress`` rows of both variants are from the RTL at commit 9d7d5b4, with the change of the
+receive gap, run by the unit's own targets (``make build/pnr/mts_ingress/equiv.txt``, and the same
+for ``mts_ingress.payload``). The unit grew from 7,361 to 12,911 cells in the bus variant and from
+12,418 to 17,433 in the payload variant. Both route with no violation and meet setup and hold at
+both corners, but neither routed netlist has been proved equal to its RTL. The bus proof ended
+without an answer at its 3,600 s budget (3,404 s for the search). The checker found no relation
+between the registers and reported 64 registers of the RTL still unknown after reset, which suggests
+that the proof needs the registers that the reset leaves unset to be chosen after reset. The payload
+proof had not ended when this round closed. The gate control and the PTP clock were laid out again
+at the same commit for the gate-level runs and gave the same cell counts and the same slacks to
+within 1 ps as their rows.
+
 The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
 metadata word, which widened the FIFO word by the 48-bit residence stamp. With a tie cell for
 every load the gate control grew by 3,823 cells and 171 um2 (4,680 tie cells), while the PTP
@@ -120,9 +133,9 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_cell_mgr``      14,043  11,329      42 / 0    54 / 0   417 / 0   23 / 0   29   all     proved       1558 + 39  ``make pnr``
 ``mts_queue_mgr``     10,793  4,835       553 / 0   56 / 0   970 / 0   18 / 0   0    all     proved       261 + 8    ``make pnr``
 ``mts_egress``        17,698  2,442       469 / 0   41 / 0   915 / 0   20 / 0   0    all     proved       244 + 12   ``make pnr``
-``mts_ptp_clock``     49,647  6,712       210 / 0   49 / 0   470 / 0   22 / 0   0    all     proved       974 + 64   ``make pnr``
+``mts_ptp_clock``     50,802  6,779       215 / 0   46 / 0   471 / 0   17 / 0   0    all     proved       1162 + 44  ``make pnr``
 ``mts_lookup``        47,106  9,632       382 / 0   57 / 0   565 / 0   18 / 0   0    all     proved       933 + 19   ``make pnr``
-``mts_ingress``       12,418  1,754       642 / 0   32 / 0   697 / 0   26 / 0   0    all     proved       733 + 27   ``make pnr``
+``mts_ingress``       17,433  2,471       638 / 0   33 / 0   695 / 0   26 / 0   0    all     not proved   348        ``make pnr``
 ``mts_csr``           35,394  5,397       272 / 0   48 / 0   520 / 0   31 / 0   0    all     proved       715 + 63   ``make pnr``
 ``mts_admission``     9,452   1,324       473 / 0   23 / 0   621 / 0   24 / 0   0    all     proved       1208 + 19  ``make pnr``
 ``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31   ``make pnr``
@@ -131,12 +144,18 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 
 The cell manager and port side rows are from the present RTL and config, the port side proved
-under the strict rule for unknown values. The queue manager and egress rows are from the RTL before
-the head valid bits were triplicated, and the register block and PTP clock rows predate the tie
-cell setting. The gate list store row predates its triplicated writer. The divider row is from an
-earlier round. The others are from the RTL before the RAM wrapper refactoring. The
-port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
-macros at four ports, against twelve at eight.
+under the strict rule for unknown values. The PTP clock row is from the RTL at commit 9d7d5b4 with
+the tie cell setting, run by the unit's own targets
+(``make build/pnr/mts_ptp_clock.payload/equiv.txt build/pnr/mts_ptp_clock.payload/tmr.txt``). The
+queue manager and egress rows are from the RTL before the head valid bits were triplicated, and the
+register block row predates the tie cell setting. The gate list store row predates its triplicated writer. With the writer, init sequence and response
+in TMR the payload store synthesizes alone to 138,809 cells with 167.7 ps of setup slack. Its layout
+at commit 9d7d5b4 (``make build/pnr/mts_gcl_store.payload/equiv.txt``) had passed synthesis and
+reached detailed placement after 11 minutes when this round closed, so its routing, timing and proof
+are still to come, and the bus store's layout was not started. The divider row is from an earlier
+round. The others are from the RTL before the RAM wrapper refactoring. The port side runs with
+``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM macros at four ports,
+against twelve at eight.
 
 The payload variant's cell manager does not close. With its macro pin edges on the M5 grid it ended
 with 38 violations instead of 918, all at the pin edges of six of its register files. They are M5
@@ -228,8 +247,9 @@ Unit               Copies                                Registers each  Drivers
 No tie cell or logic cell is shared between copies in any of them. The rows are from
 ``make pnr PNR_UNITS="mts_gate_ctrl mts_ptp_clock mts_gcl_store"`` on the present RTL. Every TMR copy module that synthesis keeps falls
 under the same check, so the list store's writers will too once they are copies. The payload variant's PTP
-clock had the same six copies of 101 registers when it was last laid out, before the tie cell
-setting, and has not been checked for shared drivers. The router cloned none of the gate engine's
+clock, laid out with the tie cell setting at commit 9d7d5b4, has the same six copies of 101
+registers and the same result: no shared tie or logic cell, with 2 input ports, 162 cells outside
+the copies and 606 copy registers reaching several copies. The router cloned none of the gate engine's
 state flops. ``make gatesim`` flips state bits of one engine copy at a time in the routed gate
 control and finds every upset outvoted (see the gate-level runs below).
 
@@ -426,10 +446,10 @@ group of three copies of 683 registers in the second.
 Gate-level runs
 ---------------
 
-``make gatesim`` takes the routed netlists of the cell manager and the gate control and runs each
-unit's own testbench on it, with the ASAP7 cell models and timing checks off. A thin wrapper
-(``dv/gate/mts_cell_mgr.sv``, ``dv/gate/mts_gate_ctrl.sv``) gives each netlist the RTL's port
-list. It also runs the synthesized netlist of each full top, from ``make synth``, in the top-level
+``make gatesim`` takes the routed netlists of the cell manager, the gate control and the PTP clock
+and runs each unit's own testbench on it, with the ASAP7 cell models and timing checks off. A thin
+wrapper (``dv/gate/mts_cell_mgr.sv``, ``dv/gate/mts_gate_ctrl.sv``, ``dv/gate/mts_ptp_clock.sv``)
+gives each netlist the RTL's port list. It also runs the synthesized netlist of each full top, from ``make synth``, in the top-level
 testbench (``dv/gate/top.f``) with the C model and the tshark check. Every register starts
 unknown. A run passes when its test passes and every control output is known at every clock edge
 after each reset is released: handshakes, counters, events and ``init_done`` of the cell manager,
@@ -472,12 +492,55 @@ from the netlist and takes in any clone that the router made of a state flop. An
 output net of every flop of the bit to its inverse on a falling edge and releases it on the next
 one, so exactly one rising edge sees the flipped value, as in the RTL run.
 
-Every forced net slows the simulator down a lot, so we list only 32 of the 1,194 state bits of
-each copy, spread evenly over the state. With 32 the run took 37 s to 43 s, with 128 it had not finished
-after 4 minutes, and with all of them not after 15 minutes. A drawn bit that is not listed moves on
-to the next listed one. To check the check, we ran it once with upsets that flipped nothing, which
-failed with 24 mismatch cycles for 72 upsets, and once with the same bit flipped in two copies,
-which failed on a wrong close time.
+Every forced net slows the simulator down a lot, so this run lists only 32 of the 1,194 state bits
+of each copy, spread evenly over the state. With 32 the run took 37 s to 43 s, with 128 it had not
+finished after 4 minutes, and with all of them not after 15 minutes. A drawn bit that is not listed
+moves on to the next listed one. To check the check, we ran it once with upsets that flipped
+nothing, which failed with 24 mismatch cycles for 72 upsets, and once with the same bit flipped in
+two copies, which failed on a wrong close time.
+
+Every bit is covered by the upset sweep, which flips each of the 1,194 state bits of engine copy 0
+once. The bits are dealt in turn to 12 runs (``UPSET_SLICES.mts_gate_ctrl``), about 100 each, so
+that no run lists more forced nets than the simulator handles quickly. Each run is the same test
+with ``+upset_sweep``, in which the engine upsets are exactly the listed bits, going round the eight
+ports, followed by the 24 upsets through the injection inputs. The checks are those of the RTL run,
+with one mismatch cycle expected per upset (124 in a run of 100 bits). The sweep passes when every
+run passes and the bits that the runs report flipped are all the bits of the copy in the netlist.
+``make gatesim-slice UPSET_SLICE=3`` runs one of the runs alone.
+
+Upsets in the routed PTP clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PTP clock's unit test flips single count flops of every copy of both clocks
+(``state_flip``), besides the flips that come through the injection input. The flip is deposited
+on a falling edge, so exactly one rising edge samples it before the copy's next state, taken from
+the voted count, overwrites it. The test expects the PTP time, the residence time and every
+timestamp to stay exact, and ``evt_tmr_correct`` to be asserted for that clock in exactly the
+following cycle. In RTL the test flips 148 bits spread over the six copies. With the expected
+correction left out, the RTL run fails at the first of them.
+
+The gate-level sweep runs the same test with ``+upsets_only`` on the routed bus netlist. After a
+time set and a receive and transmit stamp on every port, it flips every count flop that its run
+lists and then checks that the count of corrections equals the count of upsets. The six copies of
+101 bits (606 flops, no clones) are dealt to 6 runs (``UPSET_SLICES.mts_ptp_clock``).
+
+=====================  ====  ===============================  ======  ===========  ===================
+Netlist                Runs  Bits flipped                     Result  Time (s)     Target
+=====================  ====  ===============================  ======  ===========  ===================
+``mts_gate_ctrl``      12    1,194 of 1,194 (engine copy 0)   passed  3,370        ``make gatesim``
+``mts_ptp_clock``      6     606 of 606 (all six copies)      passed  52           ``make gatesim``
+=====================  ====  ===============================  ======  ===========  ===================
+
+Both are the routed bus netlists of the RTL at commit 9d7d5b4, from the layouts in the table above,
+and each row is the sweep target of ``make gatesim`` (``build/pnr/upsets_gate_ctrl/sweep.result``
+and ``build/pnr/upsets_ptp_clock/sweep.result``). The time is the sum of the runs. The gate control's
+ran three at a time with ``make -j3`` on a loaded machine, where one run took 173 s to 365 s and
+the whole sweep 1,429 s. The PTP clock's runs are short (about 300 cycles and 101 upsets each) and
+took 8 s to 9 s. With the expected correction left out of the testbench, the PTP clock's first run
+fails at its first upset, as the RTL run does.
+
+The sample run of the gate control above (32 bits of each copy, all three copies) still passes
+with these changes, in 86 s.
 
 Misses and limits
 -----------------
@@ -489,8 +552,7 @@ Misses and limits
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
-- The upset run on the routed gate control flips 32 of the 1,194 state bits of each engine copy,
-  and no upset test has run on the routed PTP clock.
-- The payload variant's PTP clock and gate list store have not been laid out with a tie cell for
-  every load, so their copies have not been checked for shared drivers. The list store's writers
+- Neither variant's gate list store has been laid out with its triplicated writer, or with a tie
+  cell for every load, so its copies have not been checked for shared drivers.
+- Neither variant's routed ingress has been proved equal to its RTL since the receive gap change. The list store's writers
   are not yet TMR copies.
