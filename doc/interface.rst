@@ -1131,7 +1131,10 @@ cycle. A ring word that becomes the head behind an earlier copy therefore starts
 cycles after the take of that copy, which its port is then reading, so that copy is cut as well
 (Flush, step 2). For example, with three copies held in one queue, an uncorrectable ring word of
 the third cuts the second and leaves the first whole. An uncorrectable ring word found by the read
-at a take counts in the same way and starts a flush, which cuts that copy. A count reaches
+at a take counts in the same way and starts a flush, which cuts that copy. A head word that becomes
+uncorrectable between the commit of its copy and the take is treated alike. The copy was committed
+on a good head, so it is taken and read, its take counts one ECC_UNCORRECTED, and the flush that it
+starts cuts the copy. A count reaches
 ECC_CORRECTED or ECC_UNCORRECTED within 24 cycles of the take, and one cycle later for each other
 DESCRIPTOR event still waiting to be counted.
 

@@ -557,12 +557,15 @@ module mts_queue_mgr
     end
   end
 
-  // Outputs per port and class
+  // Outputs per port and class. A head whose word turns uncorrectable in the cycle of its take
+  // stays valid through that take, because its port committed to it while it was good. The take
+  // counts the error and asks for the flush, which cuts the copy.
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
       for (int tc = 0; tc < int'(NumTc); tc++) begin
-        head_valid[port][tc]  = cached[port*NumTc+tc] && !head_double[port*NumTc+tc];
-        head_desc[port][tc]   = head_fixed[port*NumTc+tc];
+        head_valid[port][tc] = cached[port*NumTc+tc] &&
+            (!head_double[port*NumTc+tc] || deq_hit[port*NumTc+tc]);
+        head_desc[port][tc] = head_fixed[port*NumTc+tc];
         queue_level[port][tc] = level[port*NumTc+tc];
       end
     end
@@ -637,13 +640,15 @@ module mts_queue_mgr
                      enqueue || returned |-> queue_level_now > queue_used)
     else $error("queue %0d: enqueue or return without a reservation", queue);
 
-    // A shown head is held by its queue and decodes without an uncorrectable error
+    // A shown head is held by its queue and decodes without an uncorrectable error, except in
+    // the cycle of its take
     assert property (@(posedge clk) disable iff (!rst_n)
-                     head_shown |-> queue_used != '0 && !head_double[queue])
+                     head_shown |-> queue_used != '0 && (!head_double[queue] || deq_hit[queue]))
     else $error("queue %0d shows a head it does not hold", queue);
   end
 
-  // FIFO order against a shadow of every queue, on the corrected head
+  // FIFO order against a shadow of every queue, on the corrected head. An uncorrectable head is
+  // only popped, since its corrected word means nothing.
   descriptor_t shadow[NumQueues][$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -652,7 +657,8 @@ module mts_queue_mgr
     end else begin
       for (int queue = 0; queue < int'(NumQueues); queue++) begin
         if (deq_hit[queue]) begin
-          assert (shadow[queue].size() > 0 && shadow[queue][0] == head_fixed[queue])
+          assert (shadow[queue].size() > 0 &&
+                  (head_double[queue] || shadow[queue][0] == head_fixed[queue]))
           else $error("queue %0d dequeued out of order", queue);
           if (shadow[queue].size() > 0) void'(shadow[queue].pop_front());
         end

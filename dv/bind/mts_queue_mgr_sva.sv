@@ -15,6 +15,7 @@ module mts_queue_mgr_sva
     input logic        [NUM_QUEUES-1:0] deq_hit,
     input descriptor_t                  enq_desc,
     input descriptor_t                  head           [NUM_QUEUES],
+    input logic        [NUM_QUEUES-1:0] head_double,
     input logic        [ QueueCntW-1:0] used           [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] level          [NUM_QUEUES],
     input logic        [ QueueCntW-1:0] cfg_queue_limit[ NUM_PORTS][NumTc],
@@ -76,9 +77,11 @@ module mts_queue_mgr_sva
       end
     end
 
-    // Leaves as the dequeue of its position
+    // Leaves as the dequeue of its position, unless its head word is found uncorrectable at the
+    // take, which then asks for a flush
     assert property (@(posedge clk) disable iff (!rst_n || flush_clear)
-                     tracking && deq_hit[queue] && ahead == '0 |-> head[queue] == tracked)
+                     tracking && deq_hit[queue] && ahead == '0 && !head_double[queue] |->
+                     head[queue] == tracked)
     else $error("queue %0d: descriptor %h left out of order as %h", queue, tracked, head[queue]);
 
     // Still held while tracked
@@ -107,6 +110,7 @@ bind mts_queue_mgr mts_queue_mgr_sva #(
     .deq_hit        (deq_hit),
     .enq_desc       (enq_desc),
     .head           (head_fixed),
+    .head_double    (head_double),
     .used           (used),
     .level          (level),
     .cfg_queue_limit(cfg_queue_limit),
