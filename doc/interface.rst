@@ -1113,17 +1113,21 @@ The head of every queue waits in flops as a DESCRIPTOR code word with its check 
 that enters an empty queue is encoded into the head from the enqueue. A descriptor that becomes
 the head behind an earlier copy is copied into the head from its ring word as stored, with any
 error in it. Transmission selection takes the length and R-TAG action of every head corrected, and
-this neither counts nor changes the head. The read of the rule is made at the take. The head word
-is checked, and for a descriptor that entered an empty queue its ring word is read as well. The
-read counts once, for the worse of the two words. So a single-bit upset counts one ECC_CORRECTED
-at the take of its copy when it hits:
+this neither counts nor changes the head. The read of the rule is made at the take, where the head
+word is checked. For a descriptor that entered an empty queue, the ring word is read as well, by a
+read-back that the take starts. The read-backs of the ports are served in turn, so the ring word
+is read between 2 and ``NUM_PORTS`` + 1 cycles after the take (at most 9 cycles in the bus variant and
+5 in the payload variant). The read counts once, for the worse of the two words. So a single-bit
+upset counts one ECC_CORRECTED for its copy when it hits:
 
 * the head flops while the copy waits there, or
 * the ring word before it was read into the head behind an earlier copy, or
-* the ring word at any time before the take, when the copy entered an empty queue.
+* the ring word before its read-back, when the copy entered an empty queue.
 
-An upset in the ring word after that read is never seen. In every case
-the copy is selected and sent as if there were no upset. A head word with an uncorrectable error
+An upset in the ring word after that read is never seen. For example, a flip of the ring word of a
+copy that entered an empty queue, one cycle after its take, counts one ECC_CORRECTED, and a flip 10
+cycles after the take is never seen in either variant. In every case the copy is selected and sent
+as if there were no upset. A head word with an uncorrectable error
 is never selected. It is found in the cycle after it enters the head, without waiting for a take,
 counts one ECC_UNCORRECTED, starts a flush, and its copy is then a copy still queued. We withdraw
 it at once because a head behind a closed gate could otherwise hold a known error for a whole gate

@@ -472,8 +472,8 @@ module queue_mgr_upsets
 #(
     parameter int unsigned NUM_PORTS   = BusNumPorts,
     parameter int unsigned QUEUE_DEPTH = BusQueueDepth,
-    // 0 runs the head upset cases, 1 a flush that meets an enqueue held by a read-back, and 2 a
-    // ring flip in the cycle after the take of a head from the enqueue
+    // 0 runs the head upset cases, 1 a flush that meets an enqueue held by a read-back, and 2 ring
+    // flips before and after the read-back of a taken head from the enqueue
     parameter int unsigned SCENARIO    = 0
 ) (
     input  logic clk,
@@ -829,9 +829,10 @@ module queue_mgr_upsets
     end
   endtask
 
-  // The rule reads the ring word of a head from the enqueue at its take, so a flip that comes
-  // after the take is never seen
-  task automatic ring_flip_after_take();
+  // The ring word of a head from the enqueue is read by its read-back, between 2 and NUM_PORTS + 1
+  // cycles after the take. A flip in the cycle after the take is seen, and one after that bound
+  // never is.
+  task automatic ring_flip_after_take(int delay, int single_delta);
     descriptor_t desc;
     int slot;
     int single_start;
@@ -852,8 +853,10 @@ module queue_mgr_upsets
     deq_tc[2] = TcW'(1);
     @(negedge clk);
     deq_valid[2] = 1'b0;
+    repeat (delay - 1) @(negedge clk);
     flip_ring(2, 1, slot, 3);
-    expect_counts("ring flip after the take", single_start, double_start, flush_start, 0, 0);
+    expect_counts($sformatf("ring flip %0d cycles after the take", delay), single_start,
+                  double_start, flush_start, single_delta, 0);
   endtask
 
   initial begin
@@ -884,7 +887,8 @@ module queue_mgr_upsets
       $display("held enqueue at a flush: %0d errors", errors);
       done = 1;
     end else if (SCENARIO == 2) begin
-      ring_flip_after_take();
+      ring_flip_after_take(1, 1);
+      ring_flip_after_take(NUM_PORTS + 2, 0);
       $display("ring flip after the take: %0d errors", errors);
       done = 1;
     end else begin

@@ -1,4 +1,4 @@
-// Queue manager with a ring flip in the cycle after the take of a head from the enqueue
+// Queue manager with ring flips before and after the read-back of a taken head from the enqueue
 module tb_queue_mgr_flip_after_take;
 
   logic clk = 1'b0;
