@@ -1181,26 +1181,28 @@ picks the case, in a folder of their own, so that a listed failure never hides t
 The one exception is queue_mgr_select_double, whose small bench joins the queue manager to the
 transmission selection of port 0, since its fault needs both.
 
-=========================  ========================================================================
-Test                       Case, expected and seen
-=========================  ========================================================================
-queue_mgr_flush_held       A port takes a head that entered an empty queue, and its read-back
-                           holds the next enqueue with ``enq_ready`` low. In the next cycle a flush
-                           starts and the enqueue is withdrawn, as admission withdraws every
-                           enqueue during a flush. The queues must clear with no error, but the
-                           queue manager's enqueue handshake assertion fires.
-queue_mgr_select_double    Port 0 commits to the only head of class 3, and two bits of that head
-                           word are flipped in the commit cycle, before the take. The take must
-                           count one ECC_UNCORRECTED and ask for a flush, which it does, but
-                           ``head_valid`` falls under the commit, so the selection's commit
-                           assertion and the queue manager's two order checks fire.
-queue_mgr_flip_after_take  A head that entered an empty queue is taken, and its ring word is
-                           flipped in the next cycle. The read is made at the take, so the flip
-                           must never be seen, but the read-back reads the word later and counts
-                           one ECC_CORRECTED.
-=========================  ========================================================================
+The five tests of this kind below now pass and are no longer listed.
 
-Two tests of this kind now pass and are no longer listed. top_flush_at_clear times a CMD.FLUSH write so
+queue_mgr_flush_held has a port take a head that entered an empty queue, and its read-back holds
+the next enqueue with ``enq_ready`` low. In the next cycle a flush starts and the enqueue is
+withdrawn, as admission withdraws every enqueue during a flush. The queues must clear with no
+error. The queue manager's enqueue handshake assertion fired until it was disabled during a flush,
+as admission's own is.
+
+queue_mgr_select_double has port 0 commit to the only head of class 3, and two bits of that head
+word are flipped in the commit cycle, before the take. The take must count one ECC_UNCORRECTED and
+ask for a flush. ``head_valid`` used to fall under the commit, which fired the selection's commit
+assertion and the queue manager's two order checks. The head now stays valid through its take, and
+the order checks skip a head that is uncorrectable at the take.
+
+queue_mgr_flip_after_take takes a head that entered an empty queue and flips its ring word one
+cycle after the take, then repeats this with the flip ``NUM_PORTS`` + 2 cycles after the take. The
+specification used to make the ring read at the take, so the first flip was expected never to be
+seen, and the read-back counted it. The specification now places the read at the read-back, at
+most ``NUM_PORTS`` + 1 cycles after the take, so the first flip must count one ECC_CORRECTED and
+the second none.
+
+top_flush_at_clear times a CMD.FLUSH write so
 that its access cycle is the last cycle of a running flush, in which FLUSH_BUSY still reads 1, and
 FLUSH_COUNT must then read 1. A second flush ran until the register block dropped the command
 while the flush is active. gate_ctrl_accepted_step steps the time 1 ms past the change time three
