@@ -472,8 +472,9 @@ module queue_mgr_upsets
 #(
     parameter int unsigned NUM_PORTS   = BusNumPorts,
     parameter int unsigned QUEUE_DEPTH = BusQueueDepth,
-    // 0 runs the head upset cases, 1 a flush that meets an enqueue held by a read-back, and 2 ring
-    // flips before and after the read-back of a taken head from the enqueue
+    // 0 runs the head upset cases, 1 a flush that meets an enqueue held by a read-back, 2 ring
+    // flips before and after the read-back of a taken head from the enqueue, and 3 upsets in the
+    // cycle of a take and read-backs of every port at once
     parameter int unsigned SCENARIO    = 0
 ) (
     input  logic clk,
@@ -559,9 +560,16 @@ module queue_mgr_upsets
   int flush_requests;
   int serial;
 
+  int cycle;
+  int double_cycles[$];
+
   always @(posedge clk) begin
+    cycle++;
     if (evt_ecc_single) singles++;
-    if (evt_ecc_double) doubles++;
+    if (evt_ecc_double) begin
+      doubles++;
+      double_cycles.push_back(cycle);
+    end
     if (flush_req) flush_requests++;
   end
 
@@ -859,6 +867,146 @@ module queue_mgr_upsets
                   double_start, flush_start, single_delta, 0);
   endtask
 
+  // Every port takes a head from the enqueue in one cycle, with the ring words of all of them
+  // flipped DELAY cycles later
+  task automatic all_ports_ring_flip(int delay, int single_delta);
+    descriptor_t desc[NUM_PORTS];
+    int slot[NUM_PORTS];
+    int single_start;
+    int double_start;
+    int flush_start;
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      slot[port] = int'(dut.tail_ptr[port*NumTc+1]);
+      reserve(port, 1, 1);
+      desc[port] = next_desc();
+      enqueue(port, 1, desc[port]);
+    end
+    for (int port = 0; port < int'(NUM_PORTS); port++) wait_head(port, 1);
+    repeat (10) @(negedge clk);
+    single_start = singles;
+    double_start = doubles;
+    flush_start  = flush_requests;
+
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      deq_valid[port] = 1'b1;
+      deq_tc[port] = TcW'(1);
+    end
+    @(negedge clk);
+    for (int port = 0; port < int'(NUM_PORTS); port++) deq_valid[port] = 1'b0;
+    repeat (delay - 1) @(negedge clk);
+    for (int port = 0; port < int'(NUM_PORTS); port++) flip_ring(port, 1, slot[port], 3);
+    expect_counts($sformatf("ring flips of every port %0d cycles after the take", delay),
+                  single_start, double_start, flush_start, single_delta, 0);
+  endtask
+
+  // Every port takes a head from the enqueue in one cycle, each head with two flips in that
+  // cycle. Every count must come within 24 cycles of the take, and one cycle later for each
+  // count still waiting.
+  task automatic all_ports_take_double();
+    int single_start;
+    int double_start;
+    int flush_start;
+    int take_cycle;
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      reserve(port, 6, 1);
+      enqueue(port, 6, next_desc());
+    end
+    for (int port = 0; port < int'(NUM_PORTS); port++) wait_head(port, 6);
+    repeat (10) @(negedge clk);
+    single_start = singles;
+    double_start = doubles;
+    flush_start  = flush_requests;
+    double_cycles.delete();
+
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      deq_valid[port] = 1'b1;
+      deq_tc[port] = TcW'(6);
+      flip_head(port, 6, LengthBit);
+      flip_head(port, 6, CellBit);
+    end
+    take_cycle = cycle + 1;
+    @(negedge clk);
+    for (int port = 0; port < int'(NUM_PORTS); port++) deq_valid[port] = 1'b0;
+    expect_counts("two flips in every port's head at one take", single_start, double_start,
+                  flush_start, 0, int'(NUM_PORTS));
+    foreach (double_cycles[i]) begin
+      if (double_cycles[i] - take_cycle > 24 + i)
+        fail($sformatf("uncorrected count %0d came %0d cycles after the take", i,
+                       double_cycles[i] - take_cycle));
+    end
+    flush();
+  endtask
+
+  // Flips in the head word of one queue in the cycle of its take, with the copy refilled behind
+  // an earlier one or loaded from the enqueue
+  task automatic take_cycle_flip(string name, int port, int tc, bit refilled, int head_bits[$],
+                                 int single_delta, int double_delta);
+    descriptor_t first;
+    descriptor_t desc;
+    int single_start;
+    int double_start;
+    int flush_start;
+    first = next_desc();
+    desc  = next_desc();
+    if (refilled) begin
+      reserve(port, tc, 2);
+      enqueue(port, tc, first);
+      enqueue(port, tc, desc);
+      wait_head(port, tc);
+      take(port, tc, first);
+    end else begin
+      reserve(port, tc, 1);
+      enqueue(port, tc, desc);
+    end
+    wait_head(port, tc);
+    repeat (10) @(negedge clk);
+    single_start = singles;
+    double_start = doubles;
+    flush_start  = flush_requests;
+
+    deq_valid[port] = 1'b1;
+    deq_tc[port] = TcW'(tc);
+    foreach (head_bits[i]) flip_head(port, tc, head_bits[i]);
+    #0;
+    if (!head_valid[port][tc]) fail($sformatf("%s: head not valid through its take", name));
+    @(negedge clk);
+    deq_valid[port] = 1'b0;
+    expect_counts(name, single_start, double_start, flush_start, single_delta, double_delta);
+    if (double_delta != 0) flush();
+  endtask
+
+  // Class TAKEN of a port is taken while the head of class BROKEN of the same port takes two flips
+  task automatic other_class_double(int port, int taken, int broken);
+    descriptor_t desc;
+    int single_start;
+    int double_start;
+    int flush_start;
+    reserve(port, taken, 1);
+    reserve(port, broken, 1);
+    desc = next_desc();
+    enqueue(port, taken, desc);
+    enqueue(port, broken, next_desc());
+    wait_head(port, taken);
+    wait_head(port, broken);
+    repeat (10) @(negedge clk);
+    single_start = singles;
+    double_start = doubles;
+    flush_start  = flush_requests;
+
+    deq_valid[port] = 1'b1;
+    deq_tc[port] = TcW'(taken);
+    flip_head(port, broken, LengthBit);
+    flip_head(port, broken, CellBit);
+    #0;
+    if (head_valid[port][broken]) fail("uncorrectable head of the other class shown");
+    if (!head_valid[port][taken]) fail("taken head not shown");
+    @(negedge clk);
+    deq_valid[port] = 1'b0;
+    expect_counts("two flips in another class of the taking port", single_start, double_start,
+                  flush_start, 0, 1);
+    flush();
+  endtask
+
   initial begin
     string kind;
     int bits[$];
@@ -885,6 +1033,19 @@ module queue_mgr_upsets
     if (SCENARIO == 1) begin
       held_enqueue_flush();
       $display("held enqueue at a flush: %0d errors", errors);
+      done = 1;
+    end else if (SCENARIO == 3) begin
+      all_ports_ring_flip(1, int'(NUM_PORTS));
+      all_ports_ring_flip(int'(NUM_PORTS) + 2, 0);
+      take_cycle_flip("one flip in a refilled head at its take", 1, 2, 1, '{LengthBit + 2}, 1, 0);
+      take_cycle_flip("one flip in an enqueued head at its take", 2, 3, 0, '{CellBit + 1}, 1, 0);
+      take_cycle_flip("two flips in a refilled head at its take", 3, 4, 1, '{LengthBit, CellBit}, 0,
+                      1);
+      take_cycle_flip("two flips in an enqueued head at its take", 4, 5, 0, '{ActionBit, CellBit},
+                      0, 1);
+      other_class_double(5, 6, 2);
+      all_ports_take_double();
+      $display("take cycle upsets: %0d errors", errors);
       done = 1;
     end else if (SCENARIO == 2) begin
       ring_flip_after_take(1, 1);
