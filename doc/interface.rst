@@ -1136,10 +1136,9 @@ cycles after the take of that copy, which its port is then reading, so that copy
 (Flush, step 2). For example, with three copies held in one queue, an uncorrectable ring word of
 the third cuts the second and leaves the first whole. An uncorrectable ring word found by the read
 at a take counts in the same way and starts a flush, which cuts that copy. A head word that becomes
-uncorrectable between the commit of its copy and the take is treated alike. The copy was committed
-on a good head, so it is taken and read, its take counts one ECC_UNCORRECTED, and the flush that it
-starts cuts the copy. A count reaches
-ECC_CORRECTED or ECC_UNCORRECTED within 24 cycles of the take, and one cycle later for each other
+uncorrectable in the cycle of its take, after its copy was chosen on a good head, is treated alike.
+The copy is taken and read, its take counts one ECC_UNCORRECTED, and the flush that it starts cuts
+the copy while its last buffer word is still unread. A count reaches ECC_CORRECTED or ECC_UNCORRECTED within 24 cycles of the take, and one cycle later for each other
 DESCRIPTOR event still waiting to be counted.
 
 TMR
