@@ -13,7 +13,7 @@ module mts_tb_flush_probe;
   localparam logic [7:0] CommandOffset = 8'h18;
 
   always @* begin
-    rebuilding = u_cell_mgr.u_flush.flush_state == u_cell_mgr.u_flush.FlushRebuild;
+    rebuilding = u_cell_mgr.u_flush.flush_active && u_cell_mgr.u_flush.seq_active;
     rebuild_address = int'(u_cell_mgr.u_flush.seq_addr);
   end
 
