@@ -275,21 +275,26 @@ The run then counts the registers of every TMR copy module in the netlist and fa
 group is three copies of equal size. Slacks are in ps, as WNS/TNS, and the cell count is that of
 the synthesized netlist.
 
-========================  =======  ==========  =================  ======================================  ======================================
-Top                       Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check                          Target
-========================  =======  ==========  =================  ======================================  ======================================
-``mts_switch_bus``        940,722  222,758     -42.4 / -101.2     passed, 24 x 2,485, 6 x 101, 3 x 684    ``make synth TOP=mts_switch_bus``
-``mts_switch_payload``    599,533  179,736     15.8 / 0           passed, 12 x 2,485, 6 x 101, 3 x 674    ``make synth TOP=mts_switch_payload``
-========================  =======  ==========  =================  ======================================  ======================================
+========================  =========  ==========  ================  =====================================  ======================================
+Top                       Cells      Area (um2)  Setup (WNS / TNS)  TMR copy check                         Target
+========================  =========  ==========  ================  =====================================  ======================================
+``mts_switch_bus``        1,080,424  245,418     9.7 / 0          passed, every group three copies       ``make synth TOP=mts_switch_bus``
+``mts_switch_payload``    729,105  199,794     -2.1 / -4.2        passed, every group three copies       ``make synth TOP=mts_switch_payload``
+========================  =========  ==========  ================  =====================================  ======================================
 
-Both rows are from the present RTL. The payload top meets the 1,876 ps period at every endpoint,
-with its worst path in the gate list store, at ``follow_duration`` of its precompute stage from
-``seq_index`` (15.8 ps). The bus top misses it by 42.4 ps (TNS -101.2 ps) at three bits of the
-queue manager's RAM address (``ram_addr``, from ``refill_last``) and by up to 2.4 ps at
-``close_ns`` of gate control 7 (from ``open_base``). No path of the FRER unit or of the counters
-has negative slack in either run. The TMR copy check counts the registers of every gate engine
-copy (2,485), every time copy (101) and the gate list store's read pipeline copies (684 bus, 674
-payload).
+Both rows are from the release RTL (commit 4c537b4). The bus top meets the 1,876 ps period at
+every endpoint, with 9.7 ps to spare. The payload top misses it by 2.1 ps (TNS -4.2 ps) at two
+bits of an egress select's committed descriptor (``commit_desc``), on the path from a queue head
+word through its SECDED correction. The check counts three copies of every gate engine (2,485
+registers each), both clocks (101), the list store's read pipeline (683), writer (6,406), init
+sequence (11) and register response (42), the queue head flags (128 bus, 64 payload) and enqueue
+flags (64 bus, 32 payload), and the head fields of every selection stage (13).
+
+Between the runs of this round the bus top missed by 42.4 ps at the queue manager's RAM address
+(``ram_addr``, from ``refill_last``), and a run on the branch that triplicated the flush
+sequence's state missed by 121.3 ps at the stream table's write data from ``init_busy``. Neither
+path was changed in the RTL afterwards, and neither misses in the release run, so both sit close
+to the period and move with changes elsewhere.
 
 The payload top used to miss by 5.8 ps (TNS -52.6 ps) at nine bits of the stream table's newest
 entry (``newest`` in ``mts_frer``), on the path from the recovery stage's sequence delta
@@ -545,8 +550,8 @@ with these changes, in 86 s.
 Misses and limits
 -----------------
 
-- The bus top misses the 533 MHz clock at full size by 42.4 ps at the queue manager's RAM address
-  and by 2.4 ps in gate control 7 (above). The payload top meets it.
+- The payload top misses the 533 MHz clock at full size by 2.1 ps at an egress select's committed
+  descriptor (above). The bus top meets it.
 - The payload variant's cell manager ends with 29 router DRC violations at the pin edges of its
   register files, after three attempts (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
