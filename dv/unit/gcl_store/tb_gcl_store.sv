@@ -579,6 +579,7 @@ module tb_gcl_store
   // its cb_done
   int copy_span[NumPorts];
   int copy_span_longest = 0;
+  int copy_changes = 0;
 
   always @(posedge clk) begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -1143,12 +1144,12 @@ module tb_gcl_store
       // every engine fetches once in 20 cycles
       begin
         automatic logic stop_fetches = 0;
-        automatic int   changes = 0;
         for (int p = 0; p < NumPorts; p++) begin
           for (int i = 0; i < GclDepth; i++)
           admin_write(p, i, 8'($urandom), 32'($urandom_range(64, 5000)));
         end
         copy_span_longest = 0;
+        copy_changes = 0;
         fork
           for (int p = 0; p < NumPorts; p++) begin
             automatic int port = p;
@@ -1196,7 +1197,7 @@ module tb_gcl_store
                 end
               join_none
               precompute(port, GclDepth, 32'd1000000, err, first);
-              changes++;
+              copy_changes++;
             end
             wait fork;
           end
@@ -1204,7 +1205,7 @@ module tb_gcl_store
         stop_fetches = 1;
         wait fork;
         for (int p = 0; p < NumPorts; p++) oper_bank[p] = 0;
-        $display("longest COPY_BUSY: %0d cycles over %0d changes", copy_span_longest, changes);
+        $display("longest COPY_BUSY: %0d cycles over %0d changes", copy_span_longest, copy_changes);
       end
 
       // Reset in mid-traffic, then an access in the first cycle after it
