@@ -1,0 +1,5 @@
+../../../rtl/mts_pkg.sv
+../../../rtl/mts_mac_pkg.sv
+../../../rtl/mts_ingress_parser.sv
+../../../rtl/mts_ingress.sv
+tb_ingress_flush_abort.sv
