@@ -4,7 +4,7 @@ module tb_gate_ctrl
   import mts_gcl_pkg::*;
 #(
     // 1 runs a step during the acceptance of a change on a port with an oper list instead of the
-    // usual run
+    // usual run, and 2 a step before the change time that shows in the first access cycle
     parameter int SCENARIO = 0
 );
 
@@ -786,6 +786,47 @@ module tb_gate_ctrl
     check_late_swap(0, resync_count);
   endtask
 
+  // A step that shows in the first access cycle of a change, to a time well before its change
+  // time. The step falls within the acceptance, so the gates stay closed until PENDING is set.
+  task automatic first_cycle_step();
+    list_t list;
+    longint target;
+    int open_cycles = 0;
+    int first_open = -1;
+    int waited = 0;
+    checking = 0;
+    list = random_list(4, 500, 2000);
+    write_list(0, list);
+    config_change(0, longint'(now_ns) - 1000, 1);
+    wait_swap(0);
+    repeat (3000) @(negedge clk);
+    list = random_list(64, 200, 300);
+    write_list(0, list);
+    target = longint'(now_ns) + 1000000;
+    fork
+      config_change(0, target + 200000, 1, 0, 1);
+      jump_time(target);
+      begin
+        repeat (GateLatency + 2) @(negedge clk);
+        while (!status_pending[0] && waited < ChangeAcceptMax) begin
+          if (gate_state[0] !== 8'h00) begin
+            open_cycles++;
+            if (first_open < 0) first_open = waited;
+          end
+          @(negedge clk);
+          waited++;
+        end
+      end
+    join
+    if (open_cycles != 0) begin
+      fail($sformatf(
+           "gates open in %0d cycles of the acceptance after the step, first %0d cycles after it",
+           open_cycles,
+           first_open
+           ));
+    end
+  endtask
+
   initial begin
     list_t list;
     bit upsets_only;
@@ -803,6 +844,8 @@ module tb_gate_ctrl
     checking = 1;
     if (SCENARIO == 1) begin
       accepted_step();
+    end else if (SCENARIO == 2) begin
+      first_cycle_step();
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
