@@ -575,7 +575,7 @@ module mts_gate_engine
       CfgIdle: begin
         if (change_valid && !voted.pending) begin
           next.change_time = now_ns;
-          next.change_stepped = 1'b0;
+          next.change_stepped = time_step && !swap;
           next.err_length = cfg_length == '0 || cfg_length > GclLenW'(GclDepth);
           next.err_cycle = cfg_cycle < IntervalW'(MinIntervalNs);
           next.err_interval = 1'b0;

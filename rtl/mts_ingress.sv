@@ -530,7 +530,8 @@ module mts_ingress
       // RX_BYTES, because how much of it came through before the cut depends on the clock
       // crossing. Its ncells still frees the cells.
       if (flush_fin) begin
-        fin.length <= !rx_link_up && !(take && rx_word.last) ? '0 :
+        fin.length <= !rx_link_up && !(take && rx_word.last) ||
+            take && rx_word.last && rx_word.status == MacAborted ? '0 :
             length + (rx_word.empty ? '0 : LenW'(rx_word.bytes_m1) + 1'b1);
       end else begin
         fin.length <= (cut_now && cut_link) || (!cut_now && last_status == MacAborted) ? '0 : length;

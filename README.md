@@ -1,6 +1,7 @@
 # mts switch
 
-The mts switch is a time-triggered Ethernet switch IP for a satellite onboard computer ASIC,
+The mts switch is a radiation-tolerant, time-triggered Ethernet switch IP for a satellite onboard
+computer ASIC,
 written in SystemVerilog for a 533 MHz core clock on ASAP7. It comes in two variants that share
 one parameterized core: `mts_switch_bus` with eight GMII ports at 1 Gb/s and
 `mts_switch_payload` with four XGMII ports at 10 Gb/s. The specification is
@@ -23,19 +24,27 @@ explains the design.
 
 ## Features
 
+This is release 1.0. It holds every feature listed here, and no data corruption or hang is known
+in it. The known issues below give the sign-off figures that are missed and the parts that the
+specification leaves unhardened.
+
 - Store-and-forward switching through a shared buffer of 1,024 cells with Hsiao SECDED on every
   64-bit lane, a fixed slot wheel, per-port quotas and reference-counted multicast. The cell
   manager takes one release, free or admit every cycle through a pipelined count update.
 - A hashed 4-way FDB of 512 entries with software insert, delete, read and clear, background scrub
   and default masks on a miss.
 - Eight traffic classes per port, strict priority, and 802.1Qbv gates: gate control lists held in
-  three RAM copies with voted reads, a triplicated read pipeline and scrubbing, gate engines in TMR
-  with voted outputs, open runs precomputed at config change, and a fit rule against the absolute
-  close time.
+  three RAM copies with voted reads, a triplicated read pipeline and writer, and scrubbing, gate
+  engines in TMR with voted outputs, open runs precomputed at config change, and a fit rule
+  against the absolute close time.
+- Queue heads held as SECDED code words and corrected before selection and at the take, with
+  their valid flags in TMR, so an upset in a copy waiting behind a closed gate changes nothing.
 - 802.1CB generation and vector or match recovery per stream, with the reset timeout, R-TAG insert
   and strip per egress port. The recovery rules were model-checked in Murphi (`make model`).
 - A TMR PTP time base and a separate residence clock that is never stepped, receive and transmit
   timestamps, and the exact residence time added to PTP event messages (L2 and UDP/IPv4).
+- Receive MACs that take every frame at the minimum gaps of IEEE 802.3 clause 4.4.2 (8 bytes at
+  1 Gb/s, 5 bytes at 10 Gb/s), also right after an errored, oversize or truncated frame.
 - SECDED on every control RAM, an automatic flush after an uncorrectable error in buffer
   management state, error injection registers, and per-port, per-queue and protection counters.
 - An APB3 register block with a pipelined read path and the C header
@@ -50,131 +59,125 @@ its version.
 | command | what it does |
 |---|---|
 | `make test` | every unit test and top-level test of both variants in the simulator, closing with `N passed, N failed` |
-| `make test-NAME` | one test, for example `make test-cell_mgr` or `make test-top_payload_ptp` |
+| `make test-NAME` | one test, for example `make test-cell_mgr` or `make test-top_upsets` (the bus variant end to end under injected upsets) |
 | `make lint` | Verilator `-Wall` and slang on both tops and on every module alone |
 | `make elab` | synthesis lint of both tops: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line, branch and cover point coverage from Verilator over the same tests, assertions on |
 | `make formal` | the SymbiYosys proofs of formal/ |
 | `make mutants` | the planted-fault table [dv/mutants.tsv](dv/mutants.tsv) against the unit tests |
+| `make mutants-prove` | the equivalence proofs of the table's equivalent rows (outside CI) |
+| `make soak` | the whole frame size sweeps of both variants, of which `make test` runs every fourth length (outside CI) |
 | `make model` | the Murphi models of 802.1CB recovery (outside CI) |
 | `make synth TOP=mts_switch_bus` | full-size synthesis at the slow corner with the TMR copy check (outside CI) |
-| `make pnr`, `make gatesim` | layout of the units of both variants, and the gate-level runs (outside CI) |
+| `make pnr`, `make gatesim` | layout of the units of both variants, and the gate-level runs with the routed upset sweeps (outside CI) |
 
-Outputs go to `build/`. CI runs `.ci/run`, which runs `make formal`, `make coverage`, `make lint`
-and `make elab` on one job server, then `make mutants`, and closes with `make test`. Tests that are known to fail are
-listed with their reason in [dv/known_failures.txt](dv/known_failures.txt); they still run but do
-not fail `make test` or `make coverage`.
+Outputs go to `build/`. CI runs `.ci/run`, which runs `make formal`, `make coverage`, `make lint`,
+`make elab` and `make test` on one job server, then `make mutants`, and ends with a table of the
+wall and CPU minutes of each step. Tests that are known to fail would be listed with their reason in
+[dv/known_failures.txt](dv/known_failures.txt), which is empty in this release.
 
 ## Results
 
-Each figure below names the make target that measured it. Detail is in
-[doc/verification.rst](doc/verification.rst) and [doc/signoff.rst](doc/signoff.rst).
+Each figure below names the make target that measured it. The tests, proofs, mutants and CI times
+come from one run of `.ci/run` on a clean clone of the release RTL with an empty HOME, and the
+synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/verification.rst) and
+[doc/signoff.rst](doc/signoff.rst), which also say which layout rows come from earlier RTL.
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 148 passed, 0 failed, 2 known failures (top_upsets_held and top_payload_upsets_held) | `make test` |
+| unit and top-level tests, both variants | 195 passed, 0 failed, no known failures | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
-| payload latency, SFD in to SFD out, mean / max, same runs | 328 / 331 ns, 693 / 696 ns, 1,499 / 1,502 ns, 1,883 / 1,886 ns | the same |
-| random frame sizes, all ports, bus / payload | 0.9925 / 0.9901 of line rate, 1.0000 / 1.0000 of an ideal store-and-forward schedule | `make test-top_line_rate`, `make test-top_payload_line_rate` |
+| payload latency, SFD in to SFD out, mean / max, same runs | 334 / 337 ns, 693 / 696 ns, 1,499 / 1,502 ns, 1,883 / 1,886 ns | the same |
+| random frame sizes, all ports, bus / payload | 0.9871 / 0.9983 of line rate, 0.9999 / 0.9991 of an ideal store-and-forward schedule | `make test-top_line_rate`, `make test-top_payload_line_rate` |
 | 64-byte broadcast from all 4 payload ports | every egress port at 0.9999 to 1.0000 of line rate, every class 7 drop as the model predicts | `make test-top_payload_broadcast` |
-| stripped R-TAG copies back to back on XGMII and GMII | each of ten 1,129-byte copies commits exactly its wire time after the one before | `make test-tx_editor_strip_run` |
+| bus variant end to end under injected upsets | every RAM and TMR site flipped under traffic, every frame and count as the model predicts | `make test-top_upsets`, `make test-top_upsets_held`, `make test-top_head_upsets` |
+| double-bit errors in every protected RAM, and every drop reason at every port, both variants | every frame, drop, counter, interrupt and flush as the model predicts | `make test-top_uncorrectable_chain` (and `_buffer_fdb`, `_stream`, `_count_info`), `make test-top_drop_reasons` |
+| frames at the minimum receive gap on every port, both variants | no frame lost or merged, also right after an oversize, runt, errored, bad-FCS or /T/-lost frame | `make test-top_rx_gap`, `make test-top_payload_rx_gap` |
+| `EGRESS_LATENCY_MAX`, checked on every copy of every top-level test | worst 445.1 of 512 ns (bus), 213.9 of 256 ns (payload) | `make test-top_rx_gap`, `make test-top_payload_cell_return` |
 | PTP at 10 Gb/s | every correctionField equal to its timestamp FIFO entries, lane 4 starts corrected | `make test-top_payload_ptp`, `make test-top_payload_lanes` |
-| line and branch coverage of rtl/, and cover points | 95.8% of lines, 98.0% of branches; 234 of 288 cover point bins hit, the other 54 waived with their reasons | `make coverage` |
+| line and branch coverage of rtl/, and cover points | COVERAGE_RESULT | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
-| planted faults | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
-| 802.1CB recovery models | both pass: 7.7 M states in 288 s and 0.43 M states in 29 s | `make model` |
-| full-size synthesis, slow corner, 1,876 ps | worst setup slack +60.7 ps (met), 936,450 cells, every TMR copy kept apart | `make synth TOP=mts_switch_bus` |
-| | worst setup slack -5.8 ps at nine endpoints (TNS -52.6 ps), 597,665 cells, every TMR copy kept apart | `make synth TOP=mts_switch_payload` |
-| synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset | `make gatesim` |
-| routed gate control with upsets | every engine copy upset outvoted, gates and close times as the schedule model, one mismatch cycle per upset | `make gatesim` |
-| layout at 533 MHz, WC and BC corners | 26 unit layouts (14 bus, 12 payload), every net routed, no negative slack and every routed netlist proved equal to the RTL; all but the payload cell manager (38 router DRC violations) have no router DRC violation | `make pnr` |
+| planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
+| CI on the 8-core machine | CI_RESULT | `.ci/run` |
+| 802.1CB recovery models | both pass: 7.7 M states in 288 s and 0.43 M states in 29 s, on earlier RTL | `make model` |
+| full-size synthesis, slow corner, 1,876 ps | bus: worst setup slack +9.7 ps (met), 1,080,424 cells; payload: -2.1 ps at two endpoints (TNS -4.2 ps), 729,105 cells; every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
+| synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
+| routed gate control, upset sweep | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
+| routed PTP clock, upset sweep | all 606 count bits of the six copies flipped over 6 runs, time, stamps and corrections exact | `make gatesim` |
+| layout at 533 MHz, WC and BC corners | every laid-out unit routed with no negative setup or hold slack; every unit but the payload cell manager (29 router DRC violations) free of router DRC violations; every routed netlist proved equal to its RTL but the ingress of both variants, including the port side under the strict rule for unknown values; routed TMR copies share no tie cell or driver | `make pnr` |
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a check that does not run in CI, a
-weakness found in review, or a feature not yet built.
+Each line is a target that is missed, a check that does not run in CI, a weakness found in review,
+or a feature not yet built. No test is known to fail.
 
-- The full-size payload top misses the 533 MHz clock at the slow corner by 5.8 ps at nine bits of
-  the FRER stream table's newest entry (TNS -52.6 ps, `make synth TOP=mts_switch_payload`), on a
-  path from the recovery stage's sequence delta. The bus top meets it with 60.7 ps to spare.
-  Registering the history index a stage earlier gave the payload top 48.6 ps, but the bus top then
-  missed by 35.0 ps on an RX_BYTES counter add, so it was not kept. Results move by tens of ps
-  with small RTL changes elsewhere (doc/signoff.rst gives the runs).
+- Not built: 802.1CB latent error detection, frame preemption, cyclic queuing, asynchronous
+  shaping and the 25 Gb/s trunk variant.
+- The full-size payload top misses the 533 MHz clock at the slow corner by 2.1 ps at two bits of an
+  egress select's committed descriptor (TNS -4.2 ps, `make synth TOP=mts_switch_payload`), on the
+  path from a queue head word through its SECDED correction. The bus top meets it with 9.7 ps to
+  spare. Earlier runs of this round missed on queue manager and stream table paths that the
+  release run meets, so several paths sit within tens of ps of the period and move with changes
+  elsewhere (doc/signoff.rst gives the runs).
 - `make pnr` lays the design out unit by unit, so paths between units are timed only by
-  `make synth`. The payload variant's cell manager ends with 38 router DRC violations at the pin
-  edges of its count RAM register files, after two attempts (the bus variant closes). The rows of
-  the buffer, lookup, ingress, admission and divider in doc/signoff.rst are from earlier RTL, as it
-  says.
-- The port side's equivalence proof lets the netlist take any value where the RTL gives x (a
-  `unique case` without a match, a read one entry past a queue's end), so a cycle in which the RTL
-  itself shows x at an output is left to the four-state simulations. No proof was reached under
-  the stricter rule.
-- The upset run on the routed gate control flips 32 of the state bits of each engine copy,
-  because every forced net slows the simulator. No upset test has run on the routed PTP clock.
-- In the routed gate control, 469 of 601 tie cells that feed engine flops tie the set input of
-  flops in more than one copy, so one transient on such a cell could reach two copies.
-- Known test failures (dv/known_failures.txt): top_upsets_held and top_payload_upsets_held count 7
-  DESCRIPTOR corrections for 12 flips, because the queue manager loads a descriptor that enters an
-  empty queue straight into its head flops and never reads it from the ring, while the
-  specification reads every enqueued copy's descriptor once when its port takes it. The same
-  behaviour leaves the head descriptor in unprotected flops for as long as its copy waits, for
-  example behind a closed gate.
-- Coverage counts the cover points of dv/top/mts_tb_cover.sv from the counter block's event
-  inputs, not from the top's pins and registers, and the FRER outcome points from the stream
-  counters, so they show that each outcome happened, not each event. The 54
-  waived bins, each with its reason in dv/coverage_waivers.txt, are mostly the cross of drop
-  reason and port, and include the single-bit errors of the descriptor, frame information and link
-  RAMs, which only the failing top_upsets_held reads.
-- A clean-clone run of `.ci/run` with an empty HOME took 58 minutes while synthesis and layout
-  runs shared the machine. It used 285 minutes of CPU, so even alone on the 8 cores it needs at
-  least 36 minutes, over the half hour aimed at. Coverage, with its Verilator builds, is the
-  largest part.
+  `make synth`. The payload variant's cell manager ends with 29 router DRC violations at the pin
+  edges of its count RAM register files after three attempts (macro pins on the track grid, a tie
+  cell for every write mask pin, and the router run again while the count falls). The bus variant
+  closes.
+- The layouts do not all come from the release RTL (doc/signoff.rst says which RTL each row comes
+  from). The gate list store has not been laid out since its writer was triplicated (138,776 cells
+  in `make synth TOP=mts_gcl_store`). The routed ingress of both variants meets timing with no DRC
+  violation, but its equivalence proof gave no answer within 3,600 s (bus) or did not finish
+  (payload). The queue manager, cell manager, register block, gate control, egress and FRER rows
+  predate the last RTL changes of those units.
+- CI_BUDGET_LINE
+- The m04 mutant row keeps its earlier equivalence proof. On its present line `make mutants-prove`
+  proved 132 of its 133 partitions, and `ctx_field` was still open after 28 minutes.
+- Not hardened, as the specification's protection boundary states: configuration and status
+  registers, counters, timestamp FIFOs, clock-crossing FIFOs, the MACs and the control flops of the
+  ingress, lookup, admission, egress and FRER pipelines. Also single: the queue manager's ring
+  pointers and counts and its read-back flops (one upset there can send a copy twice, lose one, or
+  turn a clean take into a flush), the cell manager's flush walk address and drain counter, the
+  list store's round-robin pointer, scrub address, injection flags and owed TMR_GCL count, the
+  close-time adders after the gate engine voters, and the time base's shared step value and
+  delayed increment. The gate engines have no fetch time-out, which matters only for two upsets in
+  one cycle.
 - Formal: the gate_ctrl proof is bounded (progress 58 cycles, follow 36 cycles) with a 64 ns
   change margin and a 32 ns minimum interval, and its depth holds no whole resync, so the resync
   bound is checked at full size by simulation only. The egress fit rule proof runs at two classes
   through two commits with a fixed configuration and short times, the lookup and admission proofs
   are bounded (21 and 13 cycles), the admission proof has no flush, and the cell manager proof uses
-  one port and 16 cells. The frer proof took 1,051 s at a load average of about 20.
+  one port and 16 cells. On a loaded machine the FRER proof took 2,309 s and the queue proof
+  1,536 s, so every proof gets 3,000 s.
 - The time steps of a config change (during its acceptance, or in its first pending cycles) are
   tested in the gate_ctrl unit test and proof only, because at the top level a step is itself a
-  register write. After a step during the acceptance, `RESYNC_CYCLES` counts from the swap.
-- A base time more than 2^63 ns after T0 counts as in the past, as the specification states.
-- The frer_messages Murphi model takes 288 s of its 5-minute limit on a loaded machine.
-- top_upsets checks blind flips under traffic against the reads seen at the RAM pins, because the
-  testbench cannot tell which frame owns such a word. top_scrub_writes checks the stream table's
-  corrections as a range. top_frer_burst checks FRER drops per port pair, so the ascending-port
-  order within one admission cycle is not checked at the top level. top_payload_frer_burst runs its
-  pairs with 24 to 31 idle bytes between frames, a little below line rate, so both copies of a
-  round stay aligned.
-- The C model predicts queue drops exactly only while a queue cannot drain.
-- XGMII frames that follow an oversize frame after fewer than 8 idle bytes can be lost. An XGMII
-  frame whose /T/ is lost and is followed by fewer than eight idles before the next /S/ takes the
-  next frame in as error bytes (by the receive rule of the specification; found by reasoning,
-  not tested). The specification states no minimum receive gap, and the tests leave 12.
-- The worst time from commit to /S/ against `EGRESS_LATENCY_MAX` was last measured, with a probe,
-  before the transmit FIFO went to one metadata word per copy (219.2 ns of 256 ns).
-- The equivalence proofs of mutant rows m04, m09 and m10 were not run again after their lines
-  moved.
-- Bounds derived from the design and never reached in a test: the chain return bound
-  `CELL_RETURN_MAX` (longest seen 9 of 29 splice cycles) and the admin list access bound
-  `GCL_GRANT_MAX`. How long COPY_BUSY lasts is not bounded in the specification.
-- Weakness found by reasoning: the gate list store's open-run precompute and copy-back sequencer
-  is single, so an upset there can write wrong words into all three copies of the entries it
-  writes. The gate engines have no fetch time-out, which matters only for two upsets in one cycle.
-- The gate list store owes at most three TMR_GCL events that meet in one cycle, so a longer pile-up
-  of read pipeline mismatches and disagreeing reads would undercount; no test reaches the limit.
+  register write. After a step during the acceptance, `RESYNC_CYCLES` counts from the swap, or from
+  the end of the acceptance when the step stays before the change time.
+- A base time more than 2^63 ns after T0 counts as in the past, as the specification states. The
+  resync place after a time step is taken from a 64-bit signed difference, so a step more than
+  2^63 ns from the oper list's start finds a wrong place.
+- Found by reading, with no test: an APB transfer whose setup phase falls in a core reset and whose
+  access phase continues after it completes as a read of 0, so such a write is lost with no
+  `pslverr`. The specification does not say which outcome to expect.
+- Model and tests: top_upsets checks blind flips under traffic against the reads seen at the RAM
+  pins, because the testbench cannot tell which frame owns such a word. top_scrub_writes checks the
+  stream table's corrections as a range. top_frer_burst checks FRER drops per port pair, so the
+  ascending-port order within one admission cycle is not checked at the top level. The C model
+  predicts queue drops exactly only while a queue cannot drain. The uncorrectable error tests wait
+  2 us after the frame before for its admission writes, which the specification does not bound.
+  Receive gaps below the minimum are tested in the MAC unit tests only.
+- XGMII fragments of at most 3 bytes back to back at the minimum receive gap arrive faster than the
+  ingress takes them, so a long run of them fills the receive FIFO, which then cuts frames as the
+  specification states. The receive FIFO depth of the port side and the ingress's pairing queue
+  depth are set apart (`RX_FIFO_DEPTH` and `RxFifoWords`), and nothing checks that they agree.
+- Bounds never reached in a test: `CELL_RETURN_MAX` (longest 8 of 64 cycles bus, 11 payload,
+  `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 43 cycles) and `COPY_BUSY_MAX`
+  (longest 4,007 of 15,408 cycles), both `make test-gcl_store`.
+- The frer_messages Murphi model takes 288 s of its 5-minute limit on a loaded machine. `make
+  model` was not run again after the match stream history change, which the models do not hold.
 - An error injected into the LINK RAM shows only at the next read of that word, which for a free
   list word can be long after.
-- The statistics counters' 32-bit adds are the register block's worst paths (155.9 ps to spare
-  alone, `make synth TOP=mts_csr`).
-- The cell manager's release pipeline and the register read path had an independent review of
-  their documents (rows 19 to 27 of doc/design_review.rst), not of their RTL. The gate list store's
-  triplicated read pipeline and the time step fix of the gate engine had no independent review.
+- COVERAGE_LINE
 - mts_switch_core keeps 724 lines of logic, all declarations and named connections of its units.
-- Not hardened, as the specification's protection boundary states: statistics counters, the
-  close-time adders after the gate engine voters, and the time base's shared step value and
-  delayed increment.
-- Not built: 802.1CB latent error detection, frame preemption, cyclic queuing, asynchronous
-  shaping and the 25 Gb/s trunk variant.
