@@ -7,7 +7,7 @@ and the budgets recomputed. Each row below is a fault shown with its failing cas
 doc/architecture.rst and doc/interface.rst, and the test or run that covers it. Rows 15 to 18
 come from a second review of the changes that the first one caused, and rows 19 to 27 from a
 review of the pipelined release path of the cell manager and the pipelined register read path.
-Rows 28 to 59 come from the hardening round: independent readings of the RTL of the release
+Rows 28 to 61 come from the hardening round: independent readings of the RTL of the release
 pipeline, the register read path, the list store's read pipeline and the gate engine's time step
 handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
 protected heads, the minimum receive gap and the specification's bounds. The last column names the
@@ -547,3 +547,16 @@ run on the committed design. A test marked planned does not exist yet.
      - No RTL change. The specification places the read at the read-back, within ``NUM_PORTS`` + 1
        cycles of the take.
      - queue_mgr_flip_after_take and its random start run (pass).
+   * - 60
+     - A time step that showed in the first access cycle of a config change, with the new time still
+       before the change time, let the gates reopen on the old list 127 cycles after the step for
+       320 cycles of the acceptance, where the gates stay closed until the change is pending.
+     - low
+     - The change start keeps a step of its own cycle.
+     - gate_ctrl_first_cycle_step and its random start run (pass).
+   * - 61
+     - A frame cut by a flush whose last word was the receive MAC's abort word for a full receive
+       FIFO counted its bytes plus one in RX_BYTES, where an aborted frame adds nothing.
+     - low
+     - A flush-cut frame that ends in an abort word counts no bytes.
+     - ingress_flush_abort and its random start run (pass).

@@ -1001,10 +1001,31 @@ Runs                                      CPU before  CPU after
 top_sizes (every fourth length now)       139 s       85 s
 ========================================  ==========  ==========
 
-A whole .ci/run was not measured after these changes, so no step total is given here. The last
-clean-clone run before them used 285 CPU minutes (58 minutes wall on the shared machine), with
-coverage the largest part. Each top-level test costs 25 to 110 CPU seconds in the simulator, of
-which about 6 s are the tshark check of its pcap files, one tshark process per file.
+Each top-level test costs 25 to 130 CPU seconds in the simulator, of which about 6 s are the
+tshark check of its pcap files, one tshark process per file. The coverage runs of the same tests
+leave that check to ``make test`` (``+no_pcap_check``).
+
+A clean-clone run of .ci/run with an empty HOME on the eight-core machine, on the release RTL but
+with the two top-level coverage builds refused by Verilator (a testbench probe that read an enum
+across the hierarchy, since mended), gave the table below. Its coverage step therefore holds the
+unit builds and runs only, and the top-level coverage builds and runs come on top of it.
+
+==========  ==========  ==========
+Step        Wall (min)  CPU (min)
+==========  ==========  ==========
+formal      19.9        41.3
+coverage    33.9        45.8
+lint        5.5         3.8
+elab        0.1         0.1
+test        35.7        99.0
+mutants     2.2         8.4
+total       37          198.4
+==========  ==========  ==========
+
+The test step alone used 99 CPU minutes, and the top-level coverage runs add about as much again
+in Verilator, with two single-threaded builds of the top of roughly 20 minutes each. The whole
+run is therefore about 300 CPU minutes, well over the 180 aimed at, and two cores would need
+over two hours. The earlier clean-clone run used 285 CPU minutes.
 
 Mutants
 -------
@@ -1172,17 +1193,17 @@ the data, which fills the timestamp pairing queue, and an ingress with a 4-entry
 its queue assertion. The payload tests
 were not yet run in ``make coverage``.
 
-Tests of open faults
---------------------
+Tests of review findings
+------------------------
 
-These tests show faults that a reading of the RTL against doc/interface.rst found. Each fails on
-the present RTL and is listed in dv/known_failures.txt, so that it runs in ``make test`` and will
-pass once its fault is fixed. The unit tests reuse their unit's testbench with a parameter that
-picks the case, in a folder of their own, so that a listed failure never hides the unit's usual run.
-The one exception is queue_mgr_select_double, whose small bench joins the queue manager to the
-transmission selection of port 0, since its fault needs both.
-
-The five tests of this kind below now pass and are no longer listed.
+These tests come from readings of the RTL against doc/interface.rst, each written to fail on the
+RTL it was read on, and each passes now (doc/design_review.rst gives every finding). The unit tests
+reuse their unit's testbench with a parameter that picks the case, in a folder of their own
+(gcl_store_init_flip, gcl_store_busy_flip, gate_ctrl_accepted_step, gate_ctrl_first_cycle_step,
+frer_match_history, frer_match_timeout, ingress_link_cut, ingress_link_last,
+ingress_flush_link_last, ingress_flush_abort, egress_flush_last and the queue_mgr cases). The one
+exception is queue_mgr_select_double, whose small bench joins the queue manager to the
+transmission selection of port 0, since its fault needs both. Some of them are described below.
 
 queue_mgr_flush_held has a port take a head that entered an empty queue, and its read-back holds
 the next enqueue with ``enq_ready`` low. In the next cycle a flush starts and the enqueue is

@@ -100,7 +100,7 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 | line and branch coverage of rtl/, and cover points | COVERAGE_RESULT | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
-| CI on the 8-core machine | CI_RESULT | `.ci/run` |
+| CI on the 8-core machine, clean clone, empty HOME | every step passed but coverage, whose two top-level builds Verilator refused (mended since); 37 min wall and 198 CPU minutes without those builds and runs | `.ci/run` |
 | 802.1CB recovery models | both pass: 7.7 M states in 288 s and 0.43 M states in 29 s, on earlier RTL | `make model` |
 | full-size synthesis, slow corner, 1,876 ps | bus: worst setup slack +9.7 ps (met), 1,080,424 cells; payload: -2.1 ps at two endpoints (TNS -4.2 ps), 729,105 cells; every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
@@ -132,7 +132,13 @@ or a feature not yet built. No test is known to fail.
   violation, but its equivalence proof gave no answer within 3,600 s (bus) or did not finish
   (payload). The queue manager, cell manager, register block, gate control, egress and FRER rows
   predate the last RTL changes of those units.
-- CI_BUDGET_LINE
+- CI misses its budget of about half an hour and 180 CPU minutes. A clean-clone `.ci/run` used
+  198 CPU minutes and 37 minutes of wall time without the top-level coverage builds and runs, which
+  add about 100 CPU minutes more (doc/verification.rst gives the steps). The tests alone use 99
+  CPU minutes, because every top-level test builds its own model in the simulator and the
+  simulator keeps no build of a design with C code. On a two-core machine the run would take over
+  two hours. Each step now prints its wall and CPU minutes, one simulator build thread per test
+  and the thinned size sweeps (`make soak` runs them whole) were the changes made.
 - The m04 mutant row keeps its earlier equivalence proof. On its present line `make mutants-prove`
   proved 132 of its 133 partitions, and `ctx_field` was still open after 28 minutes.
 - Not hardened, as the specification's protection boundary states: configuration and status
@@ -179,5 +185,12 @@ or a feature not yet built. No test is known to fail.
   model` was not run again after the match stream history change, which the models do not hold.
 - An error injected into the LINK RAM shows only at the next read of that word, which for a free
   list word can be long after.
+- Every RTL change of this release was read against the specification by an engineer who did not
+  write it (doc/design_review.rst, rows 28 to 61), except the last two fixes, which came from the
+  last reading: a time step in the first cycle of a config change, and a flush-cut frame that ends
+  in an abort word. Found by reading, with no test: the egress check that a committed copy has a
+  valid head no longer sees a head that was already uncorrectable when chosen, and for a head that
+  entered an empty queue the flush from an uncorrectable ring word comes at the read-back, up to
+  `NUM_PORTS` + 1 cycles after the take, which may be too late to cut a short copy.
 - COVERAGE_LINE
 - mts_switch_core keeps 724 lines of logic, all declarations and named connections of its units.
