@@ -1,5 +1,9 @@
-// Receive link falling in the cycle that the ingress takes the last word of a frame
-module tb_ingress_link_last;
+// Ends of a frame under reception that meet: the receive link falling in the cycle the ingress
+// takes the last word of a whole frame (scenario 0) or of a frame cut by a flush (scenario 1), and a
+// flush-cut frame that its MAC then aborts for a full receive FIFO (scenario 2)
+module tb_ingress_link_last #(
+    parameter int SCENARIO = 0
+);
   import mts_pkg::*;
 
   localparam int unsigned Port = 0;
@@ -11,6 +15,9 @@ module tb_ingress_link_last;
   // About as long as the core side of the receive crossing stays down after a short receive reset
   localparam int unsigned LinkDownCycles = 20;
   localparam int unsigned StallCycles = 200;
+  localparam int unsigned FlushCycles = 8;
+  // The MAC's abort word stands in for the sixth word
+  localparam int unsigned AbortWord = 5;
 
   logic clk = 1'b0;
   always #1 clk = !clk;
@@ -43,6 +50,7 @@ module tb_ingress_link_last;
   ts_entry_t rxts;
   logic [ResStampW-1:0] rxts_res;
   logic idle;
+  logic flush_active = 1'b0;
 
   initial for (int pcp = 0; pcp < 8; pcp++) cfg_pcp_map[pcp] = TcW'(pcp);
 
@@ -85,7 +93,7 @@ module tb_ingress_link_last;
       .rxts            (rxts),
       .rxts_res        (rxts_res),
       .core_ready      (1'b1),
-      .flush_active    (1'b0),
+      .flush_active    (flush_active),
       .idle            (idle)
   );
 
@@ -134,8 +142,9 @@ module tb_ingress_link_last;
       $error("frame %0d: no record", number);
       errors++;
     end else if (records[index].drop !== drop || records[index].length !== LenW'(length) ||
-                 (drop == DropNone && records[index].mask !== mask_of(number)) ||
-                 (drop != DropNone && records[index].has_cells !== 1'b1)) begin
+                 (drop == DropNone && records[index].mask !== mask_of(
+            number
+        )) || (drop != DropNone && records[index].has_cells !== 1'b1)) begin
       $error("frame %0d: record drop %s, length %0d, mask %b, cells %0d", number,
              records[index].drop.name(), records[index].length, records[index].mask,
              records[index].ncells);
@@ -143,14 +152,17 @@ module tb_ingress_link_last;
     end
   endtask
 
-  // Start event of frame n, then its words. With drop_at_last the link falls in the cycle in which
-  // the last word is taken, and it is driven at the falling edge so the take sees it low.
-  task automatic send(input int number, input bit drop_at_last);
+  // Start event of frame n, then its words. A flush runs for a few cycles before word
+  // flush_at_word is offered. With drop_at_last the link falls in the cycle in which the last word
+  // is taken, and it is driven at the falling edge so the take sees it low. Word abort_at_word is
+  // replaced by the abort word that the receive queue pushes when a word finds no room.
+  task automatic send(input int number, input bit drop_at_last, input int flush_at_word,
+                      input int abort_at_word);
     byte unsigned bytes[FrameBytes];
     int waited;
     foreach (bytes[index]) bytes[index] = 8'h00;
-    bytes[0] = 8'h02;
-    bytes[5] = mask_of(number);
+    bytes[0]  = 8'h02;
+    bytes[5]  = mask_of(number);
     bytes[12] = 8'h08;
     ts_valid <= 1'b1;
     ts <= '{ptp: '0, res: ResStampW'(number)};
@@ -163,6 +175,14 @@ module tb_ingress_link_last;
       item.status = MacOk;
       item.bytes_m1 = 3'd7;
       for (int lane = 0; lane < 8; lane++) item.data[lane*8+:8] = bytes[8*word+lane];
+      if (word == abort_at_word)
+        item = '{first: 1'b0, last: 1'b1, status: MacAborted, default: '0};
+      if (flush_at_word == word) begin
+        rx_valid <= 1'b0;
+        flush_active <= 1'b1;
+        repeat (FlushCycles) @(posedge clk);
+        flush_active <= 1'b0;
+      end
       rx_valid <= 1'b1;
       rx_word  <= item;
       waited = 0;
@@ -179,6 +199,7 @@ module tb_ingress_link_last;
       end
       if (drop_at_last && item.last) rx_link_up = 1'b0;
       @(posedge clk);
+      if (item.last) break;
     end
     rx_valid <= 1'b0;
   endtask
@@ -190,20 +211,31 @@ module tb_ingress_link_last;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // Frame 0 is taken whole, and the link falls with its last word
-    send(0, 1'b1);
+    // Frame 0, and frame 1 well after the link is back
+    unique case (SCENARIO)
+      0: send(0, 1'b1, -1, -1);
+      1: send(0, 1'b1, 3, -1);
+      default: send(0, 1'b0, 3, AbortWord);
+    endcase
     repeat (LinkDownCycles) @(posedge clk);
     rx_link_up <= 1'b1;
     repeat (5) @(posedge clk);
-
-    // Frame 1 arrives well after the link is back
-    send(1, 1'b0);
+    send(1, 1'b0, -1, -1);
     repeat (500) @(posedge clk);
 
-    // Frame 0 reached the core whole or was cut with no bytes, and frame 1 is received
-    if (records.size() < 1 || !(records[0].drop == DropNone && records[0].length == LenW'(FrameBytes)
-        || records[0].drop == DropRxError && records[0].length == '0)) begin
-      $error("frame 0: no record, or neither received whole nor cut");
+    // A frame that ended on the line before the receive reset is whole: received (scenario 0), or
+    // DROP_FLUSH with its whole length and no cells (scenario 1). A frame aborted for a full receive
+    // FIFO adds nothing to RX_BYTES, and its abort word carries no frame byte (scenario 2).
+    if (records.size() < 1) begin
+      $error("frame 0: no record");
+      errors++;
+    end else if (SCENARIO == 0) begin
+      check(0, 0, DropNone, FrameBytes);
+    end else if (records[0].drop !== DropFlush || records[0].has_cells !== 1'b0 ||
+                 records[0].length !== LenW'(SCENARIO == 1 ? FrameBytes : 0)) begin
+      $error("frame 0: record drop %s, length %0d, cells %b, expected DROP_FLUSH, %0d, no cells",
+             records[0].drop.name(), records[0].length, records[0].has_cells,
+             SCENARIO == 1 ? FrameBytes : 0);
       errors++;
     end
     check(1, 1, DropNone, FrameBytes);
