@@ -580,6 +580,20 @@ module tb_gcl_store
   int copy_span[NumPorts];
   int copy_span_longest = 0;
   int copy_changes = 0;
+  bit stop_fetches = 0;
+
+  // Fetches of one port, one every FetchSpacing cycles, until stop_fetches
+  task automatic fetch_loop(input int port);
+    if (port < NumPorts) begin
+      while (!stop_fetches) begin
+        automatic int started = cycle_count;
+        gate_entry_t  scheduled;
+        fetch(port, 1, $urandom_range(0, GclDepth - 1), scheduled);
+        while (cycle_count - started < FetchSpacing) @(posedge clk);
+        #1;
+      end
+    end
+  endtask
 
   always @(posedge clk) begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -1143,7 +1157,7 @@ module tb_gcl_store
       // time, each port swapping again a change margin (4,367 cycles) after its ConfigChange, while
       // every engine fetches once in 20 cycles
       begin
-        automatic logic stop_fetches = 0;
+        stop_fetches = 0;
         for (int p = 0; p < NumPorts; p++) begin
           for (int i = 0; i < GclDepth; i++)
           admin_write(p, i, 8'($urandom), 32'($urandom_range(64, 5000)));
@@ -1151,18 +1165,18 @@ module tb_gcl_store
         copy_span_longest = 0;
         copy_changes = 0;
         fork
-          for (int p = 0; p < NumPorts; p++) begin
-            automatic int port = p;
-            fork
-              while (!stop_fetches) begin
-                automatic int started = cycle_count;
-                gate_entry_t  scheduled;
-                fetch(port, 1, $urandom_range(0, GclDepth - 1), scheduled);
-                while (cycle_count - started < FetchSpacing) @(posedge clk);
-                #1;
-              end
-            join_none
-          end
+          // One fetch loop per port, forked by name, because Verilator can hand a process forked
+          // in a loop the loop's last port
+          fork
+            fetch_loop(0);
+            fetch_loop(1);
+            fetch_loop(2);
+            fetch_loop(3);
+            fetch_loop(4);
+            fetch_loop(5);
+            fetch_loop(6);
+            fetch_loop(7);
+          join_none
           begin
             logic err;
             gate_entry_t first;
