@@ -86,7 +86,7 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 195 passed, 0 failed | `make test` |
+| unit and top-level tests, both variants | 195 passed, 0 failed on commit 4c537b4; the three unit tests added after it (six runs) pass alone | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
