@@ -877,9 +877,10 @@ initializer as ``-Wexplicit-static``.
 Results
 ~~~~~~~
 
-The figures below are from one run of ``make coverage`` on the present RTL, inside a
-clean-clone run of .ci/run. 147 of the 149 runs passed and were merged. The two left out are the
-known failures top_upsets_held and top_payload_upsets_held.
+The figures below are from one run of ``make coverage`` on commit 39f7b2c, with the list store
+testbench's runs repeated after its fix for Verilator. 194 of the 196 runs passed and were merged.
+The two left out are the known failures top_cell_return and top_payload_cell_return, whose chain
+return probe counts nothing under Verilator.
 
 =======================  ===================  ===================
 RTL file                 Lines                Branches
@@ -889,52 +890,53 @@ mts_buffer.sv            17 / 17 (100.0%)     20 / 20 (100.0%)
 mts_cdc_event.sv         5 / 5 (100.0%)       8 / 8 (100.0%)
 mts_cdc_fifo.sv          19 / 21 (90.5%)      36 / 36 (100.0%)
 mts_cell_count_ram.sv    5 / 5 (100.0%)       10 / 12 (83.3%)
-mts_cell_flush.sv        12 / 13 (92.3%)      16 / 16 (100.0%)
+mts_cell_flush.sv        15 / 16 (93.8%)      20 / 20 (100.0%)
 mts_cell_mgr.sv          17 / 17 (100.0%)     16 / 16 (100.0%)
 mts_cell_pool.sv         46 / 46 (100.0%)     40 / 40 (100.0%)
 mts_cell_release.sv      36 / 36 (100.0%)     28 / 28 (100.0%)
 mts_crc32.sv             4 / 4 (100.0%)       4 / 4 (100.0%)
 mts_csr.sv               47 / 47 (100.0%)     36 / 36 (100.0%)
-mts_csr_counters.sv      54 / 54 (100.0%)     44 / 44 (100.0%)
+mts_csr_counters.sv      57 / 57 (100.0%)     42 / 42 (100.0%)
 mts_csr_inject.sv        9 / 9 (100.0%)       12 / 12 (100.0%)
 mts_csr_read.sv          52 / 52 (100.0%)     20 / 20 (100.0%)
 mts_csr_tables.sv        90 / 91 (98.9%)      74 / 74 (100.0%)
 mts_ecc_codec.sv         3 / 3 (100.0%)       10 / 10 (100.0%)
 mts_egress_reader.sv     19 / 19 (100.0%)     72 / 76 (94.7%)
 mts_egress_select.sv     24 / 24 (100.0%)     19 / 22 (86.4%)
-mts_frer.sv              30 / 38 (78.9%)      38 / 38 (100.0%)
-mts_frer_recovery.sv     19 / 19 (100.0%)     26 / 26 (100.0%)
+mts_frer.sv              33 / 41 (80.5%)      36 / 36 (100.0%)
+mts_frer_recovery.sv     20 / 20 (100.0%)     28 / 28 (100.0%)
 mts_gate_adder.sv        3 / 3 (100.0%)       no points
 mts_gate_ctrl.sv         21 / 21 (100.0%)     20 / 20 (100.0%)
 mts_gate_divider.sv      17 / 18 (94.4%)      28 / 28 (100.0%)
-mts_gate_engine.sv       27 / 27 (100.0%)     144 / 144 (100.0%)
-mts_gcl_precompute.sv    42 / 43 (97.7%)      71 / 72 (98.6%)
-mts_gcl_store.sv         52 / 53 (98.1%)      45 / 46 (97.8%)
-mts_gmii_rx.sv           17 / 21 (81.0%)      39 / 40 (97.5%)
+mts_gate_engine.sv       25 / 27 (92.6%)      144 / 146 (98.6%)
+mts_gcl_precompute.sv    42 / 43 (97.7%)      74 / 74 (100.0%)
+mts_gcl_store.sv         56 / 56 (100.0%)     43 / 44 (97.7%)
+mts_gmii_rx.sv           15 / 19 (78.9%)      43 / 44 (97.7%)
 mts_gmii_tx.sv           9 / 10 (90.0%)       20 / 20 (100.0%)
 mts_hsiao_enc.sv         0 / 2 (0.0%)         no points
-mts_hsiao_table.svh      1 / 6 (16.7%)        no points
-mts_ingress.sv           44 / 49 (89.8%)      129 / 132 (97.7%)
+mts_hsiao_table.svh      0 / 6 (0.0%)         no points
+mts_ingress.sv           50 / 55 (90.9%)      139 / 142 (97.9%)
 mts_ingress_parser.sv    16 / 20 (80.0%)      14 / 14 (100.0%)
 mts_lookup.sv            69 / 71 (97.2%)      98 / 98 (100.0%)
 mts_ptp_clock.sv         16 / 16 (100.0%)     26 / 26 (100.0%)
-mts_queue_mgr.sv         45 / 45 (100.0%)     30 / 30 (100.0%)
-mts_ram_1r1w.sv          7 / 7 (100.0%)       16 / 16 (100.0%)
-mts_ram_sp.sv            7 / 7 (100.0%)       14 / 14 (100.0%)
+mts_queue_heads.sv       3 / 3 (100.0%)       2 / 2 (100.0%)
+mts_queue_mgr.sv         56 / 56 (100.0%)     40 / 40 (100.0%)
+mts_ram_1r1w.sv          8 / 8 (100.0%)       16 / 16 (100.0%)
+mts_ram_sp.sv            8 / 8 (100.0%)       14 / 14 (100.0%)
 mts_reset_sync.sv        1 / 1 (100.0%)       2 / 2 (100.0%)
 mts_rx_queue.sv          8 / 8 (100.0%)       10 / 10 (100.0%)
 mts_switch_core.sv       1 / 1 (100.0%)       2 / 2 (100.0%)
 mts_sync.sv              1 / 1 (100.0%)       2 / 2 (100.0%)
 mts_time_copy.sv         3 / 3 (100.0%)       8 / 8 (100.0%)
 mts_tmr_copy.sv          1 / 1 (100.0%)       2 / 2 (100.0%)
-mts_tmr_reg.sv           no points            2 / 2 (100.0%)
+mts_tmr_reg.sv           2 / 2 (100.0%)       no points
 mts_ts_capture.sv        5 / 5 (100.0%)       12 / 12 (100.0%)
 mts_ts_fifo.sv           5 / 5 (100.0%)       8 / 8 (100.0%)
 mts_tx_editor.sv         17 / 18 (94.4%)      62 / 68 (91.2%)
-mts_tx_editor_reader.sv  35 / 40 (87.5%)      61 / 70 (87.1%)
-mts_xgmii_rx.sv          26 / 27 (96.3%)      45 / 46 (97.8%)
+mts_tx_editor_reader.sv  38 / 42 (90.5%)      69 / 76 (90.8%)
+mts_xgmii_rx.sv          26 / 27 (96.3%)      49 / 50 (98.0%)
 mts_xgmii_tx.sv          20 / 21 (95.2%)      19 / 20 (95.0%)
-total                    1061 / 1107 (95.8%)  1532 / 1564 (98.0%)
+total                    1095 / 1142 (95.9%)  1573 / 1604 (98.1%)
 =======================  ===================  ===================
 
 Both totals meet the 90% target. RTL files with no point of their own (the tops, the switch core
@@ -945,11 +947,9 @@ miss shows in ``BUILD/coverage/annotated/``, marked with ``%000000``: the stream
 commands of mts_frer, some transmit editor corners, and some receive
 parser and MAC corners.
 
-The cover points count 234 of 288 bins hit. The other 54 are waived in dv/coverage_waivers.txt,
-each group with its reason. Most of them are the cross of drop reason and port, because the tests
-drop each reason on a few ports only. Three are the single-bit errors of the descriptor, frame
-information and link RAMs, which only top_upsets_held reads, and its counts are left out because
-it fails.
+All 288 cover point bins are hit, and none is waived. The top-level tests of uncorrectable errors
+and of every drop reason at every port reach the crosses of drop reason and port and the RAM error
+bins that were waived before.
 
 Run time
 ~~~~~~~~

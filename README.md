@@ -114,9 +114,9 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 Each line is a test that fails, a target that is missed, a check that does not run in CI, a
 weakness found in review, or a feature not yet built.
 
-- Known test failure (dv/known_failures.txt): top_payload_cell_return passes in the simulator but
-  fails under Verilator in `make coverage`, where the testbench's chain return probe counts no
-  return of the two payload senders. The fault is in the probe and is not yet found.
+- Known test failures (dv/known_failures.txt): top_cell_return and top_payload_cell_return pass
+  in the simulator but fail under Verilator in `make coverage`, where the testbench's chain return
+  probe counts no return of the two senders. The fault is in the probe and is not yet found.
 
 - Not built: 802.1CB latent error detection, frame preemption, cyclic queuing, asynchronous
   shaping and the 25 Gb/s trunk variant.
