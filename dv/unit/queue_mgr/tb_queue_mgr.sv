@@ -561,7 +561,7 @@ module queue_mgr_upsets
   int serial;
 
   int cycle;
-  int double_cycles[$];
+  int double_cycles  [$];
 
   always @(posedge clk) begin
     cycle++;
@@ -931,8 +931,10 @@ module queue_mgr_upsets
                   flush_start, 0, int'(NUM_PORTS));
     foreach (double_cycles[i]) begin
       if (double_cycles[i] - take_cycle > 24 + i)
-        fail($sformatf("uncorrected count %0d came %0d cycles after the take", i,
-                       double_cycles[i] - take_cycle));
+        fail(
+            $sformatf(
+            "uncorrected count %0d came %0d cycles after the take", i, double_cycles[i] - take_cycle
+            ));
     end
     flush();
   endtask
@@ -962,7 +964,7 @@ module queue_mgr_upsets
     repeat (10) @(negedge clk);
     single_start = singles;
     double_start = doubles;
-    flush_start  = flush_requests;
+    flush_start = flush_requests;
 
     deq_valid[port] = 1'b1;
     deq_tc[port] = TcW'(tc);
@@ -991,7 +993,7 @@ module queue_mgr_upsets
     repeat (10) @(negedge clk);
     single_start = singles;
     double_start = doubles;
-    flush_start  = flush_requests;
+    flush_start = flush_requests;
 
     deq_valid[port] = 1'b1;
     deq_tc[port] = TcW'(taken);
@@ -1183,6 +1185,44 @@ module tb_queue_mgr;
       );
     $display("bus: %0d dequeued, %0d flushes; payload: %0d dequeued, %0d flushes", bus_dequeued,
              bus_flushes, payload_dequeued, payload_flushes);
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
+
+// One upset scenario of queue_mgr_upsets alone, for the unit folders that run a single case
+module tb_queue_mgr_scenario #(
+    parameter int unsigned SCENARIO = 1
+);
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   errors;
+  bit   done;
+
+  always #1 clk = !clk;
+
+  queue_mgr_upsets #(
+      .SCENARIO(SCENARIO)
+  ) u_bench (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .errors(errors),
+      .done  (done)
+  );
+
+  initial begin
+    #100000;
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (done);
+    repeat (4) @(posedge clk);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
   end
