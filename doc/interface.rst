@@ -427,6 +427,21 @@ Offset    Register             Bits   Field          Access  Reset        Meanin
                                                                           q, 0 blocks it
 +0x40+4q  PORT_QUEUE_LEVEL[q]  6:0                   RO      0            descriptors held or reserved in
                                                                           the queue of class q
++0x60     MM_CTRL              0      P_ENABLE       RW      0            MAC merge enable (pEnable)
++0x60     MM_CTRL              1      VERIFY_DISABLE RW      0            no verify mPackets, preemption
+                                                                          active while P_ENABLE is set
++0x60     MM_CTRL              5:4    ADD_FRAG_SIZE  RW      0            addFragSize a, minimum non-final
+                                                                          fragment 64 (1 + a) octets
++0x64     MM_VERIFY_TIME       7:0                   RW      10           verify time in ms, 1 to 128; a
+                                                                          write of another value is refused
+                                                                          with ``pslverr``
++0x68     MM_CLASS_PREEMPT     7:0                   RW      0            bit c set: class c is preemptible
++0x6C     MM_STATUS            2:0    VERIFY_STATE   RO      1            0 DISABLED, 1 INITIAL,
+                                                                          2 VERIFYING, 3 SUCCEEDED, 4 FAILED
++0x6C     MM_STATUS            4      ACTIVE         RO      0            preemption active
++0x6C     MM_STATUS            9:8    FRAG_SIZE      RO      0            addFragSize in force
++0x70     MM_HOLD_ADVANCE      31:0                  RO      derived      holdAdvance in ns
++0x74     MM_RELEASE_ADVANCE   31:0                  RO      derived      releaseAdvance in ns
 ========  ===================  =====  =============  ======  ===========  ==================================
 
 Gate control list registers
@@ -470,6 +485,8 @@ Offset  Register         Bits   Field          Access  Reset  Meaning
 +0x28   ADMIN_GATES      7:0                   RW      0      write: gate states for the next entry
                                                               write, read: gate states of entry
                                                               ADMIN_INDEX
++0x28   ADMIN_GATES      9:8    OP             RW      0      the same for the entry's operation
+                                                              (Hold and release)
 +0x2C   ADMIN_INTERVAL   31:0                  RW      0      write: stores the entry and steps
                                                               ADMIN_INDEX, read: interval of entry
                                                               ADMIN_INDEX and steps ADMIN_INDEX
@@ -482,10 +499,11 @@ Offset  Register         Bits   Field          Access  Reset  Meaning
 +0x44   CHANGE_TIME_LO   31:0                  RO      0      change time of the pending change, bits
                                                               31:0
 +0x48   CHANGE_TIME_HI   31:0                  RO      0      bits 63:32
++0x4C   HOLD_STATE       0      HOLD           RO      0      hold now driven by the oper list
 ======  ===============  =====  =============  ======  =====  ==========================================
 
 ADMIN_INDEX steps to the next entry and wraps from 63 to 0. A write to ADMIN_INTERVAL stores the
-gate states last written to ADMIN_GATES with the written interval into all three copies of the
+gate states and operation last written to ADMIN_GATES with the written interval into all three copies of the
 admin entry.
 
 ADMIN_GATES reads and ADMIN_INTERVAL reads and writes go to the list store. Once such an access no
@@ -559,6 +577,12 @@ Offset  Register            Counts
                             was in reset
 +0x38   DROP_UNCORRECTABLE  reason 11, copies sent aborted from this egress port
 +0x3C   TMR_GATE            cycles in which this port's gate engine copies disagreed
++0x40   MM_FRAG_TX          continuation fragments sent (Frame preemption)
++0x44   MM_FRAG_RX          continuation fragments received
++0x48   MM_ASSEMBLY_OK      preemptible frames reassembled from two or more fragments with a good FCS
++0x4C   MM_ASSEMBLY_ERROR   preemptible frames ended by an assembly error
++0x50   MM_SMD_ERROR        mPackets dropped for an SMD error
++0x54   MM_HOLD             transitions of the hold from clear to set
 ======  ==================  ============================================================================
 
 Queue drop counters
@@ -1069,6 +1093,206 @@ behind these rules are in doc/frer_recovery.rst.
 
 Latent error detection (IEEE 802.1CB-2017, 7.4.4) is not implemented.
 
+Frame preemption
+----------------
+
+Every port can carry an express and a preemptible stream of frames, joined on the line by a MAC
+merge sublayer (IEEE 802.3-2018 clause 99, and IEEE 802.1Q-2018 clause 6.7.2 and 8.6.8.4 for the
+preemption status and the hold and release operations). A long preemptible frame then delays an
+express frame by at most the blocking bound ``B`` below instead of its whole length. With
+MM_CTRL.P_ENABLE clear and every class express, which is the reset state, a port behaves exactly as
+without preemption: every frame is an express frame and starts with the SFD.
+
+Line format
+~~~~~~~~~~~
+
+An mPacket starts with a preamble and a start mPacket delimiter (SMD). A frame that is not cut is
+one mPacket. A cut frame is an initial fragment and one or more continuation fragments.
+
+=====================  ==============================  ===============================  =============
+mPacket                Preamble and SMD                Then                             Ends with
+=====================  ==============================  ===============================  =============
+express frame          7 x 0x55, SMD-E 0xD5            the frame                        FCS
+preemptible, whole or  7 x 0x55, SMD-S0..S3 (0xE6,     the frame's first octets         FCS, or mCRC
+initial fragment       0x4C, 0x7F, 0xB3)                                                if cut
+continuation fragment  6 x 0x55, SMD-C0..C3 (0x61,     fragment count octet (0xE6,      FCS, or mCRC
+                       0x52, 0x9E, 0x2A)               0x4C, 0x7F, 0xB3 for 0 to 3),    if cut again
+                                                       then the next frame octets
+verify                 7 x 0x55, SMD-V 0x07            60 octets 0x00                   mCRC
+respond                7 x 0x55, SMD-R 0x19            60 octets 0x00                   mCRC
+=====================  ==============================  ===============================  =============
+
+The index of SMD-S and SMD-C is the frame count, which the transmitter advances by one, modulo 4,
+for every preemptible frame it starts, from 0 after its reset. Every fragment of one frame carries
+the same frame count. The fragment count of the first continuation fragment of a frame is 0, and it
+advances by one, modulo 4, with every further continuation fragment.
+
+The FCS of a preemptible frame covers the whole frame, across all its fragments, exactly as if it
+had not been cut. The mCRC of a non-final fragment is the FCS that the frame octets sent so far
+would have as a whole frame, with its last two octets on the line inverted (the CRC value XORed with
+0x0000FFFF in the bit order of IEEE 802.3 clause 3.2.9). In zlib's terms, an mCRC is
+``crc32(octets so far) ^ 0xFFFF0000``, sent least significant octet first.
+
+A non-final fragment carries at least 64 x (1 + a) - 4 frame octets, where a is the addFragSize in
+force (MM_CTRL.ADD_FRAG_SIZE, 0 to 3), and a cut always leaves at least 60 frame octets and the FCS
+behind it. A preemptible frame of 123 + 64 x a octets or less, FCS included, is therefore never cut.
+
+Every mPacket keeps the release 1.0 rules of each variant: the 12 idle octets between mPackets,
+and on XGMII the start in lane 0 with no deficit idle count.
+
+Transmit
+~~~~~~~~
+
+A frame's stream is the preemption status of its traffic class (MM_CLASS_PREEMPT), taken when the
+frame is committed for transmission. The core commits the frames of a port in one order, across both
+streams, and frames start on the line in that order. Preemption only cuts a preemptible frame that
+is already on the line: it never lets a later frame start ahead of an earlier one.
+
+While preemption is active on a port, an express frame that is ready while a preemptible frame is on
+the line cuts it. The fragment ends at an allowed octet, with its mCRC, the express frames that are
+ready go out in order, each after the usual gap, and the preemptible frame then resumes with a
+continuation fragment. The cut is placed as late as it can be without delaying the express frame,
+and never earlier than the first octet at which the size rules above allow it. Every express and
+preemptible frame's SFD or SMD-S leaves exactly the fixed commit-to-SFD time after its commit event
+(``TX_EVENT_TO_SFD``), so every egress timestamp, correctionField included, stays exact in both
+streams, whether the frame was cut or cut another.
+
+Preemption is active when MM_CTRL.P_ENABLE is set and either MM_CTRL.VERIFY_DISABLE is set or the
+verify state is SUCCEEDED. While it is not active, the frames of both streams go out whole as express
+frames (SMD-E), in commit order. The active state and the addFragSize in force change only while no
+preemptible frame is under way on the line, and the port reports each change to the core
+(MM_STATUS). A change of MM_CTRL therefore takes effect at the end of the preemptible frame on the
+line, if any.
+
+Verify
+~~~~~~
+
+The verify state machine of IEEE 802.3-2018 clause 99.4.7.3 runs in each port's transmit domain.
+
+=========  ========================================================================================
+State      Meaning
+=========  ========================================================================================
+DISABLED   MM_CTRL.VERIFY_DISABLE is set. No verify mPacket is sent.
+INITIAL    P_ENABLE is clear, or a port reset, a change of VERIFY_DISABLE or a clear of P_ENABLE has
+           just restarted verification.
+VERIFYING  P_ENABLE is set. A verify mPacket is sent, and another one every MM_VERIFY_TIME ms while
+           no respond mPacket has been received, 3 in all.
+SUCCEEDED  A respond mPacket was received while VERIFYING.
+FAILED     The verify time ran out after the third verify mPacket with no respond.
+=========  ========================================================================================
+
+SUCCEEDED and FAILED hold until P_ENABLE is cleared, VERIFY_DISABLE changes, or the port's transmit
+or receive domain is reset, which return the state to INITIAL. A respond mPacket is sent once for
+every valid verify mPacket received while P_ENABLE is set, in any verify state. Verify and respond
+mPackets go out only between frames, never inside a preemptible frame's fragments, and each delays a
+waiting frame by at most its own 84 octet times (preamble, 64 octets and the gap).
+
+Receive
+~~~~~~~
+
+The receive MAC recognizes every SMD and the fragment count, keeps the CRC of the preemptible frame
+under assembly across its fragments, and tells a non-final fragment (its last four octets are a good
+mCRC) from a final one (a good FCS). A preemptible frame is reassembled into the port's preemptible
+stream and an express frame goes to the express stream, and each stream then passes the receive
+rules of release 1.0 on its own (Frame handling). The mCRC octets are not part of the frame. The
+minimum receive gaps of release 1.0 hold between all mPackets.
+
+==================================================  ==============================================
+mPacket received                                    Outcome
+==================================================  ==============================================
+SMD-E                                               express frame, as in release 1.0
+SMD-Sn, P_ENABLE set, no frame under assembly       a new preemptible frame with frame count n
+SMD-Sn, P_ENABLE set, a frame under assembly        the frame under assembly ends with a receive
+                                                    error (assembly error), and a new frame starts
+SMD-Cn, right frame count and fragment count        its octets continue the frame under assembly
+                                                    (a fragment received)
+SMD-Cn, frame count or fragment count wrong         the frame under assembly ends with a receive
+                                                    error (assembly error), the fragment is dropped
+SMD-Cn, no frame under assembly                     dropped (SMD error)
+SMD-V or SMD-R, P_ENABLE set                        consumed; with 60 zero octets and a good mCRC
+                                                    it is a valid verify or respond
+any SMD other than SMD-E, P_ENABLE clear            dropped (SMD error)
+an unknown SMD                                      dropped (SMD error)
+fragment ending with neither a good mCRC nor FCS    the frame ends with an FCS error (assembly
+                                                    error)
+final fragment with a good FCS                      the frame ends, assembly OK if it had a
+                                                    continuation
+==================================================  ==============================================
+
+A frame under assembly that is ended by an error keeps the octets already passed and ends with the
+error status, so the ingress drops it as a receive or FCS error. An express frame may arrive between
+the fragments of a preemptible frame and is received as usual. Clearing P_ENABLE ends a frame under
+assembly with a receive error.
+
+The receive start-of-frame event is raised, with its stream, only for a start that goes into a
+stream: SMD-E and an accepted SMD-S. It comes at the same time after the SMD as release 1.0's event
+after the SFD, so receive stamps are unchanged. A continuation raises no event.
+
+Hold and release
+~~~~~~~~~~~~~~~~
+
+Every gate control list entry has an operation (ADMIN_GATES.OP): SetGateStates (0),
+Set-And-Hold-MAC (1) or Set-And-Release-MAC (2), IEEE 802.1Q-2018 Table 8-7. Value 3 is stored and
+read back, and acts as SetGateStates. A Set-And-Hold-MAC entry sets the port's hold, a
+Set-And-Release-MAC entry clears it, and a SetGateStates entry leaves it as it is. The hold is
+cleared while GATE_ENABLE is 0 or no oper list runs, and at a config change it follows the new list
+from its entry 0. The gate engine keeps the hold in its three copies with the gate states and shows
+the voted hold with the same ``GATE_LATENCY`` as the gate states.
+
+While the hold is set and preemption is active, no preemptible frame or continuation starts, and a
+preemptible frame on the line is cut at its first allowed octet. The core selects no preemptible
+class during a hold. While preemption is not active, a hold does not cut a frame.
+
+Fit rule with preemption
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both streams of a port share one projected wire-free time, in commit order. A preemptible frame fits
+only if it ends, as a whole frame, before the earlier of its class's close time and the next
+Set-And-Hold-MAC boundary. For that the precompute at a config change stores with every entry a
+ninth run, the time from the entry's end to the next Set-And-Hold-MAC boundary, saturating at
+``OPEN_RUN_CAP`` like the open runs, and the gate engine shows the next hold time beside the close
+times.
+
+While preemption is active, an express frame's projected start is the later of the release 1.0
+projection and the projected start of the last committed preemptible frame plus the blocking bound
+``B``. While it is not active, frames are projected whole in commit order. While a change of the
+active state or of addFragSize is under way, the core counts with the worse of the two settings until
+the port reports the change.
+
+=========  ===========================================  ==================================
+Variant    ``B``, octet times                           at a = 0
+=========  ===========================================  ==================================
+bus        8 + (123 + 64a) + 12 = 143 + 64a             143 octets, 1,144 ns
+payload    (143 + 64a) rounded up to a multiple of 8    144 octets, 115.2 ns
+=========  ===========================================  ==================================
+
+``B`` is the preamble of a continuation, the longest run that cannot be cut and the gap, and is never
+less than a verify mPacket with its gap (84 octet times). The payload variant rounds up because
+every mPacket starts in lane 0.
+
+An express frame committed after a preemptible frame may still cut it, and the remainder may then go
+out after its class's gate has closed. That is the only case in which octets of a frame are on the
+line outside its class's window.
+
+Counters and status
+~~~~~~~~~~~~~~~~~~~
+
+Each port counts, as IEEE 802.3-2018 clause 30.14.1 defines them: continuation fragments sent
+(MM_FRAG_TX) and received (MM_FRAG_RX), preemptible frames reassembled from two or more fragments
+with a good FCS (MM_ASSEMBLY_OK), frames ended by an assembly error (MM_ASSEMBLY_ERROR), mPackets
+dropped for an SMD error (MM_SMD_ERROR), and transitions of the hold from clear to set
+(MM_HOLD). MM_STATUS shows the verify state, whether preemption is active and the addFragSize in
+force, as the port last reported them. The MAC merge sublayer lives on the port side and, like the
+MACs, is not hardened.
+
+Resets
+~~~~~~
+
+A transmit reset cuts the line in mid-fragment and drops the frames of both streams on the port
+side. A receive reset drops the frame under assembly and the frame being received. Verify restarts
+from INITIAL after a reset of either port domain, and the core counts preemption as not active until
+the port reports again. After a core reset MM_CTRL is at its reset value, so P_ENABLE is clear.
+
 Protection
 ----------
 
@@ -1441,6 +1665,8 @@ Name                    Value                       Meaning
                                                     timestamp being held in the transmit domain
 ``EDIT_PATH``           16 transmit cycles          from the commit event to the correctionField adder,
                                                     longer than ``TS_RETURN_MAX``
+``TX_EVENT_TO_SFD``     23 transmit cycles bus,     from the commit event of a frame, express or
+                        16 payload                  preemptible, to its SFD or SMD-S on the line
 ``READY_DELAY``         16 cycles                   at most, in cycles of the slower clock, from the
                                                     release of a port reset (or of the core reset) to
                                                     RX_READY or TX_READY

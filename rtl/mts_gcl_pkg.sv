@@ -11,6 +11,13 @@ package mts_gcl_pkg;
   localparam int unsigned GclLenW = 7;
   localparam int unsigned IntervalW = 32;
 
+  // Entry operation, IEEE 802.1Q Table 8-7
+  typedef enum logic [1:0] {
+    OpSetGateStates = 2'd0,
+    OpSetAndHold = 2'd1,
+    OpSetAndRelease = 2'd2
+  } gate_op_e;
+
   // Store address: port, bank, entry
   localparam int unsigned GclBanks = 2;
 

@@ -35,6 +35,73 @@ package mts_mac_pkg;
   localparam int unsigned GmiiTxEventToSfd = EditPathCycles - 1 + GmiiTxPullToSfd;
   localparam int unsigned XgmiiTxEventToSfd = EditPathCycles - 1 + XgmiiTxPullToSfd;
 
+  // MAC merge sublayer, IEEE 802.3 clause 99: start mPacket delimiters (SMD) and fragment counts
+  typedef enum logic [2:0] {
+    MpExpress = 3'd0,
+    MpStart = 3'd1,
+    MpContinue = 3'd2,
+    MpVerify = 3'd3,
+    MpRespond = 3'd4,
+    MpUnknown = 3'd7
+  } mpacket_e;
+
+  localparam logic [7:0] PreambleOctet = 8'h55;
+  localparam logic [7:0] SmdExpress = 8'hD5;
+  localparam logic [7:0] SmdVerify = 8'h07;
+  localparam logic [7:0] SmdRespond = 8'h19;
+  // Indexed by the frame count modulo 4; the fragment count octets use the same four values
+  localparam logic [3:0][7:0] SmdStart = {8'hB3, 8'h7F, 8'h4C, 8'hE6};
+  localparam logic [3:0][7:0] SmdContinue = {8'h2A, 8'h9E, 8'h52, 8'h61};
+  localparam logic [3:0][7:0] FragCount = {8'hB3, 8'h7F, 8'h4C, 8'hE6};
+
+  // Frame octets in a non-final fragment are at least 64 (1 + addFragSize) - 4, and a cut leaves
+  // at least 60 frame octets and the FCS behind it. Verify and respond mPackets carry 60 zeros.
+  localparam int unsigned FragUnitBytes = 64;
+  localparam int unsigned McrcBytes = 4;
+  localparam int unsigned MinRemainderBytes = 60;
+  localparam int unsigned VerifyDataBytes = 60;
+
+  // Verify attempts before FAILED, and the verify time register's range in ms
+  localparam int unsigned VerifyLimit = 3;
+  localparam int unsigned VerifyTimeMinMs = 1;
+  localparam int unsigned VerifyTimeMaxMs = 128;
+  localparam int unsigned VerifyTimeResetMs = 10;
+  localparam int unsigned VerifyTimeW = 8;
+
+  // Verify state, as aMACMergeStatusVerify reports it
+  typedef enum logic [2:0] {
+    VerifyDisabled = 3'd0,
+    VerifyInitial = 3'd1,
+    VerifyVerifying = 3'd2,
+    VerifySucceeded = 3'd3,
+    VerifyFailed = 3'd4
+  } verify_state_e;
+
+  // MAC merge configuration of a port, core to port side
+  typedef struct packed {
+    logic p_enable;
+    logic verify_disable;
+    logic [VerifyTimeW-1:0] verify_time_ms;
+    logic [1:0] add_frag_size;
+  } mm_cfg_t;
+
+  // MAC merge status of a port, port side to core. The active state and the addFragSize in force
+  // change only between preemptible frames.
+  typedef struct packed {
+    verify_state_e verify_state;
+    logic active;
+    logic [1:0] frag_size;
+  } mm_status_t;
+
+  // Counter events of a port's MAC merge sublayer, one pulse each in the core domain
+  typedef struct packed {
+    logic frag_tx;
+    logic frag_rx;
+    logic assembly_ok;
+    logic assembly_error;
+    logic smd_error;
+  } mm_count_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

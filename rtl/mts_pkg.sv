@@ -53,6 +53,10 @@ package mts_pkg;
   localparam int unsigned StampFracW = 16;
   localparam int unsigned ResStampW = 48;
 
+  // Frame preemption: the two streams of a port and the commit order between them
+  localparam int unsigned NumStreamsPerPort = 2;
+  localparam int unsigned CommitSeqW = 4;
+
   // Port rates: one byte on the wire in ns, 16 fraction bits, rounded up
   localparam logic [31:0] ByteTimeGmiiQ16 = 32'h0008_0000;
   localparam logic [31:0] ByteTimeXgmiiQ16 = 32'h0000_CCCD;
@@ -98,6 +102,12 @@ package mts_pkg;
 
   localparam int unsigned NumDropReasons = 12;
 
+  // Stream of a frame on a port with frame preemption
+  typedef enum logic {
+    StreamExpress = 1'b0,
+    StreamPreemptible = 1'b1
+  } mm_stream_e;
+
   // R-TAG handling of one copy at its egress port
   typedef enum logic [1:0] {
     RtagKeep   = 2'd0,
@@ -138,7 +148,9 @@ package mts_pkg;
 
   // Metadata of a frame in the data field of its metadata word
   typedef struct packed {
-    logic [4:0] spare;
+    logic spare;
+    // Port-wide commit order across the express and preemptible streams, modulo 16
+    logic [CommitSeqW-1:0] commit_seq;
     logic [LenW-1:0] length;
     rtag_action_e rtag_action;
     logic [SeqW-1:0] seq;
