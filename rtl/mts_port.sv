@@ -32,6 +32,28 @@ module mts_port
     input logic                 tx_ret_valid,
     input logic [ResStampW-1:0] tx_ret_stamp,
 
+    // Preemptible stream, beside the express stream above
+    output logic     pre_rx_valid,
+    input  logic     pre_rx_ready,
+    output rx_word_t pre_rx_word,
+    output logic     pre_rx_event,
+    output logic     pre_rx_event_lane4,
+
+    input  logic     pre_tx_valid,
+    output logic     pre_tx_ready,
+    input  tx_word_t pre_tx_word,
+    output logic     pre_tx_event,
+
+    input logic                 pre_tx_ret_valid,
+    input logic [ResStampW-1:0] pre_tx_ret_stamp,
+
+    // MAC merge sublayer: frame ends on the line by stream, configuration, hold, status, counts
+    output logic       [NumStreamsPerPort-1:0] tx_frame_end,
+    input  mm_cfg_t                            mm_cfg,
+    input  logic                               mm_hold,
+    output mm_status_t                         mm_status,
+    output mm_count_t                          mm_count,
+
     // Line side; GMII uses byte 0 of the data and bit 0 (dv/en) and bit 1 (er) of the control
     input  logic        rx_clk,
     input  logic        rx_rst_n,
@@ -42,6 +64,23 @@ module mts_port
     output logic [63:0] phy_txd,
     output logic [ 7:0] phy_txc
 );
+
+  // MAC merge sublayer not yet in the port: the preemptible stream stays empty and idle
+  assign pre_rx_valid = 1'b0;
+  assign pre_rx_word = '0;
+  assign pre_rx_event = 1'b0;
+  assign pre_rx_event_lane4 = 1'b0;
+  assign pre_tx_ready = 1'b0;
+  assign pre_tx_event = 1'b0;
+  assign tx_frame_end = '0;
+  assign mm_status = '{verify_state: VerifyInitial, active: 1'b0, frag_size: 2'd0};
+  assign mm_count = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_mm;
+  assign unused_mm = ^{pre_rx_ready, pre_tx_valid, pre_tx_word, pre_tx_ret_valid, pre_tx_ret_stamp,
+                       mm_cfg, mm_hold};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned RxLevelW = $clog2(RX_FIFO_DEPTH) + 1;
   localparam int unsigned TxLevelW = $clog2(TX_FIFO_DEPTH) + 1;

@@ -59,33 +59,69 @@ module mts_switch_top
   logic [ResStampW-1:0] tx_ret_stamp[NUM_PORTS];
   logic [NumTc-1:0] core_gate_state[NUM_PORTS];
 
+  // The core has no preemptible stream yet: every port runs with the MAC merge disabled
+  localparam mts_mac_pkg::mm_cfg_t MmCfgOff = '{
+      p_enable: 1'b0,
+      verify_disable: 1'b0,
+      verify_time_ms: mts_mac_pkg::VerifyTimeW'(mts_mac_pkg::VerifyTimeResetMs),
+      add_frag_size: 2'd0
+  };
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pre_rx_valid[NUM_PORTS];
+  rx_word_t pre_rx_word[NUM_PORTS];
+  logic pre_rx_event[NUM_PORTS];
+  logic pre_rx_event_lane4[NUM_PORTS];
+  logic pre_tx_ready[NUM_PORTS];
+  logic pre_tx_event[NUM_PORTS];
+  logic [NumStreamsPerPort-1:0] tx_frame_end[NUM_PORTS];
+  mts_mac_pkg::mm_status_t mm_status[NUM_PORTS];
+  mts_mac_pkg::mm_count_t mm_count[NUM_PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port
     mts_port #(
         .XGMII(XGMII)
     ) u_port (
-        .clk           (clk),
-        .rst_n         (core_rst_n),
-        .rx_valid      (rx_valid[p]),
-        .rx_ready      (rx_ready[p]),
-        .rx_word       (rx_word[p]),
-        .rx_link_up    (rx_link_up[p]),
-        .rx_event      (rx_event[p]),
-        .rx_event_lane4(rx_event_lane4[p]),
-        .tx_valid      (tx_valid[p]),
-        .tx_ready      (tx_ready[p]),
-        .tx_word       (tx_word[p]),
-        .tx_link_up    (tx_link_up[p]),
-        .tx_event      (tx_event[p]),
-        .tx_ret_valid  (tx_ret_valid[p]),
-        .tx_ret_stamp  (tx_ret_stamp[p]),
-        .rx_clk        (rx_clk[p]),
-        .rx_rst_n      (rx_rst_n[p]),
-        .phy_rxd       (phy_rxd[p]),
-        .phy_rxc       (phy_rxc[p]),
-        .tx_clk        (tx_clk[p]),
-        .tx_rst_n      (tx_rst_n[p]),
-        .phy_txd       (phy_txd[p]),
-        .phy_txc       (phy_txc[p])
+        .clk               (clk),
+        .rst_n             (core_rst_n),
+        .rx_valid          (rx_valid[p]),
+        .rx_ready          (rx_ready[p]),
+        .rx_word           (rx_word[p]),
+        .rx_link_up        (rx_link_up[p]),
+        .rx_event          (rx_event[p]),
+        .rx_event_lane4    (rx_event_lane4[p]),
+        .tx_valid          (tx_valid[p]),
+        .tx_ready          (tx_ready[p]),
+        .tx_word           (tx_word[p]),
+        .tx_link_up        (tx_link_up[p]),
+        .tx_event          (tx_event[p]),
+        .tx_ret_valid      (tx_ret_valid[p]),
+        .tx_ret_stamp      (tx_ret_stamp[p]),
+        .pre_rx_valid      (pre_rx_valid[p]),
+        .pre_rx_ready      (1'b1),
+        .pre_rx_word       (pre_rx_word[p]),
+        .pre_rx_event      (pre_rx_event[p]),
+        .pre_rx_event_lane4(pre_rx_event_lane4[p]),
+        .pre_tx_valid      (1'b0),
+        .pre_tx_ready      (pre_tx_ready[p]),
+        .pre_tx_word       ('0),
+        .pre_tx_event      (pre_tx_event[p]),
+        .pre_tx_ret_valid  (1'b0),
+        .pre_tx_ret_stamp  ('0),
+        .tx_frame_end      (tx_frame_end[p]),
+        .mm_cfg            (MmCfgOff),
+        .mm_hold           (1'b0),
+        .mm_status         (mm_status[p]),
+        .mm_count          (mm_count[p]),
+        .rx_clk            (rx_clk[p]),
+        .rx_rst_n          (rx_rst_n[p]),
+        .phy_rxd           (phy_rxd[p]),
+        .phy_rxc           (phy_rxc[p]),
+        .tx_clk            (tx_clk[p]),
+        .tx_rst_n          (tx_rst_n[p]),
+        .phy_txd           (phy_txd[p]),
+        .phy_txc           (phy_txc[p])
     );
 
     assign gate_state[p] = core_gate_state[p];
