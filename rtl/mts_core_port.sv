@@ -87,11 +87,21 @@ module mts_core_port
     input  logic                    rel_ready,
     output logic        [CellW-1:0] rel_head,
 
-    // Transmit FIFO
-    output logic     tx_valid,
-    input  logic     tx_ready,
-    output tx_word_t tx_word,
-    input  logic     tx_link_up,
+    // Transmit FIFOs of both streams, and the frame ends on the line by stream
+    output logic                             tx_valid,
+    input  logic                             tx_ready,
+    output tx_word_t                         tx_word,
+    output logic                             pre_tx_valid,
+    input  logic                             pre_tx_ready,
+    output tx_word_t                         pre_tx_word,
+    input  logic                             tx_link_up,
+    input  logic     [NumStreamsPerPort-1:0] tx_frame_end,
+
+    // Frame preemption
+    input logic                    [  NumTc-1:0] class_preempt,
+    input logic                                  preempt_hold,
+    input logic                    [TimeNsW-1:0] next_hold_ns,
+    input mts_mac_pkg::mm_status_t               mm_status,
 
     // Gates and time
     input logic               gate_open[NumTc],
@@ -101,6 +111,8 @@ module mts_core_port
     // Transmit timestamp info and events
     output logic         tx_info_valid,
     output tx_ptp_info_t tx_info,
+    output logic         pre_tx_info_valid,
+    output tx_ptp_info_t pre_tx_info,
     output logic         evt_tx_frame,
     output logic         evt_tx_link_down,
     output logic         evt_tx_flush,
@@ -195,7 +207,15 @@ module mts_core_port
       .tx_valid           (tx_valid),
       .tx_ready           (tx_ready),
       .tx_word            (tx_word),
+      .pre_tx_valid       (pre_tx_valid),
+      .pre_tx_ready       (pre_tx_ready),
+      .pre_tx_word        (pre_tx_word),
       .tx_link_up         (tx_link_up),
+      .tx_frame_end       (tx_frame_end),
+      .class_preempt      (class_preempt),
+      .preempt_hold       (preempt_hold),
+      .next_hold_ns       (next_hold_ns),
+      .mm_status          (mm_status),
       .gate_open          (gate_open),
       .close_ns           (close_ns),
       .now_ns             (now_ns),
@@ -204,6 +224,8 @@ module mts_core_port
       .cfg_path_latency_ns(cfg_path_latency_ns),
       .tx_info_valid      (tx_info_valid),
       .tx_info            (tx_info),
+      .pre_tx_info_valid  (pre_tx_info_valid),
+      .pre_tx_info        (pre_tx_info),
       .evt_tx_frame       (evt_tx_frame),
       .evt_drop_link_down (evt_tx_link_down),
       .evt_drop_flush     (evt_tx_flush),

@@ -1,6 +1,8 @@
-// Egress of one port: transmission selection and the frame reader.
-// Selection commits to the next copy only when the reader has put the last word of the current one
-// into the transmit FIFO, and the reader then dequeues nothing more until that copy is done.
+// Egress of one port: transmission selection and two frame readers, one per stream.
+// Selection commits to the next copy of a stream only when that stream's reader has put the last
+// word of its current copy into its transmit FIFO, one commit per cycle for the port, express
+// first. Both readers share the port's read paths, and their metadata words carry one commit
+// order. A class moves to its new stream only once its frames in the old one have left the line.
 module mts_egress
   import mts_pkg::*;
 #(
@@ -49,11 +51,24 @@ module mts_egress
     input  logic [     BUF_W-1:0] br_data,
     input  logic                  br_bad,
 
-    // Transmit FIFO
-    output logic     tx_valid,
-    input  logic     tx_ready,
-    output tx_word_t tx_word,
-    input  logic     tx_link_up,
+    // Transmit FIFOs of both streams, and the frame ends on the line by stream
+    output logic                             tx_valid,
+    input  logic                             tx_ready,
+    output tx_word_t                         tx_word,
+    output logic                             pre_tx_valid,
+    input  logic                             pre_tx_ready,
+    output tx_word_t                         pre_tx_word,
+    input  logic                             tx_link_up,
+    input  logic     [NumStreamsPerPort-1:0] tx_frame_end,
+
+    // Frame preemption: class streams, the MAC merge hold and the port's reported state
+    input logic                    [  NumTc-1:0] class_preempt,
+    input logic                                  preempt_hold,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Read by the fit rule of the preemptible stream, not yet built
+    input logic                    [TimeNsW-1:0] next_hold_ns,
+    input mts_mac_pkg::mm_status_t               mm_status,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Gates and time
     input logic               gate_open          [NumTc],
@@ -65,6 +80,8 @@ module mts_egress
 
     output logic         tx_info_valid,
     output tx_ptp_info_t tx_info,
+    output logic         pre_tx_info_valid,
+    output tx_ptp_info_t pre_tx_info,
 
     output logic evt_tx_frame,
     output logic evt_drop_link_down,
@@ -76,11 +93,18 @@ module mts_egress
     output logic idle
 );
 
-  logic reader_busy;
+  localparam int unsigned NumReaders = NumStreamsPerPort;
+  localparam int unsigned OutstandingW = 5;
+
+  // Selection
   logic commit;
+  mm_stream_e commit_stream;
   logic [TcW-1:0] commit_tc;
   descriptor_t commit_desc;
   logic commit_discard;
+  logic [NumTc-1:0] class_stream;
+  logic [NumTc-1:0] class_blocked;
+  logic reader_busy[NumReaders];
 
   mts_egress_select #(
       .BYTE_TIME_Q16(BYTE_TIME_Q16),
@@ -96,70 +120,295 @@ module mts_egress
       .cfg_increment      (cfg_increment),
       .cfg_guard_ns       (cfg_guard_ns),
       .cfg_path_latency_ns(cfg_path_latency_ns),
-      .enable             (core_ready && !flush_active && !reader_busy),
+      .class_stream       (class_stream),
+      .class_blocked      (class_blocked),
+      .preempt_hold       (preempt_hold),
+      .enable             (core_ready && !flush_active && !reader_busy[StreamExpress]),
+      .pre_enable         (core_ready && !flush_active && !reader_busy[StreamPreemptible]),
       .hold_off           (flush_active || !core_ready),
       .link_up            (tx_link_up),
       .commit             (commit),
+      .commit_stream      (commit_stream),
       .commit_tc          (commit_tc),
       .commit_desc        (commit_desc),
       .commit_discard     (commit_discard)
   );
 
-  mts_egress_reader #(
-      .BUF_LANES (BUF_LANES),
+  // Commit order between the readers. A reader loads its metadata word only when the other
+  // has no earlier copy still waiting for its own, so the numbers follow the commits without
+  // gaps, also when a flush drops a copy before its metadata word.
+  mm_stream_e older;
+  logic [CommitSeqW-1:0] next_seq;
+  logic meta_wait[NumReaders];
+  logic meta_load[NumReaders];
+  logic meta_allow[NumReaders];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older <= StreamExpress;
+      next_seq <= '0;
+    end else begin
+      if (commit)
+        older <= reader_busy[!commit_stream] ? mm_stream_e'(!commit_stream) : commit_stream;
+      if (meta_load[StreamExpress] || meta_load[StreamPreemptible]) next_seq <= next_seq + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int reader = 0; reader < int'(NumReaders); reader++) begin
+      meta_allow[reader] = !(meta_wait[1-reader] && older == mm_stream_e'(1 - reader));
+    end
+  end
+
+  // Readers
+  logic rd_fi_req[NumReaders];
+  logic [CellW-1:0] rd_fi_head[NumReaders];
+  logic rd_fi_ack[NumReaders];
+  logic rd_fi_valid[NumReaders];
+  logic rd_lk_req[NumReaders];
+  logic [CellW-1:0] rd_lk_cell[NumReaders];
+  logic rd_lk_ack[NumReaders];
+  logic rd_lk_valid[NumReaders];
+  logic rd_rel_valid[NumReaders];
+  logic [CellW-1:0] rd_rel_head[NumReaders];
+  logic rd_rel_ready[NumReaders];
+  logic rd_br_req[NumReaders];
+  logic [BUF_ADDR_W-1:0] rd_br_addr[NumReaders];
+  logic rd_br_ack[NumReaders];
+  logic rd_br_valid[NumReaders];
+  logic rd_tx_valid[NumReaders];
+  logic rd_tx_ready[NumReaders];
+  tx_word_t rd_tx_word[NumReaders];
+  logic rd_info_valid[NumReaders];
+  tx_ptp_info_t rd_info[NumReaders];
+  logic rd_evt_tx_frame[NumReaders];
+  logic rd_evt_link_down[NumReaders];
+  logic rd_evt_flush[NumReaders];
+  logic rd_evt_uncorrectable[NumReaders];
+  logic rd_evt_vanish[NumReaders];
+
+  assign rd_tx_ready[StreamExpress] = tx_ready;
+  assign rd_tx_ready[StreamPreemptible] = pre_tx_ready;
+
+  for (genvar reader = 0; reader < NumReaders; reader++) begin : gen_reader
+    mts_egress_reader #(
+        .BUF_LANES (BUF_LANES),
+        .CELL_WORDS(CELL_WORDS)
+    ) u_reader (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .commit            (commit && commit_stream == mm_stream_e'(reader)),
+        .commit_desc       (commit_desc),
+        .commit_discard    (commit_discard),
+        .flush_active      (flush_active),
+        .tx_link_up        (tx_link_up),
+        .meta_allow        (meta_allow[reader]),
+        .meta_seq          (next_seq),
+        .meta_wait         (meta_wait[reader]),
+        .meta_load         (meta_load[reader]),
+        .fi_req            (rd_fi_req[reader]),
+        .fi_head           (rd_fi_head[reader]),
+        .fi_ack            (rd_fi_ack[reader]),
+        .fi_valid          (rd_fi_valid[reader]),
+        .fi_data           (fi_data),
+        .lk_req            (rd_lk_req[reader]),
+        .lk_cell           (rd_lk_cell[reader]),
+        .lk_ack            (rd_lk_ack[reader]),
+        .lk_valid          (rd_lk_valid[reader]),
+        .lk_next           (lk_next),
+        .rel_valid         (rd_rel_valid[reader]),
+        .rel_ready         (rd_rel_ready[reader]),
+        .rel_head          (rd_rel_head[reader]),
+        .br_req            (rd_br_req[reader]),
+        .br_addr           (rd_br_addr[reader]),
+        .br_ack            (rd_br_ack[reader]),
+        .br_valid          (rd_br_valid[reader]),
+        .br_data           (br_data),
+        .br_bad            (br_bad),
+        .tx_valid          (rd_tx_valid[reader]),
+        .tx_ready          (rd_tx_ready[reader]),
+        .tx_word           (rd_tx_word[reader]),
+        .tx_info_valid     (rd_info_valid[reader]),
+        .tx_info           (rd_info[reader]),
+        .evt_tx_frame      (rd_evt_tx_frame[reader]),
+        .evt_drop_link_down(rd_evt_link_down[reader]),
+        .evt_drop_flush    (rd_evt_flush[reader]),
+        .evt_uncorrectable (rd_evt_uncorrectable[reader]),
+        .evt_vanish        (rd_evt_vanish[reader]),
+        .busy              (reader_busy[reader])
+    );
+  end
+
+  assign tx_valid = rd_tx_valid[StreamExpress];
+  assign tx_word = rd_tx_word[StreamExpress];
+  assign pre_tx_valid = rd_tx_valid[StreamPreemptible];
+  assign pre_tx_word = rd_tx_word[StreamPreemptible];
+  assign tx_info_valid = rd_info_valid[StreamExpress];
+  assign tx_info = rd_info[StreamExpress];
+  assign pre_tx_info_valid = rd_info_valid[StreamPreemptible];
+  assign pre_tx_info = rd_info[StreamPreemptible];
+
+  // Shared read paths
+  mts_egress_share #(
       .CELL_WORDS(CELL_WORDS)
-  ) u_reader (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .commit            (commit),
-      .commit_desc       (commit_desc),
-      .commit_discard    (commit_discard),
-      .flush_active      (flush_active),
-      .tx_link_up        (tx_link_up),
-      .fi_req            (fi_req),
-      .fi_head           (fi_head),
-      .fi_ack            (fi_ack),
-      .fi_valid          (fi_valid),
-      .fi_data           (fi_data),
-      .lk_req            (lk_req),
-      .lk_cell           (lk_cell),
-      .lk_ack            (lk_ack),
-      .lk_valid          (lk_valid),
-      .lk_next           (lk_next),
-      .rel_valid         (rel_valid),
-      .rel_ready         (rel_ready),
-      .rel_head          (rel_head),
-      .br_req            (br_req),
-      .br_addr           (br_addr),
-      .br_ack            (br_ack),
-      .br_valid          (br_valid),
-      .br_data           (br_data),
-      .br_bad            (br_bad),
-      .tx_valid          (tx_valid),
-      .tx_ready          (tx_ready),
-      .tx_word           (tx_word),
-      .tx_info_valid     (tx_info_valid),
-      .tx_info           (tx_info),
-      .evt_tx_frame      (evt_tx_frame),
-      .evt_drop_link_down(evt_drop_link_down),
-      .evt_drop_flush    (evt_drop_flush),
-      .evt_uncorrectable (evt_uncorrectable),
-      .busy              (reader_busy)
+  ) u_share (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .older       (older),
+      .rd_fi_req   (rd_fi_req),
+      .rd_fi_head  (rd_fi_head),
+      .rd_fi_ack   (rd_fi_ack),
+      .rd_fi_valid (rd_fi_valid),
+      .rd_lk_req   (rd_lk_req),
+      .rd_lk_cell  (rd_lk_cell),
+      .rd_lk_ack   (rd_lk_ack),
+      .rd_lk_valid (rd_lk_valid),
+      .rd_rel_valid(rd_rel_valid),
+      .rd_rel_head (rd_rel_head),
+      .rd_rel_ready(rd_rel_ready),
+      .rd_br_req   (rd_br_req),
+      .rd_br_addr  (rd_br_addr),
+      .rd_br_ack   (rd_br_ack),
+      .rd_br_valid (rd_br_valid),
+      .fi_req      (fi_req),
+      .fi_head     (fi_head),
+      .fi_ack      (fi_ack),
+      .fi_valid    (fi_valid),
+      .lk_req      (lk_req),
+      .lk_cell     (lk_cell),
+      .lk_ack      (lk_ack),
+      .lk_valid    (lk_valid),
+      .rel_valid   (rel_valid),
+      .rel_head    (rel_head),
+      .rel_ready   (rel_ready),
+      .br_req      (br_req),
+      .br_addr     (br_addr),
+      .br_ack      (br_ack),
+      .br_valid    (br_valid)
   );
+
+  // Events of both readers, one per cycle for the counters. A pulse that meets one of the
+  // other reader waits a cycle, and no reader pulses in two adjacent cycles.
+  localparam int unsigned NumEvents = 4;
+  logic [NumEvents-1:0] event_in[NumReaders];
+  logic [NumEvents-1:0] event_out;
+  logic [1:0] event_pending[NumEvents];
+
+  always_comb begin
+    for (int reader = 0; reader < int'(NumReaders); reader++) begin
+      event_in[reader] = {
+        rd_evt_uncorrectable[reader],
+        rd_evt_flush[reader],
+        rd_evt_link_down[reader],
+        rd_evt_tx_frame[reader]
+      };
+    end
+    for (int kind = 0; kind < int'(NumEvents); kind++) begin
+      event_out[kind] = event_pending[kind] != '0 || event_in[0][kind] || event_in[1][kind];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int kind = 0; kind < int'(NumEvents); kind++) event_pending[kind] <= '0;
+    end else begin
+      for (int kind = 0; kind < int'(NumEvents); kind++) begin
+        event_pending[kind] <= event_pending[kind] + 2'(event_in[0][kind]) +
+            2'(event_in[1][kind]) - 2'(event_out[kind]);
+      end
+    end
+  end
+
+  assign evt_tx_frame = event_out[0];
+  assign evt_drop_link_down = event_out[1];
+  assign evt_drop_flush = event_out[2];
+  assign evt_uncorrectable = event_out[3];
+
+  // Stream of every class. A change of MM_CLASS_PREEMPT blocks the class at once, and applies
+  // when every copy that was in the old stream at the change has ended on the line or was
+  // dropped before reaching it. We count the copies per stream rather than per class, so a
+  // change may wait for copies of other classes committed before it as well.
+  logic [OutstandingW-1:0] outstanding[NumReaders];
+  logic [OutstandingW-1:0] outstanding_next[NumReaders];
+  logic [NumReaders-1:0] stream_done;
+  logic [NumReaders-1:0] stream_commit;
+  logic [NumTc-1:0] change_pending;
+  logic [OutstandingW-1:0] change_wait[NumTc];
+
+  always_comb begin
+    for (int reader = 0; reader < int'(NumReaders); reader++) begin
+      stream_commit[reader] = commit && !commit_discard && commit_stream == mm_stream_e'(reader);
+      stream_done[reader] = tx_frame_end[reader] || rd_evt_vanish[reader];
+      outstanding_next[reader] = outstanding[reader] +
+          OutstandingW'(stream_commit[reader] && outstanding[reader] != '1) -
+          OutstandingW'(stream_done[reader] && outstanding[reader] != '0);
+    end
+  end
+
+  assign class_blocked = class_preempt ^ class_stream;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_stream   <= '0;
+      change_pending <= '0;
+      for (int reader = 0; reader < int'(NumReaders); reader++) outstanding[reader] <= '0;
+      for (int tc = 0; tc < int'(NumTc); tc++) change_wait[tc] <= '0;
+    end else if (!tx_link_up) begin
+      // The port side drops the copies of both streams while its transmit domain is in reset
+      class_stream   <= class_preempt;
+      change_pending <= '0;
+      for (int reader = 0; reader < int'(NumReaders); reader++) outstanding[reader] <= '0;
+      for (int tc = 0; tc < int'(NumTc); tc++) change_wait[tc] <= '0;
+    end else begin
+      for (int reader = 0; reader < int'(NumReaders); reader++) begin
+        outstanding[reader] <= outstanding_next[reader];
+      end
+      for (int tc = 0; tc < int'(NumTc); tc++) begin
+        if (!class_blocked[tc]) begin
+          change_pending[tc] <= 1'b0;
+        end else if (!change_pending[tc]) begin
+          change_pending[tc] <= 1'b1;
+          change_wait[tc] <= outstanding_next[class_stream[tc]];
+        end else if (change_wait[tc] == '0) begin
+          class_stream[tc]   <= class_preempt[tc];
+          change_pending[tc] <= 1'b0;
+        end else if (stream_done[class_stream[tc]]) begin
+          change_wait[tc] <= change_wait[tc] - 1'b1;
+        end
+      end
+    end
+  end
 
   assign deq_valid = commit;
   assign deq_tc = commit_tc;
-  assign idle = !reader_busy && !commit;
+  assign idle = !reader_busy[StreamExpress] && !reader_busy[StreamPreemptible] && !commit;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> head_valid[deq_tc])
   else $error("port %0d dequeued class %0d with no head", PORT, deq_tc);
 
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !reader_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> !reader_busy[commit_stream])
   else $error("port %0d committed while its reader was busy", PORT);
 
   assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> core_ready)
   else $error("port %0d committed before the core was ready", PORT);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(meta_load[StreamExpress] && meta_load[StreamPreemptible]))
+  else $error("port %0d loaded two metadata words in one cycle", PORT);
+
+  for (genvar kind = 0; kind < NumEvents; kind++) begin : gen_event_check
+    assert property (@(posedge clk) disable iff (!rst_n) event_pending[kind] != 2'd3)
+    else $error("port %0d event merge overflow", PORT);
+  end
+
+  for (genvar reader = 0; reader < NumReaders; reader++) begin : gen_count_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     tx_link_up && stream_done[reader] |-> outstanding[reader] != '0 ||
+                         stream_commit[reader])
+    else $error("port %0d frame end of stream %0d with no copy outstanding", PORT, reader);
+
+  end
 `endif
 
 endmodule

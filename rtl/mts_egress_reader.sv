@@ -25,6 +25,12 @@ module mts_egress_reader
     input logic flush_active,
     input logic tx_link_up,
 
+    // Metadata words of the port's two readers leave in commit order, each with the next number
+    input  logic                  meta_allow,
+    input  logic [CommitSeqW-1:0] meta_seq,
+    output logic                  meta_wait,
+    output logic                  meta_load,
+
     output logic                    fi_req,
     output logic        [CellW-1:0] fi_head,
     input  logic                    fi_ack,
@@ -62,6 +68,8 @@ module mts_egress_reader
     output logic evt_drop_link_down,
     output logic evt_drop_flush,
     output logic evt_uncorrectable,
+    // A copy dropped before any of it entered the transmit FIFO
+    output logic evt_vanish,
 
     output logic busy
 );
@@ -179,7 +187,9 @@ module mts_egress_reader
   // out ahead of the cut word. A cut copy on the line therefore always holds at least its first
   // buffer word, which covers the Ethernet header.
   assign load_meta = active && !dropping && !cutting && out_phase == OutMeta && fi_have &&
-      stage_count != '0 && out_free;
+      stage_count != '0 && out_free && meta_allow;
+  assign meta_wait = active && !releasing && !dropping && !cutting && out_phase == OutMeta;
+  assign meta_load = load_meta;
   assign load_data = active && !dropping && out_phase == OutData && stage_count != '0 && out_free;
   assign load_filler = active && !dropping && abort && out_phase == OutData && stage_count == '0 &&
       out_free;
@@ -219,9 +229,11 @@ module mts_egress_reader
       out_phase <= OutMeta;
       evt_drop_link_down <= 1'b0;
       evt_drop_flush <= 1'b0;
+      evt_vanish <= 1'b0;
     end else begin
       evt_drop_link_down <= 1'b0;
       evt_drop_flush <= 1'b0;
+      evt_vanish <= 1'b0;
       inflight <= inflight + 2'(read_done) - 2'(br_valid);
 
       if (commit) begin
@@ -308,6 +320,7 @@ module mts_egress_reader
           evt_drop_link_down <= discard && !cutting;
           // A flush takes every copy that has not sent its last word, a discard included
           evt_drop_flush <= cutting && !sent;
+          evt_vanish <= !started && !discard;
         end
         if (rel_valid && rel_ready) begin
           rel_valid <= 1'b0;
@@ -388,6 +401,7 @@ module mts_egress_reader
 
   always_comb begin
     meta_word = '0;
+    meta_word.commit_seq = meta_seq;
     meta_word.length = length;
     meta_word.rtag_action = rtag_action;
     meta_word.seq = info.seq;

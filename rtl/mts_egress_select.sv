@@ -30,12 +30,20 @@ module mts_egress_select
     input logic [       15:0] cfg_guard_ns,
     input logic [       15:0] cfg_path_latency_ns,
 
-    // Commits are taken only while enable is high; link_up low discards in priority order
+    // Stream of every class, classes whose stream is changing, and the hold of the MAC merge
+    input logic [NumTc-1:0] class_stream,
+    input logic [NumTc-1:0] class_blocked,
+    input logic             preempt_hold,
+
+    // Commits of each stream are taken only while its enable is high, express first; link_up low
+    // discards in priority order
     input logic enable,
+    input logic pre_enable,
     input logic hold_off,
     input logic link_up,
 
     output logic                  commit,
+    output mm_stream_e            commit_stream,
     output logic        [TcW-1:0] commit_tc,
     output descriptor_t           commit_desc,
     output logic                  commit_discard
@@ -200,23 +208,36 @@ module mts_egress_select
     end
   end
 
-  // Choice
+  // Choice, express first
   logic [3:0] hold;
   logic [NumTc-1:0] eligible;
+  logic [NumTc-1:0] eligible_express;
+  logic [NumTc-1:0] eligible_pre;
+  logic [NumTc-1:0] eligible_chosen;
   logic [TcW-1:0] choice;
   logic choose;
+  logic choose_express;
+  logic choose_pre;
 
   always_comb begin
     for (int tc = 0; tc < int'(NumTc); tc++) begin
       eligible[tc] = head_valid[tc] && (!link_up || (s6_fit[tc] && gate_open[tc]));
     end
-    choice = '0;
-    for (int tc = 0; tc < int'(NumTc); tc++) begin
-      if (eligible[tc]) choice = TcW'(tc);
-    end
+    eligible_express = eligible & ~class_stream & ~class_blocked;
+    eligible_pre = eligible & class_stream & ~class_blocked & {NumTc{!(link_up && preempt_hold)}};
   end
 
-  assign choose = enable && hold == '0 && |eligible;
+  assign choose_express = enable && hold == '0 && |eligible_express;
+  assign choose_pre = pre_enable && hold == '0 && |eligible_pre && !choose_express;
+  assign choose = choose_express || choose_pre;
+  assign eligible_chosen = choose_express ? eligible_express : eligible_pre;
+
+  always_comb begin
+    choice = '0;
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      if (eligible_chosen[tc]) choice = TcW'(tc);
+    end
+  end
 
   // Commit of a copy that is sent (commit and not commit_discard), kept in a flop of its own so
   // that the backlog select waits for no gate
@@ -230,6 +251,7 @@ module mts_egress_select
       commit <= 1'b0;
       commit_sent <= 1'b0;
       commit_tc <= '0;
+      commit_stream <= StreamExpress;
       commit_discard <= 1'b0;
     end else begin
       if (choose || hold_off) hold <= HoldCycles;
@@ -238,6 +260,7 @@ module mts_egress_select
       commit_sent <= choose && link_up;
       if (choose) begin
         commit_tc <= choice;
+        commit_stream <= choose_pre ? StreamPreemptible : StreamExpress;
         commit_discard <= !link_up;
       end
     end
@@ -386,9 +409,14 @@ module mts_egress_select
                    commit |-> head_valid[commit_tc] && (commit_discard || gate_open[commit_tc]))
   else $error("class %0d committed with no head or a closed gate", commit_tc);
 
-  // Strict priority: no higher class was eligible at the choice
-  assert property (@(posedge clk) disable iff (!rst_n) choose |-> (eligible >> choice) == NumTc'(1))
+  // Strict priority within a stream: no higher class of the stream was eligible at the choice
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   choose |-> (eligible_chosen >> choice) == NumTc'(1))
   else $error("class %0d chosen over a higher eligible class", choice);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit |-> class_stream[commit_tc] == commit_stream)
+  else $error("class %0d committed to the other stream", commit_tc);
 
   assert property (@(posedge clk) disable iff (!rst_n) commit |=> !commit)
   else $error("two commits in adjacent cycles");

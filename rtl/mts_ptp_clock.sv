@@ -5,7 +5,8 @@
 // show a single count of a single cycle. A set or offset add is registered, summed by words and
 // resolved in three stages, then reaches every copy in the same cycle, and the increment is
 // delayed to match. Each port and direction has its own capture pipeline, and transmit stamps are
-// paired in order with the egress information to fill the transmit timestamp FIFOs.
+// paired in order with the egress information to fill the transmit timestamp FIFOs. Each transmit
+// stream of a port has its own capture and pairing, and their stamps share the port's FIFO.
 module mts_ptp_clock
   import mts_pkg::*;
   import mts_ptp_pkg::*;
@@ -49,6 +50,13 @@ module mts_ptp_clock
     output logic         [ResStampW-1:0] tx_ret_stamp  [NUM_PORTS],
     input  logic                         tx_info_valid [NUM_PORTS],
     input  tx_ptp_info_t                 tx_info       [NUM_PORTS],
+
+    // The same for the preemptible stream of each port
+    input  logic                         pre_tx_event     [NUM_PORTS],
+    output logic                         pre_tx_ret_valid [NUM_PORTS],
+    output logic         [ResStampW-1:0] pre_tx_ret_stamp [NUM_PORTS],
+    input  logic                         pre_tx_info_valid[NUM_PORTS],
+    input  tx_ptp_info_t                 pre_tx_info      [NUM_PORTS],
 
     // Receive timestamp FIFO pushes from the ingress ports
     input logic                      rxts_valid[NUM_PORTS],
@@ -228,19 +236,21 @@ module mts_ptp_clock
     res_now <= {res_ns[31:0], res_frac[TimeFracW-1-:StampFracW]};
   end
 
-  logic                          tx_ts_valid     [NUM_PORTS];
-  ts_capture_t                   tx_ts           [NUM_PORTS];
-  logic                          pair_overflow   [NUM_PORTS];
-  tx_ptp_info_t                  pair_head       [NUM_PORTS];
-  logic         [PairCountW-1:0] pair_count      [NUM_PORTS];
-  logic                          rx_push_overflow[NUM_PORTS];
-  logic                          tx_push_overflow[NUM_PORTS];
-  logic                          tx_push         [NUM_PORTS];
-  ts_record_t                    rx_head         [NUM_PORTS];
-  ts_record_t                    tx_head         [NUM_PORTS];
-  logic         [  TsCountW-1:0] rx_count        [NUM_PORTS];
-  logic         [  TsCountW-1:0] tx_count        [NUM_PORTS];
-  logic         [ NUM_PORTS-1:0] pushed;
+  logic                        tx_ts_valid     [NUM_PORTS];
+  logic                        pair_overflow   [NUM_PORTS];
+  ts_record_t                  tx_record_in    [NUM_PORTS];
+  logic                        push_meet       [NUM_PORTS];
+  logic                        pre_ts_valid    [NUM_PORTS];
+  logic       [PairCountW-1:0] pre_pair_count  [NUM_PORTS];
+  logic       [PairCountW-1:0] pair_count      [NUM_PORTS];
+  logic                        rx_push_overflow[NUM_PORTS];
+  logic                        tx_push_overflow[NUM_PORTS];
+  logic                        tx_push         [NUM_PORTS];
+  ts_record_t                  rx_head         [NUM_PORTS];
+  ts_record_t                  tx_head         [NUM_PORTS];
+  logic       [  TsCountW-1:0] rx_count        [NUM_PORTS];
+  logic       [  TsCountW-1:0] tx_count        [NUM_PORTS];
+  logic       [ NUM_PORTS-1:0] pushed;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
     // Latencies of two cycles before the event, so the lane-4 sum has a stage for its carries
@@ -286,41 +296,104 @@ module mts_ptp_clock
         .ts           (rx_ts[port])
     );
 
-    // Transmit stamp, dropped with its frame when the link goes down
-    mts_ts_capture u_tx_capture (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .enable       (tx_link_up[port]),
-        .event_valid  (tx_event[port]),
-        .event_lane4  (1'b0),
-        .latency      (tx_latency),
-        .latency_lane4(tx_latency),
-        .ptp_now      (ptp_now),
-        .res_now      (res_now),
-        .ts_valid     (tx_ts_valid[port]),
-        .ts           (tx_ts[port])
-    );
+    // Transmit stamps of both streams, each paired in order with its own egress information and
+    // dropped with its frame when the link goes down
+    logic                          stream_event     [NumStreamsPerPort];
+    logic                          stream_info_valid[NumStreamsPerPort];
+    tx_ptp_info_t                  stream_info      [NumStreamsPerPort];
+    logic                          stream_ts_valid  [NumStreamsPerPort];
+    ts_capture_t                   stream_ts        [NumStreamsPerPort];
+    logic                          stream_overflow  [NumStreamsPerPort];
+    tx_ptp_info_t                  stream_head      [NumStreamsPerPort];
+    logic         [PairCountW-1:0] stream_count     [NumStreamsPerPort];
+    logic                          stream_push      [NumStreamsPerPort];
 
-    assign tx_ret_valid[port] = tx_ts_valid[port];
-    assign tx_ret_stamp[port] = tx_ts[port].res;
+    assign stream_event[StreamExpress] = tx_event[port];
+    assign stream_event[StreamPreemptible] = pre_tx_event[port];
+    assign stream_info_valid[StreamExpress] = tx_info_valid[port];
+    assign stream_info_valid[StreamPreemptible] = pre_tx_info_valid[port];
+    assign stream_info[StreamExpress] = tx_info[port];
+    assign stream_info[StreamPreemptible] = pre_tx_info[port];
 
-    // Egress information waits here for its commit event
-    mts_ts_fifo #(
-        .WIDTH($bits(tx_ptp_info_t)),
-        .DEPTH(PAIR_DEPTH)
-    ) u_pair (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (!tx_link_up[port]),
-        .push     (tx_info_valid[port]),
-        .push_data(tx_info[port]),
-        .overflow (pair_overflow[port]),
-        .pop      (tx_ts_valid[port]),
-        .head     (pair_head[port]),
-        .count    (pair_count[port])
-    );
+    for (genvar stream = 0; stream < NumStreamsPerPort; stream++) begin : gen_stream
+      mts_ts_capture u_tx_capture (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .enable       (tx_link_up[port]),
+          .event_valid  (stream_event[stream]),
+          .event_lane4  (1'b0),
+          .latency      (tx_latency),
+          .latency_lane4(tx_latency),
+          .ptp_now      (ptp_now),
+          .res_now      (res_now),
+          .ts_valid     (stream_ts_valid[stream]),
+          .ts           (stream_ts[stream])
+      );
 
-    assign tx_push[port] = tx_ts_valid[port] && pair_count[port] != '0 && pair_head[port].is_ptp;
+      // Egress information waits here for its commit event
+      mts_ts_fifo #(
+          .WIDTH($bits(tx_ptp_info_t)),
+          .DEPTH(PAIR_DEPTH)
+      ) u_pair (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (!tx_link_up[port]),
+          .push     (stream_info_valid[stream]),
+          .push_data(stream_info[stream]),
+          .overflow (stream_overflow[stream]),
+          .pop      (stream_ts_valid[stream]),
+          .head     (stream_head[stream]),
+          .count    (stream_count[stream])
+      );
+
+      assign stream_push[stream] = stream_ts_valid[stream] && stream_count[stream] != '0 &&
+          stream_head[stream].is_ptp;
+    end
+
+    assign tx_ts_valid[port] = stream_ts_valid[StreamExpress];
+    assign tx_ret_valid[port] = stream_ts_valid[StreamExpress];
+    assign tx_ret_stamp[port] = stream_ts[StreamExpress].res;
+    assign pre_tx_ret_valid[port] = stream_ts_valid[StreamPreemptible];
+    assign pre_tx_ret_stamp[port] = stream_ts[StreamPreemptible].res;
+    assign pair_overflow[port] = stream_overflow[StreamExpress] ||
+        stream_overflow[StreamPreemptible];
+    assign pair_count[port] = stream_count[StreamExpress];
+    assign pre_ts_valid[port] = stream_ts_valid[StreamPreemptible];
+    assign pre_pair_count[port] = stream_count[StreamPreemptible];
+
+    // Both streams' entries enter the FIFO in capture order, express first in a tie. A
+    // preemptible entry that meets an express one waits a cycle, and commit events of one stream
+    // are far more than a cycle apart, so it never meets a second one.
+    ts_record_t express_record;
+    ts_record_t pre_record;
+    ts_record_t held_record;
+    logic       held_valid;
+
+    assign express_record.entry.msg_type = stream_head[StreamExpress].msg_type;
+    assign express_record.entry.seq_id = stream_head[StreamExpress].seq_id;
+    assign express_record.entry.stamp = stream_ts[StreamExpress].ptp;
+    assign express_record.res = stream_ts[StreamExpress].res;
+    assign pre_record.entry.msg_type = stream_head[StreamPreemptible].msg_type;
+    assign pre_record.entry.seq_id = stream_head[StreamPreemptible].seq_id;
+    assign pre_record.entry.stamp = stream_ts[StreamPreemptible].ptp;
+    assign pre_record.res = stream_ts[StreamPreemptible].res;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) held_valid <= 1'b0;
+      else
+        held_valid <= stream_push[StreamPreemptible] && (stream_push[StreamExpress] || held_valid);
+    end
+
+    always_ff @(posedge clk) begin
+      if (stream_push[StreamPreemptible]) held_record <= pre_record;
+    end
+
+    assign tx_push[port] = held_valid || stream_push[StreamExpress] ||
+        stream_push[StreamPreemptible];
+    assign tx_record_in[port] = held_valid ? held_record :
+        stream_push[StreamExpress] ? express_record : pre_record;
+    assign push_meet[port] = held_valid && (stream_push[StreamExpress] ||
+        stream_push[StreamPreemptible]);
 
     // Timestamp FIFOs
     ts_record_t rx_record;
@@ -330,10 +403,7 @@ module mts_ptp_clock
 
     assign rx_record.entry = rxts[port];
     assign rx_record.res = rxts_res[port];
-    assign tx_record.entry.msg_type = pair_head[port].msg_type;
-    assign tx_record.entry.seq_id = pair_head[port].seq_id;
-    assign tx_record.entry.stamp = tx_ts[port].ptp;
-    assign tx_record.res = tx_ts[port].res;
+    assign tx_record = tx_record_in[port];
 
     assign rx_pop = ts_pop && !ts_sel_tx && ts_sel_port == PortW'(port);
     assign tx_pop = ts_pop && ts_sel_tx && ts_sel_port == PortW'(port);
@@ -423,6 +493,14 @@ module mts_ptp_clock
       @(posedge clk) disable iff (!rst_n) tx_ts_valid[port] |-> pair_count[port] != '0;
     endproperty
 
+    property p_pre_pair_no_underflow;
+      @(posedge clk) disable iff (!rst_n) pre_ts_valid[port] |-> pre_pair_count[port] != '0;
+    endproperty
+
+    property p_push_no_meet;
+      @(posedge clk) disable iff (!rst_n) !push_meet[port];
+    endproperty
+
     property p_pair_no_overflow;
       @(posedge clk) disable iff (!rst_n) tx_link_up[port] |-> !pair_overflow[port];
     endproperty
@@ -430,6 +508,12 @@ module mts_ptp_clock
     a_pair_no_underflow :
     assert property (p_pair_no_underflow)
     else $error("port %0d transmit event without egress information", port);
+    a_pre_pair_no_underflow :
+    assert property (p_pre_pair_no_underflow)
+    else $error("port %0d preemptible transmit event without egress information", port);
+    a_push_no_meet :
+    assert property (p_push_no_meet)
+    else $error("port %0d held preemptible stamp met a further one", port);
     a_pair_no_overflow :
     assert property (p_pair_no_overflow)
     else $error("port %0d transmit pairing queue overflow", port);

@@ -30,6 +30,7 @@ mts_ecc_ram_sp.sv
 mts_egress.sv
 mts_egress_reader.sv
 mts_egress_select.sv
+mts_egress_share.sv
 mts_frer.sv
 mts_frer_recovery.sv
 mts_gate_adder.sv

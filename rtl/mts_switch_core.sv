@@ -37,6 +37,16 @@ module mts_switch_core
     output logic                     tx_ret_valid[NUM_PORTS],
     output logic     [ResStampW-1:0] tx_ret_stamp[NUM_PORTS],
 
+    // Preemptible transmit FIFO write sides, frame ends on the line and MAC merge status
+    output logic                                            pre_tx_valid    [NUM_PORTS],
+    input  logic                                            pre_tx_ready    [NUM_PORTS],
+    output tx_word_t                                        pre_tx_word     [NUM_PORTS],
+    input  logic                                            pre_tx_event    [NUM_PORTS],
+    output logic                                            pre_tx_ret_valid[NUM_PORTS],
+    output logic                    [        ResStampW-1:0] pre_tx_ret_stamp[NUM_PORTS],
+    input  logic                    [NumStreamsPerPort-1:0] tx_frame_end    [NUM_PORTS],
+    input  mts_mac_pkg::mm_status_t                         mm_status       [NUM_PORTS],
+
     // APB
     input  logic        psel,
     input  logic        penable,
@@ -175,6 +185,24 @@ module mts_switch_core
 
   logic tx_info_valid[NUM_PORTS];
   tx_ptp_info_t tx_info[NUM_PORTS];
+  logic pre_tx_info_valid[NUM_PORTS];
+  tx_ptp_info_t pre_tx_info[NUM_PORTS];
+
+  // Frame preemption settings of other units, at their reset values until those are connected
+  // MM_CLASS_PREEMPT of the register block: every class express
+  logic [NumTc-1:0] class_preempt[NUM_PORTS];
+  // Hold of the gate engine: clear
+  logic preempt_hold[NUM_PORTS];
+  // Next Set-And-Hold-MAC boundary of the gate engine: never
+  logic [TimeNsW-1:0] next_hold_ns[NUM_PORTS];
+
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      class_preempt[port] = '0;
+      preempt_hold[port]  = 1'b0;
+      next_hold_ns[port]  = '1;
+    end
+  end
   logic evt_tx_frame[NUM_PORTS];
   logic evt_tx_link_down[NUM_PORTS];
   logic evt_tx_uncorrectable[NUM_PORTS];
@@ -320,12 +348,22 @@ module mts_switch_core
         .tx_valid            (tx_valid[p]),
         .tx_ready            (tx_ready[p]),
         .tx_word             (tx_word[p]),
+        .pre_tx_valid        (pre_tx_valid[p]),
+        .pre_tx_ready        (pre_tx_ready[p]),
+        .pre_tx_word         (pre_tx_word[p]),
         .tx_link_up          (tx_link_up[p]),
+        .tx_frame_end        (tx_frame_end[p]),
+        .class_preempt       (class_preempt[p]),
+        .preempt_hold        (preempt_hold[p]),
+        .next_hold_ns        (next_hold_ns[p]),
+        .mm_status           (mm_status[p]),
         .gate_open           (gate_open[p]),
         .close_ns            (close_ns[p]),
         .now_ns              (now_ns),
         .tx_info_valid       (tx_info_valid[p]),
         .tx_info             (tx_info[p]),
+        .pre_tx_info_valid   (pre_tx_info_valid[p]),
+        .pre_tx_info         (pre_tx_info[p]),
         .evt_tx_frame        (evt_tx_frame[p]),
         .evt_tx_link_down    (evt_tx_link_down[p]),
         .evt_tx_flush        (evt_tx_flush[p]),
@@ -351,49 +389,54 @@ module mts_switch_core
   mts_ptp_clock #(
       .NUM_PORTS(NUM_PORTS)
   ) u_ptp_clock (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_increment  (cfg_increment),
-      .set_valid      (set_valid),
-      .set_ns         (set_ns),
-      .set_frac       (set_frac),
-      .add_valid      (add_valid),
-      .add_ns         (add_ns),
-      .add_frac       (add_frac),
-      .now_ns         (now_ns),
-      .now_frac       (now_frac),
-      .res_ns         (res_ns),
-      .res_frac       (res_frac),
-      .time_step      (time_step),
-      .rx_event       (rx_event),
-      .rx_event_lane4 (rx_event_lane4),
-      .cfg_rx_latency (cfg_rx_latency),
-      .rx_ts_valid    (rx_ts_valid),
-      .rx_ts          (rx_ts),
-      .tx_link_up     (tx_link_up),
-      .tx_event       (tx_event),
-      .cfg_tx_latency (cfg_tx_latency),
-      .tx_ret_valid   (tx_ret_valid),
-      .tx_ret_stamp   (tx_ret_stamp),
-      .tx_info_valid  (tx_info_valid),
-      .tx_info        (tx_info),
-      .rxts_valid     (rxts_valid),
-      .rxts           (rxts),
-      .rxts_res       (rxts_res),
-      .ts_pop         (ts_pop),
-      .ts_sel_tx      (ts_sel_tx),
-      .ts_sel_port    (ts_sel_port),
-      .ts_head        (ts_head),
-      .ts_head_res    (ts_head_res),
-      .ts_count       (ts_count),
-      .ts_overflow_rx (ts_overflow_rx),
-      .ts_overflow_tx (ts_overflow_tx),
-      .evt_ts_push    (evt_ts_push),
-      .inj_valid      (tmr_inj_clock_valid),
-      .inj_clock      (tmr_inj_clock),
-      .inj_copy       (tmr_inj_copy),
-      .inj_bit        (tmr_inj_bit),
-      .evt_tmr_correct(evt_tmr_clock)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_increment    (cfg_increment),
+      .set_valid        (set_valid),
+      .set_ns           (set_ns),
+      .set_frac         (set_frac),
+      .add_valid        (add_valid),
+      .add_ns           (add_ns),
+      .add_frac         (add_frac),
+      .now_ns           (now_ns),
+      .now_frac         (now_frac),
+      .res_ns           (res_ns),
+      .res_frac         (res_frac),
+      .time_step        (time_step),
+      .rx_event         (rx_event),
+      .rx_event_lane4   (rx_event_lane4),
+      .cfg_rx_latency   (cfg_rx_latency),
+      .rx_ts_valid      (rx_ts_valid),
+      .rx_ts            (rx_ts),
+      .tx_link_up       (tx_link_up),
+      .tx_event         (tx_event),
+      .cfg_tx_latency   (cfg_tx_latency),
+      .tx_ret_valid     (tx_ret_valid),
+      .tx_ret_stamp     (tx_ret_stamp),
+      .tx_info_valid    (tx_info_valid),
+      .tx_info          (tx_info),
+      .pre_tx_event     (pre_tx_event),
+      .pre_tx_ret_valid (pre_tx_ret_valid),
+      .pre_tx_ret_stamp (pre_tx_ret_stamp),
+      .pre_tx_info_valid(pre_tx_info_valid),
+      .pre_tx_info      (pre_tx_info),
+      .rxts_valid       (rxts_valid),
+      .rxts             (rxts),
+      .rxts_res         (rxts_res),
+      .ts_pop           (ts_pop),
+      .ts_sel_tx        (ts_sel_tx),
+      .ts_sel_port      (ts_sel_port),
+      .ts_head          (ts_head),
+      .ts_head_res      (ts_head_res),
+      .ts_count         (ts_count),
+      .ts_overflow_rx   (ts_overflow_rx),
+      .ts_overflow_tx   (ts_overflow_tx),
+      .evt_ts_push      (evt_ts_push),
+      .inj_valid        (tmr_inj_clock_valid),
+      .inj_clock        (tmr_inj_clock),
+      .inj_copy         (tmr_inj_copy),
+      .inj_bit          (tmr_inj_bit),
+      .evt_tmr_correct  (evt_tmr_clock)
   );
 
   // Lookup

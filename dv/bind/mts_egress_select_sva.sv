@@ -17,8 +17,14 @@ module mts_egress_select_sva
     input logic        [       63:0] cfg_increment,
     input logic        [       15:0] cfg_guard_ns,
     input logic        [       15:0] cfg_path_latency_ns,
+    input logic        [  NumTc-1:0] class_stream,
+    input logic        [  NumTc-1:0] class_blocked,
+    input logic                      preempt_hold,
+    input logic                      link_up,
     input logic                      enable,
+    input logic                      pre_enable,
     input logic                      commit,
+    input mm_stream_e                commit_stream,
     input logic        [    TcW-1:0] commit_tc,
     input descriptor_t               commit_desc,
     input logic                      commit_discard
@@ -79,6 +85,7 @@ module mts_egress_select_sva
   logic [Latency:0] known;
   logic [NumTc-1:0][3:0] ready_run;
   logic enable_last;
+  logic pre_enable_last;
 
   always_comb for (int tc = 0; tc < int'(NumTc); tc++) head_now[tc] = head_desc[tc];
 
@@ -99,6 +106,7 @@ module mts_egress_select_sva
     fit_past <= {fit_past[Latency-2:0], fit_now};
     head_past <= {head_past[Latency-2:0], head_now};
     enable_last <= enable;
+    pre_enable_last <= pre_enable;
   end
 
   // The backlog reaches its floor one cycle after the reset, so the checks of the first cycle
@@ -111,7 +119,8 @@ module mts_egress_select_sva
   always_comb begin
     higher_passed = 1'b0;
     for (int tc = 0; tc < int'(NumTc); tc++) begin
-      if (TcW'(tc) > commit_tc && fit_past[Latency-1][tc] && ready_run[tc] >= 4'(Latency))
+      if (TcW'(tc) > commit_tc && fit_past[Latency-1][tc] && ready_run[tc] >= 4'(Latency) &&
+          class_stream[tc] == commit_stream && !class_blocked[tc])
         higher_passed = 1'b1;
     end
   end
@@ -124,8 +133,18 @@ module mts_egress_select_sva
   assert property (@(posedge clk) disable iff (!rst_n) sent |-> !higher_passed)
   else $error("class %0d sent over a higher class that fit", $sampled(commit_tc));
 
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> enable_last)
-  else $error("commit while the selection was not enabled");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit |-> (commit_stream == StreamExpress ? enable_last : pre_enable_last))
+  else $error("commit while the selection of its stream was not enabled");
+
+  // No preemptible copy is sent while the hold is set
+  logic hold_last;
+
+  always_ff @(posedge clk) hold_last <= preempt_hold;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit && !commit_discard && commit_stream == StreamPreemptible |-> !hold_last)
+  else $error("preemptible class %0d committed during a hold", $sampled(commit_tc));
 
 endmodule
 
@@ -138,6 +157,12 @@ bind mts_egress_select mts_egress_select_sva #(
     .head_valid         (head_valid),
     .head_desc          (head_desc),
     .gate_open          (gate_open),
+    .class_stream       (class_stream),
+    .class_blocked      (class_blocked),
+    .preempt_hold       (preempt_hold),
+    .link_up            (link_up),
+    .pre_enable         (pre_enable),
+    .commit_stream      (commit_stream),
     .close_ns           (close_ns),
     .now_ns             (now_ns),
     .cfg_increment      (cfg_increment),

@@ -51,6 +51,7 @@ module egress_props
   logic                      gate_open      [NumTc];
   logic        [TimeNsW-1:0] close_ns       [NumTc];
   logic                      commit;
+  mm_stream_e                commit_stream;
   logic        [    TcW-1:0] commit_tc;
   descriptor_t               commit_desc;
   logic                      commit_discard;
@@ -76,10 +77,15 @@ module egress_props
       .cfg_increment      (increment),
       .cfg_guard_ns       (guard_ns),
       .cfg_path_latency_ns(floor_ns),
+      .class_stream       ('0),
+      .class_blocked      ('0),
+      .preempt_hold       (1'b0),
       .enable             (enable),
+      .pre_enable         (1'b0),
       .hold_off           (hold_off),
       .link_up            (link_up),
       .commit             (commit),
+      .commit_stream      (commit_stream),
       .commit_tc          (commit_tc),
       .commit_desc        (commit_desc),
       .commit_discard     (commit_discard)

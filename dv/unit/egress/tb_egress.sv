@@ -93,6 +93,23 @@ module egress_bench #(
   tx_ptp_info_t tx_info;
   logic evt_tx_frame, evt_drop_link_down, evt_drop_flush, evt_uncorrectable;
   logic core_ready, flush_active, idle;
+  logic pre_tx_valid, pre_tx_ready;
+  tx_word_t pre_tx_word;
+  logic [NumStreamsPerPort-1:0] tx_frame_end;
+  logic [NumTc-1:0] class_preempt;
+  logic preempt_hold;
+  logic [TimeNsW-1:0] next_hold_ns;
+  mts_mac_pkg::mm_status_t mm_status;
+  logic pre_tx_info_valid;
+  tx_ptp_info_t pre_tx_info;
+
+  // Every class express and preemption not active, as after a reset of the register block
+  assign class_preempt = '0;
+  assign preempt_hold = 1'b0;
+  assign next_hold_ns = Never;
+  assign mm_status = '0;
+  assign tx_frame_end = '0;
+  assign pre_tx_ready = 1'b1;
 
   mts_egress #(
       .PORT         (Port),
@@ -128,7 +145,15 @@ module egress_bench #(
       .tx_valid           (tx_valid),
       .tx_ready           (tx_ready),
       .tx_word            (tx_word),
+      .pre_tx_valid       (pre_tx_valid),
+      .pre_tx_ready       (pre_tx_ready),
+      .pre_tx_word        (pre_tx_word),
       .tx_link_up         (tx_link_up),
+      .tx_frame_end       (tx_frame_end),
+      .class_preempt      (class_preempt),
+      .preempt_hold       (preempt_hold),
+      .next_hold_ns       (next_hold_ns),
+      .mm_status          (mm_status),
       .gate_open          (gate_open),
       .close_ns           (close_ns),
       .now_ns             (now_ns),
@@ -137,6 +162,8 @@ module egress_bench #(
       .cfg_path_latency_ns(cfg_path_latency_ns),
       .tx_info_valid      (tx_info_valid),
       .tx_info            (tx_info),
+      .pre_tx_info_valid  (pre_tx_info_valid),
+      .pre_tx_info        (pre_tx_info),
       .evt_tx_frame       (evt_tx_frame),
       .evt_drop_link_down (evt_drop_link_down),
       .evt_drop_flush     (evt_drop_flush),
@@ -195,6 +222,7 @@ module egress_bench #(
   int evt_flush_count;
   int evt_bad_count;
   int info_count;
+  int meta_words;
   int releases;
   int current;
   int sink_words;
@@ -560,6 +588,7 @@ module egress_bench #(
           int'(fifo_level != 0 && drain_credit >= longint'(ByteTime) * 8);
     end
 
+    if (rst_n && pre_tx_valid) fail("preemptible stream written with every class express");
     if (rst_n) begin
       if (evt_tx_frame) evt_tx_count++;
       if (evt_drop_link_down) evt_drop_count++;
@@ -591,6 +620,9 @@ module egress_bench #(
         automatic tx_meta_t meta = tx_word.data;
         automatic tx_meta_t want = '0;
         f_first_word_cycle[frame] = cycle;
+        // Metadata words are numbered port-wide from the reset, modulo 16
+        want.commit_seq = CommitSeqW'(meta_words);
+        meta_words++;
         want.length = LenW'(f_length[frame]);
         want.rtag_action = f_action[frame];
         want.seq = f_info[frame].seq;
@@ -752,6 +784,7 @@ module egress_bench #(
     int frame;
     rst_n = 1'b0;
     core_ready = 1'b0;
+    meta_words = 0;
     for (int tc = 0; tc < int'(NumTc); tc++) begin
       foreach (queue[tc][index]) begin
         f_state[queue[tc][index]] = CopyNone;
@@ -982,8 +1015,8 @@ module egress_bench #(
     if (point == FlushAtEnd) while (f_state[victim] != CopyDone) cycles(1);
     // Every word of the copy is read and staged, and the last one is still short of the FIFO
     if (point == FlushLastStaged) begin
-      while (!(dut.u_reader.reads_left == '0 && dut.u_reader.inflight == '0 &&
-               dut.u_reader.stage_count != '0 && dut.u_reader.out_left > LenW'(1)))
+      while (!(dut.gen_reader[0].u_reader.reads_left == '0 && dut.gen_reader[0].u_reader.inflight == '0 &&
+               dut.gen_reader[0].u_reader.stage_count != '0 && dut.gen_reader[0].u_reader.out_left > LenW'(1)))
       cycles(1);
     end
     flush_active = 1'b1;

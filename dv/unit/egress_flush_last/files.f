@@ -1,9 +1,11 @@
 ../../../rtl/mts_pkg.sv
+../../../rtl/mts_mac_pkg.sv
 ../../../rtl/mts_tmr_vote.sv
 ../../../rtl/mts_tmr_copy.sv
 ../../../rtl/mts_tmr_reg.sv
 ../../../rtl/mts_egress_select.sv
 ../../../rtl/mts_egress_reader.sv
+../../../rtl/mts_egress_share.sv
 ../../../rtl/mts_egress.sv
 ../egress/tb_egress.sv
 tb_egress_flush_last.sv

@@ -46,6 +46,11 @@ module tb_ptp_clock;
   logic         [     47:0] tx_ret_stamp    [NumPorts];
   logic                     tx_info_valid   [NumPorts];
   tx_ptp_info_t             tx_info         [NumPorts];
+  logic                     pre_tx_event    [NumPorts];
+  logic                     pre_tx_ret_valid[NumPorts];
+  logic         [     47:0] pre_tx_ret_stamp[NumPorts];
+  logic                     pre_tx_info_valid[NumPorts];
+  tx_ptp_info_t             pre_tx_info     [NumPorts];
   logic                     rxts_valid      [NumPorts];
   ts_entry_t                rxts            [NumPorts];
   logic         [     47:0] rxts_res        [NumPorts];
@@ -65,6 +70,15 @@ module tb_ptp_clock;
   logic         [      1:0] inj_copy;
   logic         [      6:0] inj_bit;
   logic         [      1:0] evt_tmr_correct;
+
+  // Preemptible stream idle: every class express
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      pre_tx_event[port] = 1'b0;
+      pre_tx_info_valid[port] = 1'b0;
+      pre_tx_info[port] = '0;
+    end
+  end
 
   mts_ptp_clock #(
       .NUM_PORTS (NumPorts),
@@ -96,6 +110,11 @@ module tb_ptp_clock;
       .tx_ret_stamp   (tx_ret_stamp),
       .tx_info_valid  (tx_info_valid),
       .tx_info        (tx_info),
+      .pre_tx_event     (pre_tx_event),
+      .pre_tx_ret_valid (pre_tx_ret_valid),
+      .pre_tx_ret_stamp (pre_tx_ret_stamp),
+      .pre_tx_info_valid(pre_tx_info_valid),
+      .pre_tx_info      (pre_tx_info),
       .rxts_valid     (rxts_valid),
       .rxts           (rxts),
       .rxts_res       (rxts_res),
