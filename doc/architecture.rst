@@ -67,6 +67,8 @@ as its shared units plus the ports. What is left in the core is the wiring betwe
 Module                      Instantiated by                      Contents
 ==========================  ===================================  ================================================
 ``mts_core_port``           ``mts_switch_core``, once per port   the port's ``mts_ingress`` and ``mts_egress``
+``mts_egress_share``        ``mts_egress``                       sharing of the read paths between the two
+                                                                 readers of a port
 ``mts_tx_editor_reader``    ``mts_tx_editor``                    FIFO side: reader, FCS re-check, R-TAG edit and
                                                                  padding, edit buffer, frame info and re-check
                                                                  queues
@@ -403,6 +405,43 @@ The fit check adds its backlog, kept as a duration that counts down with the clo
 time and the frame's wire time, and compares the sum with the close time of the class. Holding the
 backlog as a duration rather than an absolute time means a clock step cannot freeze the port.
 
+Each port has two readers, one per transmit stream, and one selection. The selection runs the fit
+check for all eight classes as before and then picks twice from the classes that fit: the highest
+express class for the express reader, and the highest preemptible class for the preemptible
+reader. A class's stream is its MM_CLASS_PREEMPT bit. When both readers are free and both streams
+have a class ready, the express one commits first and the preemptible one a selection later, so the
+port takes at most one copy from the queue manager per cycle, exactly as before, and the queue
+manager needs no second take port. While the MAC merge hold is set, no preemptible class is
+picked. Both readers add their copies' wire time to the same backlog, in commit order.
+
+The readers share the port's buffer read slot, the frame info and link reads and the release path
+through ``mts_egress_share``. A request goes to the reader whose copy was committed first, and
+otherwise to the express reader, and keeps its grant until it is answered, so a request that
+waits for its slot never changes under the buffer. The answers come back in grant order, so a queue
+of reader numbers per path (two deep for frame info and links, four for the buffer) sends each one
+home.
+
+Every metadata word carries the port's commit number modulo 16 (``commit_seq``), and the port side
+starts frames in that order. We number the metadata words rather than the commits: a reader loads
+its metadata word only when the other reader has no earlier copy still waiting for its own, so the
+numbers follow the commit order and have no gaps, even when a flush drops a copy before its first
+word. For example, with express copy E committed after preemptible copy P, E's first buffer word
+may be staged first, but E's metadata word waits until P's is in its FIFO, and P gets number n and
+E n + 1.
+
+A change of a class's stream blocks the class at once. The egress counts the copies of each stream
+that are in its FIFO or on the line (a commit adds one, a frame end returned by the port side or a
+copy dropped before its metadata word takes one off), takes that count for the old stream at the
+change and counts it down with the old stream's frame ends. The class moves when it reaches zero,
+so its later frames cannot pass its earlier ones. The count is per stream, not per class, so the
+change may also wait for frames of other classes committed before it. While the transmit domain is
+in reset every count is cleared and a change applies at once, because the port side drops the
+frames of both streams.
+
+A flush and a transmit reset act on both readers as they did on the one reader of release 1.0:
+each reader cuts or discards its own copy, and the drop events of the two readers reach the
+counters one per cycle, a pulse that meets one of the other reader waiting a cycle.
+
 Transmit
 ~~~~~~~~
 
@@ -441,6 +480,11 @@ increment but is never set or stepped. Every timestamp captures both. The PTP st
 and the residence stamp into the frame's metadata, and the correctionField gets the difference of
 the two residence stamps. If software steps the clock by 1 ms while a Sync is queued, its correction
 does not change.
+
+Each port has a transmit capture and a pairing queue for each stream, so every stamp goes back to
+its own editor and pairs with its own reader's PTP information. The two streams share the port's
+transmit timestamp FIFO. A preemptible entry captured in the same cycle as an express one waits one
+cycle in a register and enters right after it.
 
 Gates
 -----

@@ -915,9 +915,11 @@ or offset add while a frame is queued does not change its correction.
 
 The timestamp FIFOs of each port hold four entries. A receive entry is pushed when an admitted frame
 carries a PTP event message, and a transmit entry when the transmit stamp of a copy that carries one
-is captured. The entry holds messageType, sequenceId, the PTP stamp and the residence stamp, so the
-correction of every copy can be checked from the two entries. A push into a full FIFO is dropped,
-which keeps the oldest entries, and sets the FIFO's bit in TS_OVERFLOW.
+is captured. The transmit FIFO takes the entries of both streams in capture order. A preemptible
+entry captured in the same cycle as an express one is pushed one cycle after it. The entry holds
+messageType, sequenceId, the PTP stamp and the residence stamp, so the correction of every copy can
+be checked from the two entries. A push into a full FIFO is dropped, which keeps the oldest entries,
+and sets the FIFO's bit in TS_OVERFLOW.
 
 Scheduled traffic
 -----------------
@@ -1144,7 +1146,14 @@ Transmit
 ~~~~~~~~
 
 A frame's stream is the preemption status of its traffic class (MM_CLASS_PREEMPT), taken when the
-frame is committed for transmission. The core commits the frames of a port in one order, across both
+frame is committed for transmission. A port commits at most one frame per core cycle, and an express
+frame first when both streams have one ready. The metadata word of every frame carries its place in
+the port's commit order modulo 16 (``commit_seq``), counted from 0 after a core reset over the frames
+whose metadata word enters either transmit FIFO, so a frame dropped by a flush before its metadata
+word leaves no gap. No preemptible class is selected while the hold is set. A change of
+MM_CLASS_PREEMPT blocks the class at once, and the class moves to its new stream when every frame
+that was in its old stream at the change, of any class, has ended on the line (``tx_frame_end``) or
+was dropped before its metadata word. The core commits the frames of a port in one order, across both
 streams, and frames start on the line in that order. Preemption only cuts a preemptible frame that
 is already on the line: it never lets a later frame start ahead of an earlier one.
 
