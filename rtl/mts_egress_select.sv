@@ -232,12 +232,20 @@ module mts_egress_select
   assign choose = choose_express || choose_pre;
   assign eligible_chosen = choose_express ? eligible_express : eligible_pre;
 
+  // Both streams are encoded in parallel, so the stream only picks a finished index
+  logic [TcW-1:0] choice_express;
+  logic [TcW-1:0] choice_pre;
+
   always_comb begin
-    choice = '0;
+    choice_express = '0;
+    choice_pre = '0;
     for (int tc = 0; tc < int'(NumTc); tc++) begin
-      if (eligible_chosen[tc]) choice = TcW'(tc);
+      if (eligible_express[tc]) choice_express = TcW'(tc);
+      if (eligible_pre[tc]) choice_pre = TcW'(tc);
     end
   end
+
+  assign choice = choose_express ? choice_express : choice_pre;
 
   // Commit of a copy that is sent (commit and not commit_discard), kept in a flop of its own so
   // that the backlog select waits for no gate
