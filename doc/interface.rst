@@ -1150,7 +1150,9 @@ frame is committed for transmission. A port commits at most one frame per core c
 frame first when both streams have one ready. The metadata word of every frame carries its place in
 the port's commit order modulo 16 (``commit_seq``), counted from 0 after a core reset over the frames
 whose metadata word enters either transmit FIFO, so a frame dropped by a flush before its metadata
-word leaves no gap. No preemptible class is selected while the hold is set. A change of
+word leaves no gap. The count starts from 0 again whenever the port's transmit domain has been
+reset, since both transmit FIFOs are then empty, and the port side expects 0 first after its own
+reset. No preemptible class is selected while the hold is set. A change of
 MM_CLASS_PREEMPT blocks the class at once, and the class moves to its new stream when every frame
 that was in its old stream at the change, of any class, has ended on the line (``tx_frame_end``) or
 was dropped before its metadata word. The core commits the frames of a port in one order, across both
@@ -1255,18 +1257,43 @@ class during a hold. While preemption is not active, a hold does not cut a frame
 Fit rule with preemption
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both streams of a port share one projected wire-free time, in commit order. A preemptible frame fits
-only if it ends, as a whole frame, before the earlier of its class's close time and the next
-Set-And-Hold-MAC boundary. For that the precompute at a config change stores with every entry a
-ninth run, the time from the entry's end to the next Set-And-Hold-MAC boundary, saturating at
-``OPEN_RUN_CAP`` like the open runs, and the gate engine shows the next hold time beside the close
-times.
+The fit check of release 1.0 (Transmission selection) projects when each committed frame starts and
+ends on the line. With preemption both streams of a port share one projection, kept in commit order
+in the same units, and the core holds four times for it: F, when the line is free of every committed
+frame; X, the end of the last committed express frame; and S and E, the start and end of the last
+committed preemptible frame. T is the release 1.0 floor (now plus the path latency). A frame of wire
+time W is projected as follows, and is refused by the fit check, as in release 1.0, when its end plus
+PORT_GUARD is later than its limit.
 
-While preemption is active, an express frame's projected start is the later of the release 1.0
-projection and the projected start of the last committed preemptible frame plus the blocking bound
-``B``. While it is not active, frames are projected whole in commit order. While a change of the
-active state or of addFragSize is under way, the core counts with the worse of the two settings until
-the port reports the change.
+=========================  ===========================================  ==========================
+Frame                      Projected start P                            Limit
+=========================  ===========================================  ==========================
+preemptible                max(T, F)                                    the earlier of its class's
+                                                                        close time and the next
+                                                                        hold time
+express, preemption        max(T, X, min(E, S + B))                     its class's close time
+active
+any frame, preemption not  max(T, F)                                    its class's close time
+active
+=========================  ===========================================  ==========================
+
+When a preemptible frame is committed, S = P, E = P + W and F = E. When an express frame is
+committed, X = P + W. If P is earlier than E, the express frame cuts the preemptible one, whose end
+moves to E + W + C, where C is the cut's own cost (mCRC, gap and continuation preamble: 24 octet
+times in the bus variant, 32 in the payload variant), and F becomes the later of the new E and X.
+Otherwise F = X. While the hold is set and E is later than the present time, E and F move forward
+with the time, because a held remainder waits for the release. The projection is never earlier than
+the line really becomes free, so a frame that fits never overruns its limit. It may be later,
+because consecutive express frames that share one cut each count C.
+
+The next hold time comes from a ninth precomputed run: with every entry the precompute at a config
+change stores the time from the entry's end to the next Set-And-Hold-MAC boundary, saturating at
+``OPEN_RUN_CAP`` like the open runs, and the gate engine shows the next hold time beside the close
+times. No preemptible class is selected while the hold is set.
+
+While a change of the active state or of addFragSize is under way (MM_CTRL differs from what the
+port last reported in MM_STATUS), the core counts with the worse of the two settings: not active
+before active, and the larger addFragSize.
 
 =========  ===========================================  ==================================
 Variant    ``B``, octet times                           at a = 0
