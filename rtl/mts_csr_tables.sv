@@ -300,6 +300,7 @@ module mts_csr_tables
   logic [GclIdxW:0] admin_length[NUM_PORTS];
   logic [GclIdxW-1:0] admin_index[NUM_PORTS];
   logic [NumTc-1:0] admin_gates[NUM_PORTS];
+  logic [1:0] admin_op[NUM_PORTS];
   logic gate_enable[NUM_PORTS];
   logic [3:0] gcl_errors[NUM_PORTS];
 
@@ -311,6 +312,7 @@ module mts_csr_tables
   logic change_pending;
   logic [GclIdxW-1:0] index_now;
   logic [NumTc-1:0] gates_now;
+  logic [1:0] op_now;
 
   always_comb begin
     status = '0;
@@ -318,6 +320,7 @@ module mts_csr_tables
     change_pending = 1'b0;
     index_now = '0;
     gates_now = '0;
+    op_now = '0;
     for (int index = 0; index < int'(NUM_PORTS); index++) begin
       if (port == PortW'(index)) begin
         status = gcl_status[index];
@@ -325,6 +328,7 @@ module mts_csr_tables
         change_pending = gcl_change_rsp[index].err_pending;
         index_now = admin_index[index];
         gates_now = admin_gates[index];
+        op_now = admin_op[index];
       end
     end
   end
@@ -387,6 +391,7 @@ module mts_csr_tables
             gcl_cmd.write    <= write;
             gcl_cmd.port     <= port;
             gcl_cmd.index    <= index_now;
+            gcl_cmd.op       <= op_now;
             gcl_cmd.gates    <= gates_now;
             gcl_cmd.interval <= wdata;
           end
@@ -456,6 +461,7 @@ module mts_csr_tables
         admin_length[index]    <= '0;
         admin_index[index]     <= '0;
         admin_gates[index]     <= '0;
+        admin_op[index]        <= '0;
         gate_enable[index]     <= 1'b0;
         gcl_errors[index]      <= '0;
       end
@@ -473,7 +479,10 @@ module mts_csr_tables
               RegAdminExtension: admin_extension[index] <= wdata;
               RegAdminLength: admin_length[index] <= wdata[6:0];
               RegAdminIndex: admin_index[index] <= wdata[5:0];
-              RegAdminGates: admin_gates[index] <= wdata[7:0];
+              RegAdminGates: begin
+                admin_gates[index] <= wdata[7:0];
+                admin_op[index] <= wdata[9:8];
+              end
               RegAdminInterval: admin_index[index] <= admin_index[index] + 1'b1;
               default: ;
             endcase
@@ -580,7 +589,7 @@ module mts_csr_tables
           RegAdminExtension: gcl_word = admin_extension[index];
           RegAdminLength: gcl_word = {25'b0, admin_length[index]};
           RegAdminIndex: gcl_word = {26'b0, admin_index[index]};
-          RegAdminGates: gcl_word = {24'b0, gcl_result.gates};
+          RegAdminGates: gcl_word = {22'b0, gcl_result.op, gcl_result.gates};
           RegAdminInterval: gcl_word = gcl_result.interval;
           RegOperStartLo: gcl_word = status.oper_start[31:0];
           RegOperStartHi: gcl_word = status.oper_start[63:32];

@@ -21,13 +21,21 @@ package mts_gcl_pkg;
   // Store address: port, bank, entry
   localparam int unsigned GclBanks = 2;
 
+  function automatic logic is_hold(input logic [1:0] op);
+    return op == OpSetAndHold;
+  endfunction
+
   // One list entry as stored in each copy. The interval sits in bits 31:0 and the gate states
   // in bits 39:32, which the TMR injection register counts on. The end offset (end of the
-  // entry from the cycle start, cut at the cycle time) and the open runs are written by the
-  // precompute at a config change.
+  // entry from the cycle start, cut at the cycle time), the open runs, the hold in force during
+  // the entry and the run to the next Set-And-Hold-MAC boundary are written by the precompute
+  // at a config change.
   typedef struct packed {
+    logic [OpenRunW-1:0] hold_run;
+    logic hold;
     logic [NumTc-1:0][OpenRunW-1:0] run;
     logic [IntervalW-1:0] end_offset;
+    logic [1:0] op;
     logic [NumTc-1:0] gates;
     logic [IntervalW-1:0] interval;
   } gcl_word_t;
@@ -39,12 +47,14 @@ package mts_gcl_pkg;
     logic write;
     logic [PortW-1:0] port;
     logic [GclIdxW-1:0] index;
+    logic [1:0] op;
     logic [NumTc-1:0] gates;
     logic [IntervalW-1:0] interval;
   } gcl_cmd_t;
 
   typedef struct packed {
     logic refused;
+    logic [1:0] op;
     logic [NumTc-1:0] gates;
     logic [IntervalW-1:0] interval;
   } gcl_rsp_t;
@@ -93,10 +103,26 @@ package mts_gcl_pkg;
 
   // One list entry as the engine holds it
   typedef struct packed {
+    logic [OpenRunW-1:0] hold_run;
+    logic hold;
     logic [NumTc-1:0][OpenRunW-1:0] run;
     logic [IntervalW-1:0] end_offset;
     logic [NumTc-1:0] gates;
   } gate_entry_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The engine needs neither the interval nor the operation, which the precompute has folded
+  // into the hold and its run.
+  function automatic gate_entry_t entry_of(input gcl_word_t word);
+    gate_entry_t entry;
+    entry.hold_run = word.hold_run;
+    entry.hold = word.hold;
+    entry.run = word.run;
+    entry.end_offset = word.end_offset;
+    entry.gates = word.gates;
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // List store writer: open-run precompute and admin copy-back
   typedef enum logic [3:0] {
@@ -146,17 +172,26 @@ package mts_gcl_pkg;
     logic scan_last;
     logic [GclIdxW-1:0] last_running;
     logic [NumTc-1:0] all_open;
+    logic all_free;
+    logic hold_now;
+    logic hold_known;
     logic interval_error;
 
     // Backward passes and copy-back
     logic wrap_pass;
     logic [NumTc-1:0][OpenRunW-1:0] run_next;
+    logic [OpenRunW-1:0] hold_run_next;
     logic [NumTc-1:0] follow_gates;
+    logic follow_free;
     logic [OpenRunW-1:0] follow_duration;
     gcl_word_t word;
 
-    // The list under precompute: gates, intervals, end offsets and effective durations, the
-    // last saturated at the cap
+    // The list under precompute: operations, the hold each entry leaves where an entry up to it
+    // sets or clears it, gates, intervals, end offsets and effective durations, the last
+    // saturated at the cap
+    logic [GclDepth-1:0][1:0] list_op;
+    logic [GclDepth-1:0] list_hold;
+    logic [GclDepth-1:0] list_hold_known;
     logic [GclDepth-1:0][NumTc-1:0] list_gates;
     logic [GclDepth-1:0][IntervalW-1:0] list_interval;
     logic [GclDepth-1:0][IntervalW-1:0] list_end;

@@ -167,16 +167,22 @@ module mts_gcl_precompute
   assign pc_entry0 = voted.entry0;
 
   // Word written by the second backward pass. Entries after the last one that runs keep no
-  // runs and end at the cycle time.
+  // runs and end at the cycle time. An entry ahead of the first that sets or clears the hold
+  // takes the hold that the last such entry of the cycle leaves, so every cycle holds alike.
   logic running_entry;
   logic [NumTc-1:0][OpenRunW-1:0] run_step;
+  logic [OpenRunW-1:0] hold_step;
   gcl_word_t run_word;
 
   assign running_entry = voted.index <= voted.last_running;
 
   always_comb begin
+    run_word.hold_run = running_entry ? hold_step : '0;
+    run_word.hold = voted.list_hold_known[voted.index] ? voted.list_hold[voted.index] :
+        voted.hold_now;
     run_word.run = running_entry ? run_step : '0;
     run_word.end_offset = voted.list_end[voted.index];
+    run_word.op = voted.list_op[voted.index];
     run_word.gates = voted.list_gates[voted.index];
     run_word.interval = voted.list_interval[voted.index];
   end
@@ -238,6 +244,16 @@ module mts_gcl_precompute
     end
   end
 
+  // Run to the next Set-And-Hold-MAC boundary, built like an open run of a gate that every
+  // entry but a Set-And-Hold-MAC one keeps open
+  always_comb begin
+    logic [OpenRunW:0] sum;
+    sum = {1'b0, voted.follow_duration} + {1'b0, voted.hold_run_next};
+    if (!voted.follow_free) hold_step = '0;
+    else if (sum[OpenRunW] || (!voted.wrap_pass && voted.all_free)) hold_step = OpenRunCap;
+    else hold_step = sum[OpenRunW-1:0];
+  end
+
   // Scan step: the time left in the cycle and the entry's end, in 16-bit halves, then the
   // entry's effective duration and end offset, cut at the cycle end
   logic scan_running;
@@ -262,9 +278,11 @@ module mts_gcl_precompute
     // Follower of the backward passes
     if (follow_first) begin
       next.follow_gates = voted.list_gates[0];
+      next.follow_free = !is_hold(voted.list_op[0]);
       next.follow_duration = voted.list_duration[0];
     end else if (follow_step) begin
       next.follow_gates = voted.list_gates[follow_index];
+      next.follow_free = !is_hold(voted.list_op[follow_index]);
       next.follow_duration = voted.list_duration[follow_index];
     end
 
@@ -294,6 +312,7 @@ module mts_gcl_precompute
 
     // List flops
     if (voted.step == SeqLoad && seq_read_valid) begin
+      next.list_op[load_index] = seq_read_word.op;
       next.list_gates[load_index] = seq_read_word.gates;
       next.list_interval[load_index] = seq_read_word.interval;
     end
@@ -322,6 +341,9 @@ module mts_gcl_precompute
           next.load_received = '0;
           next.last_running = '0;
           next.all_open = '1;
+          next.all_free = 1'b1;
+          next.hold_now = 1'b0;
+          next.hold_known = 1'b0;
           next.interval_error = 1'b0;
           next.step = SeqLoad;
         end
@@ -363,7 +385,14 @@ module mts_gcl_precompute
         if (scan_running) begin
           next.last_running = voted.index;
           next.all_open = voted.all_open & voted.list_gates[voted.index];
+          next.all_free = voted.all_free && !is_hold(voted.list_op[voted.index]);
+          if (voted.list_op[voted.index] inside {OpSetAndHold, OpSetAndRelease}) begin
+            next.hold_now   = is_hold(voted.list_op[voted.index]);
+            next.hold_known = 1'b1;
+          end
         end
+        next.list_hold[voted.index] = next.hold_now;
+        next.list_hold_known[voted.index] = next.hold_known;
         next.remaining = remaining_next;
         next.elapsed = scan_end;
         next.index = voted.index + 1'b1;
@@ -371,6 +400,7 @@ module mts_gcl_precompute
         if (voted.scan_last) begin
           next.index = scan_running ? voted.index : voted.last_running;
           next.run_next = '0;
+          next.hold_run_next = '0;
           next.wrap_pass = 1'b1;
           next.step = SeqRunStart;
         end
@@ -380,6 +410,7 @@ module mts_gcl_precompute
       // First backward pass finds the open run that wraps into the next cycle
       SeqRunBack: begin
         next.run_next = run_step;
+        next.hold_run_next = hold_step;
         next.index = voted.index - 1'b1;
         if (voted.index == '0) begin
           next.index = GclIdxW'(voted.count - 1'b1);
@@ -391,10 +422,13 @@ module mts_gcl_precompute
       // Second backward pass writes every entry of the list
       SeqRunWrite:
       if (seq_op_grant) begin
-        if (running_entry) next.run_next = run_step;
+        if (running_entry) begin
+          next.run_next = run_step;
+          next.hold_run_next = hold_step;
+        end
         next.index = voted.index - 1'b1;
         if (voted.index == '0) begin
-          next.entry0 = gate_entry_t'(run_word[GclWordW-1:IntervalW]);
+          next.entry0 = entry_of(run_word);
           next.step   = SeqReport;
         end else begin
           next.step = SeqRunNext;

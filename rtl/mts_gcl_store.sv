@@ -317,6 +317,7 @@ module mts_gcl_store
       end else if (seq_op_valid[i] && seq_op_we[i]) begin
         issue_wdata[i] = seq_op_wdata[i];
       end else begin
+        issue_wdata[i].op = cmd.op;
         issue_wdata[i].gates = cmd.gates;
         issue_wdata[i].interval = cmd.interval;
       end
@@ -480,7 +481,7 @@ module mts_gcl_store
 
   // Fetches take the voted word a cycle ahead of the other readers, because every gate engine
   // copy registers it on its own. The copies then see it in the same cycle as the held word.
-  assign fetch_entry = gate_entry_t'(voted[GclWordW-1:IntervalW]);
+  assign fetch_entry = entry_of(voted);
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -662,6 +663,7 @@ module mts_gcl_store
       if (register_read(pipe_voted[i].tag_out.valid, pipe_voted[i].tag_out.source)) begin
         response_next[i].valid = 1'b1;
         response_next[i].rsp.refused = 1'b0;
+        response_next[i].rsp.op = pipe_voted[i].word.op;
         response_next[i].rsp.gates = pipe_voted[i].word.gates;
         response_next[i].rsp.interval = pipe_voted[i].word.interval;
       end

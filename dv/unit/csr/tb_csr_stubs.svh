@@ -248,6 +248,7 @@ end
 // List store: the admin bank of every port, and a refusal the testbench can turn on. A read
 // answers as the three-copy store does, in the fifth cycle after its grant.
 logic [NumTc-1:0] admin_gates_model[Ports][GclDepth];
+logic [1:0] admin_op_model[Ports][GclDepth];
 logic [31:0] admin_interval_model[Ports][GclDepth];
 bit store_refuse = 0;
 longint gcl_grant_cycle = -1;
@@ -269,9 +270,11 @@ always @(posedge clk or negedge rst_n) begin
         gcl_rsp_valid <= 1'b1;
         gcl_rsp.refused <= gcl_last.write && store_refuse;
         gcl_rsp.gates <= admin_gates_model[gcl_last.port][gcl_last.index];
+        gcl_rsp.op <= admin_op_model[gcl_last.port][gcl_last.index];
         gcl_rsp.interval <= admin_interval_model[gcl_last.port][gcl_last.index];
         if (gcl_last.write && !store_refuse) begin
           admin_gates_model[gcl_last.port][gcl_last.index] = gcl_last.gates;
+          admin_op_model[gcl_last.port][gcl_last.index] = gcl_last.op;
           admin_interval_model[gcl_last.port][gcl_last.index] = gcl_last.interval;
         end
         gcl_taken = 0;

@@ -106,6 +106,7 @@ module tb_gcl_store
 
   // Admin list as software wrote it, per port and entry
   logic [NumTc-1:0] admin_gates[NumPorts][GclDepth];
+  logic [1:0] admin_op[NumPorts][GclDepth];
   logic [31:0] admin_interval[NumPorts][GclDepth];
 
   // Register access, one at a time
@@ -113,12 +114,13 @@ module tb_gcl_store
 
   task automatic register_access(input logic write, input int port, input int index,
                                  input logic [7:0] gates, input logic [31:0] interval,
-                                 output gcl_rsp_t answer);
+                                 output gcl_rsp_t answer, input logic [1:0] op = 2'd0);
     register_lock.get();
     cmd_valid = 1;
     cmd.write = write;
     cmd.port = PortW'(port);
     cmd.index = GclIdxW'(index);
+    cmd.op = op;
     cmd.gates = gates;
     cmd.interval = interval;
     do @(negedge clk); while (!cmd_ready);
@@ -130,13 +132,18 @@ module tb_gcl_store
     #1 register_lock.put();
   endtask
 
+  // Every write carries an operation, random unless given, so each check covers its storage
   task automatic admin_write(input int port, input int index, input logic [7:0] gates,
-                             input logic [31:0] interval, input logic expect_refused = 0);
+                             input logic [31:0] interval, input logic expect_refused = 0,
+                             input int op = -1);
     gcl_rsp_t answer;
-    register_access(1, port, index, gates, interval, answer);
+    logic [1:0] op_bits;
+    op_bits = op < 0 ? 2'($urandom) : 2'(op);
+    register_access(1, port, index, gates, interval, answer, op_bits);
     if (answer.refused != expect_refused)
       fail($sformatf("port %0d entry %0d write refused %0b", port, index, answer.refused));
     if (!answer.refused) begin
+      admin_op[port][index] = op_bits;
       admin_gates[port][index] = gates;
       admin_interval[port][index] = interval;
     end
@@ -146,13 +153,15 @@ module tb_gcl_store
     gcl_rsp_t answer;
     register_access(0, port, index, 0, 0, answer);
     if (answer.refused || answer.gates !== admin_gates[port][index] ||
-        answer.interval !== admin_interval[port][index]) begin
+        answer.op !== admin_op[port][index] || answer.interval !== admin_interval[port][index]) begin
       fail($sformatf(
-           "port %0d entry %0d read %h/%0d, expected %h/%0d",
+           "port %0d entry %0d read %0d/%h/%0d, expected %0d/%h/%0d",
            port,
            index,
+           answer.op,
            answer.gates,
            answer.interval,
+           admin_op[port][index],
            admin_gates[port][index],
            admin_interval[port][index]
            ));
@@ -199,10 +208,13 @@ module tb_gcl_store
     #1;
   endtask
 
-  // Expected end offsets and open runs, by following the schedule entry after entry
+  // Expected end offsets, open runs, holds and hold runs, by following the schedule entry after
+  // entry
   typedef struct {
     logic [31:0] end_offset[GclDepth];
     logic [15:0] run[GclDepth][NumTc];
+    logic hold[GclDepth];
+    logic [15:0] hold_run[GclDepth];
     int last_running;
   } expected_t;
 
@@ -235,19 +247,45 @@ module tb_gcl_store
         result.run[i][c] = open_time > 65535 ? 16'hFFFF : 16'(open_time);
       end
     end
+
+    // Hold in force: set by the latest Set-And-Hold-MAC entry, cleared by the latest
+    // Set-And-Release-MAC entry, looking back through the previous cycle, clear without either
+    for (int i = 0; i <= result.last_running; i++) begin
+      int j = i;
+      result.hold[i] = 0;
+      for (int k = 0; k <= result.last_running; k++) begin
+        if (admin_op[port][j] == 2'd1 || admin_op[port][j] == 2'd2) begin
+          result.hold[i] = admin_op[port][j] == 2'd1;
+          break;
+        end
+        j = j == 0 ? result.last_running : j - 1;
+      end
+    end
+
+    // Time from the entry's end to the start of the next Set-And-Hold-MAC entry
+    for (int i = 0; i <= result.last_running; i++) begin
+      longint hold_time = 0;
+      int j = i == result.last_running ? 0 : i + 1;
+      while (admin_op[port][j] != 2'd1 && hold_time < 65535) begin
+        hold_time += duration[j];
+        j = j == result.last_running ? 0 : j + 1;
+      end
+      result.hold_run[i] = hold_time > 65535 ? 16'hFFFF : 16'(hold_time);
+    end
     return result;
   endfunction
 
   // Fill a port's admin list, run the precompute and check every running entry
   task automatic list_test(input int port, input int length, input logic [31:0] cycle,
-                           input logic [31:0] intervals[$], input logic [7:0] gates[$]);
+                           input logic [31:0] intervals[$], input logic [7:0] gates[$],
+                           input int ops[$] = {});
     logic err_interval;
     logic expect_error = 0;
     gate_entry_t entry0;
     gate_entry_t entry;
     expected_t expected;
     for (int i = 0; i < length; i++) begin
-      admin_write(port, i, gates[i], intervals[i]);
+      admin_write(port, i, gates[i], intervals[i], 0, i < ops.size() ? ops[i] : -1);
       if (intervals[i] < MinIntervalNs) expect_error = 1;
     end
     precompute(port, length, cycle, err_interval, entry0);
@@ -281,6 +319,17 @@ module tb_gcl_store
                expected.run[i][c]
                ));
         end
+      end
+      if (entry.hold !== expected.hold[i] || entry.hold_run !== expected.hold_run[i]) begin
+        fail($sformatf(
+             "port %0d entry %0d hold %0b run %0d, expected %0b %0d",
+             port,
+             i,
+             entry.hold,
+             entry.hold_run,
+             expected.hold[i],
+             expected.hold_run[i]
+             ));
       end
       if (i == 0 && entry0 !== entry) fail($sformatf("port %0d entry 0 report differs", port));
     end
@@ -475,6 +524,9 @@ module tb_gcl_store
         if (entry.run[c] !== (i <= expected.last_running ? expected.run[i][c] : 16'd0))
           fail($sformatf("%s: entry %0d class %0d run %0d", what, i, c, entry.run[c]));
       end
+      if (entry.hold_run !== (i <= expected.last_running ? expected.hold_run[i] : 16'd0) ||
+          i <= expected.last_running && entry.hold !== expected.hold[i])
+        fail($sformatf("%s: entry %0d hold %0b run %0d", what, i, entry.hold, entry.hold_run));
     end
   endtask
 
@@ -642,6 +694,7 @@ module tb_gcl_store
     for (int p = 0; p < NumPorts; p++) begin
       for (int i = 0; i < GclDepth; i++) begin
         admin_gates[p][i] = '0;
+        admin_op[p][i] = '0;
         admin_interval[p][i] = '0;
       end
     end
@@ -681,7 +734,8 @@ module tb_gcl_store
       waited++;
     end
     if (!rsp_valid) fail($sformatf("%s: no answer in %0d cycles", upset, AccessBound));
-    else if (rsp.gates !== admin_gates[port][index] || rsp.interval !== admin_interval[port][index])
+    else if (rsp.gates !== admin_gates[port][index] || rsp.op !== admin_op[port][index] ||
+             rsp.interval !== admin_interval[port][index])
       fail($sformatf(
            "%s: port %0d entry %0d read %h/%0d, expected %h/%0d",
            upset,
@@ -779,6 +833,24 @@ module tb_gcl_store
       list_test(4, 1, 64, '{64}, '{8'h3C});
       list_test(5, 3, 1000, '{64, 63, 100}, '{8'h01, 8'h02, 8'h03});
       list_test(6, 64, 1000000, '{64{32'd200}}, '{64{8'hF0}});
+
+      // Hold and release across the cycle end, a hold entry that is the last one, a hold entry
+      // cut off by the cycle time, saturation and a one-entry hold list
+      list_test(0, 5, 50000, '{5{32'd10000}}, '{5{8'hFF}}, '{2, 0, 1, 0, 0});
+      fetch(0, 1, 2, entry);
+      if (!entry.hold || entry.hold_run !== 16'd40000)
+        fail($sformatf("entry 2 hold %0b run %0d, expected 1 40000", entry.hold, entry.hold_run));
+      fetch(0, 1, 0, entry);
+      if (entry.hold || entry.hold_run !== 16'd10000)
+        fail($sformatf("entry 0 hold %0b run %0d, expected 0 10000", entry.hold, entry.hold_run));
+      list_test(1, 4, 20000, '{4{32'd5000}}, '{8'h01, 8'h02, 8'h04, 8'h08}, '{0, 2, 3, 1});
+      fetch(1, 1, 0, entry);
+      if (!entry.hold || entry.hold_run !== 16'd10000)
+        fail($sformatf("entry 0 hold %0b run %0d, expected 1 10000", entry.hold, entry.hold_run));
+      list_test(2, 3, 16000, '{3{32'd8000}}, '{3{8'hFF}}, '{0, 0, 1});
+      list_test(3, 3, 300000, '{3{32'd100000}}, '{3{8'hFF}}, '{1, 0, 0});
+      list_test(4, 1, 64, '{64}, '{8'h3C}, '{1});
+      list_test(5, 2, 1000, '{300, 700}, '{8'h01, 8'h02}, '{0, 3});
 
       // Random lists on every port
       for (int round = 0; round < 3; round++) begin
