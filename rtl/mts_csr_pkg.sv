@@ -131,6 +131,7 @@ package mts_csr_pkg;
   localparam logic [7:0] RegOperLength = 8'h40;
   localparam logic [7:0] RegChangeTimeLo = 8'h44;
   localparam logic [7:0] RegChangeTimeHi = 8'h48;
+  localparam logic [7:0] RegHoldState = 8'h4C;
 
   // Port counters: word index within a port's 0x100
   localparam int unsigned PortCounterWords = 16;
@@ -234,6 +235,7 @@ package mts_csr_pkg;
     logic [31:0] oper_extension;
     logic [GclIdxW:0] oper_length;
     logic [TimeNsW-1:0] change_time;
+    logic hold;
   } gcl_status_t;
 
   /* verilator lint_on UNUSEDPARAM */

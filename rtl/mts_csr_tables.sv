@@ -598,6 +598,7 @@ module mts_csr_tables
           RegOperLength: gcl_word = {25'b0, status.oper_length};
           RegChangeTimeLo: gcl_word = status.change_time[31:0];
           RegChangeTimeHi: gcl_word = status.change_time[63:32];
+          RegHoldState: gcl_word = {31'b0, status.hold};
           default: ;
         endcase
       end

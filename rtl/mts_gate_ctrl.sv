@@ -1,12 +1,14 @@
 // 802.1Qbv gate control of one port: three gate engine copies, their voted requests to the
-// store and the divider, the voted gate states and the absolute close time of every class.
+// store and the divider, the voted gate states and MAC hold, and the absolute close time of every
+// class with the next Set-And-Hold-MAC time.
 //
 // The close time of an open class is the end of the running entry plus the entry's stored open
-// run, and that of a closed class is the end of the entry. While a change is pending, with or
-// without a running list, a close time past the change time is cut to the change time plus the
-// time the class stays open in the new list from its entry 0. Close times are computed from the
-// voted state in two stages, so they change in the same cycle as the gate states, GATE_LATENCY
-// cycles after a boundary.
+// run, and that of a closed class is the end of the entry. The next hold time is built as the
+// close time of a ninth class that only a Set-And-Hold-MAC entry closes. While a change is
+// pending, with or without a running list, a time past the change time is cut to the change time
+// plus the time the class stays open in the new list from its entry 0. These times are computed
+// from the voted state in two stages, so they change in the same cycle as the gate states,
+// GATE_LATENCY cycles after a boundary.
 module mts_gate_ctrl
   import mts_pkg::*;
   import mts_gcl_pkg::*;
@@ -44,9 +46,11 @@ module mts_gate_ctrl
     output logic [  GclLenW-1:0] oper_length,
     output logic [  TimeNsW-1:0] change_time,
 
-    // Gates
+    // Gates and MAC hold
     output logic [  NumTc-1:0] gate_state,
     output logic [TimeNsW-1:0] close_ns  [NumTc],
+    output logic               gate_hold,
+    output logic [TimeNsW-1:0] hold_ns,
 
     // Store
     output logic                        oper_bank,
@@ -239,13 +243,28 @@ module mts_gate_ctrl
   end
 
   assign gate_state = enable ? out.shown : '1;
+  assign gate_hold  = enable && out.mac_hold_shown;
 
   // Change time plus the time each class stays open in the new list from its entry 0, in
   // 16-bit steps. Change time and new list stay put while the change is pending, so these
   // sums are ready a few cycles after arming, and until then a close time past the change
   // time is cut to the change time itself.
+  // Lane NumTc carries the next hold time. Its gate is open in every entry that is running, and
+  // in the new list's entry 0 unless that entry holds.
+  localparam int Lanes = NumTc + 1;
+
+  logic [Lanes-1:0] lane_open;
+  logic [Lanes-1:0][OpenRunW-1:0] lane_run;
+  logic [Lanes-1:0] new_lane_open;
+  logic [Lanes-1:0][OpenRunW-1:0] new_lane_run;
+
+  assign lane_open = {1'b1, out.gates};
+  assign lane_run = {out.hold_run, out.run};
+  assign new_lane_open = {!out.new_first.hold, out.new_first.gates};
+  assign new_lane_run = {out.new_first.hold_run, out.new_first.run};
+
   logic [2:0] pending_age;
-  logic [NumTc-1:0][IntervalW:0] new_open;
+  logic [Lanes-1:0][IntervalW:0] new_open;
 
   // Open run added to a 32-bit time
   // The upper byte of the run and the upper half of the time are added beside the low byte, and
@@ -266,14 +285,14 @@ module mts_gate_ctrl
   endfunction
 
   logic [TimeNsW-1:0] open_base;
-  logic [NumTc-1:0][15:0] open_low;
-  logic [NumTc-1:0] open_low_carry;
-  logic [NumTc-1:0][IntervalW:16] open_upper;
+  logic [Lanes-1:0][15:0] open_low;
+  logic [Lanes-1:0] open_low_carry;
+  logic [Lanes-1:0][IntervalW:16] open_upper;
   logic [TimeNsW-1:16] low_base;
-  logic [NumTc-1:0][31:0] open_word;
-  logic [NumTc-1:0][1:0] open_high_add;
+  logic [Lanes-1:0][31:0] open_word;
+  logic [Lanes-1:0][1:0] open_high_add;
   logic [31:0] word_base;
-  logic [NumTc-1:0][TimeNsW-1:0] change_close;
+  logic [Lanes-1:0][TimeNsW-1:0] change_close;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pending_age <= '0;
@@ -285,11 +304,9 @@ module mts_gate_ctrl
     open_base <= out.change_time;
     low_base  <= open_base[TimeNsW-1:16];
     word_base <= low_base[TimeNsW-1:32];
-    for (int c = 0; c < NumTc; c++) begin
+    for (int c = 0; c < Lanes; c++) begin
       logic [16:0] word_sum;
-      new_open[c] <= out.new_first.gates[c] ? add_run(
-          out.new_first.end_offset, out.new_first.run[c]
-      ) : '0;
+      new_open[c] <= new_lane_open[c] ? add_run(out.new_first.end_offset, new_lane_run[c]) : '0;
       {open_low_carry[c], open_low[c]} <= {1'b0, open_base[15:0]} + {1'b0, new_open[c][15:0]};
       open_upper[c] <= new_open[c][IntervalW:16];
       word_sum = {1'b0, low_base[31:16]} + {1'b0, open_upper[c][31:16]} + 17'(open_low_carry[c]);
@@ -300,7 +317,7 @@ module mts_gate_ctrl
   end
 
   // Close times, first stage: entry end plus the open run
-  logic [NumTc-1:0][TimeNsW-1:0] close_early;
+  logic [Lanes-1:0][TimeNsW-1:0] close_early;
   logic cut_enable;
   logic cut_ready;
   logic enable_close;
@@ -315,11 +332,11 @@ module mts_gate_ctrl
       cut_enable <= out.pending;
       cut_ready <= pending_age == 3'd7;
       enable_close <= enable_early;
-      for (int c = 0; c < NumTc; c++) begin
+      for (int c = 0; c < Lanes; c++) begin
         logic [IntervalW:0] low_sum;
-        low_sum = add_run(out.entry_end[31:0], out.run[c]);
+        low_sum = add_run(out.entry_end[31:0], lane_run[c]);
         if (!out.oper_valid) close_early[c] <= '1;
-        else if (out.show && out.gates[c]) begin
+        else if (out.show && lane_open[c]) begin
           close_early[c] <= {
             low_sum[IntervalW] ? out.entry_end_high_next : out.entry_end[63:32], low_sum[31:0]
           };
@@ -330,24 +347,31 @@ module mts_gate_ctrl
 
   // Second stage: the cut at the change time
   logic [TimeNsW-1:0] change_time_q;
+  logic [Lanes-1:0][TimeNsW-1:0] lane_close;
 
   always_ff @(posedge clk) change_time_q <= out.change_time;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < NumTc; c++) close_ns[c] <= '1;
+      lane_close <= '1;
     end else begin
-      for (int c = 0; c < NumTc; c++) begin
+      for (int c = 0; c < Lanes; c++) begin
         logic later;
         later = close_early[c][63:32] > change_time_q[63:32] ||
             close_early[c][63:32] == change_time_q[63:32] &&
             close_early[c][31:0] > change_time_q[31:0];
-        if (!enable_close) close_ns[c] <= '1;
-        else if (cut_enable && later) close_ns[c] <= cut_ready ? change_close[c] : change_time_q;
-        else close_ns[c] <= close_early[c];
+        if (!enable_close) lane_close[c] <= '1;
+        else if (cut_enable && later) lane_close[c] <= cut_ready ? change_close[c] : change_time_q;
+        else lane_close[c] <= close_early[c];
       end
     end
   end
+
+  always_comb begin
+    for (int c = 0; c < NumTc; c++) close_ns[c] = lane_close[c];
+  end
+
+  assign hold_ns = lane_close[NumTc];
 
 `ifndef SYNTHESIS
   // Register block holds a change request until answered
@@ -375,11 +399,13 @@ module mts_gate_ctrl
 
   // Past values are kept at module level, because the simulator used for coverage takes the
   // past of a signal in a generate loop from its first instance.
-  logic [TimeNsW-1:0] close_past[NumTc];
+  logic [TimeNsW-1:0] close_past[Lanes];
 
-  always_ff @(posedge clk) close_past <= close_ns;
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < Lanes; c++) close_past[c] <= lane_close[c];
+  end
 
-  for (genvar c = 0; c < NumTc; c++) begin : gen_close_check
+  for (genvar c = 0; c < Lanes; c++) begin : gen_close_check
     assert property (@(posedge clk) disable iff (!rst_n) $stable(
         entry_key
     ) && $past(
@@ -392,8 +418,13 @@ module mts_gate_ctrl
         $stable(enable)
     ) && out.oper_valid && $past(
         out.oper_valid, 3
-    ) |-> close_ns[c] >= close_past[c]);
+    ) |-> lane_close[c] >= close_past[c]);
   end
+
+  // The hold shows only with a running list and the gates driven by it
+  assert property (@(posedge clk) disable iff (!rst_n) gate_hold |-> enable && $past(
+      out.oper_valid, 2
+  ));
 `endif
 
 endmodule

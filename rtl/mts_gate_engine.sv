@@ -349,6 +349,11 @@ module mts_gate_engine
     next.shown_early = !voted.oper_valid ? '1 : voted.show ? voted.gates : '0;
     next.shown = voted.shown_early;
 
+    // The MAC hold is clear without a list and set while finding the place, so no preemptible
+    // octet goes out while we do not know whether a hold runs at the new time
+    next.mac_hold_early = voted.oper_valid && (!voted.show || voted.mac_hold);
+    next.mac_hold_shown = voted.mac_hold_early;
+
     // Fetch bookkeeping
     if (fetch_grant) next.fetching = 1'b1;
     if (fetch_returned) begin
@@ -385,6 +390,8 @@ module mts_gate_engine
       next.entry_end_high_next = next_entry_end_high;
       next.gates = voted.next.gates;
       next.run = voted.next.run;
+      next.mac_hold = voted.next.hold;
+      next.hold_run = voted.next.hold_run;
       next.last = voted.next.end_offset == voted.cycle;
       next.next_valid = 1'b0;
       next.hold = 1'b1;
@@ -398,6 +405,8 @@ module mts_gate_engine
       next.entry_end_high_next = first_entry_end_high;
       next.gates = voted.first.gates;
       next.run = voted.first.run;
+      next.mac_hold = voted.first.hold;
+      next.hold_run = voted.first.hold_run;
       next.last = voted.first.end_offset == voted.cycle;
       next.next_valid = 1'b0;
       next.hold = 1'b1;
@@ -496,6 +505,8 @@ module mts_gate_engine
         next.entry_end_high_next = next_entry_end_high;
         next.gates = voted.next.gates;
         next.run = voted.next.run;
+        next.mac_hold = voted.next.hold;
+        next.hold_run = voted.next.hold_run;
         next.last = voted.next.end_offset == voted.cycle;
         next.next_valid = 1'b0;
         next.hold = 1'b1;
@@ -526,6 +537,8 @@ module mts_gate_engine
       next.entry_end_high_next = change_entry_end_high;
       next.gates = voted.new_first.gates;
       next.run = voted.new_first.run;
+      next.mac_hold = voted.new_first.hold;
+      next.hold_run = voted.new_first.hold_run;
       next.first = voted.new_first;
       next.last = voted.new_first.end_offset == voted.new_cycle;
       next.pending = 1'b0;

@@ -41,10 +41,12 @@ module mts_gate_sched
     output logic       evt_tmr_gcl,
     output logic       evt_tmr_gate      [NUM_PORTS],
 
-    // Gates towards the egress and the pins
+    // Gates and MAC hold towards the egress, the port side and the pins
     output logic               gate_open [NUM_PORTS][NumTc],
     output logic [TimeNsW-1:0] close_ns  [NUM_PORTS][NumTc],
-    output logic [  NumTc-1:0] gate_state[NUM_PORTS]
+    output logic [  NumTc-1:0] gate_state[NUM_PORTS],
+    output logic               gate_hold [NUM_PORTS],
+    output logic [TimeNsW-1:0] hold_ns   [NUM_PORTS]
 );
 
   // Store ports
@@ -179,6 +181,8 @@ module mts_gate_sched
         .change_time      (change_time),
         .gate_state       (gate_state[p]),
         .close_ns         (close_ns[p]),
+        .gate_hold        (gate_hold[p]),
+        .hold_ns          (hold_ns[p]),
         .oper_bank        (oper_bank[p]),
         .pending          (pending[p]),
         .fetch_req        (fetch_req[p]),
@@ -226,7 +230,8 @@ module mts_gate_sched
             oper_cycle: oper_cycle,
             oper_extension: oper_extension,
             oper_length: oper_length,
-            change_time: change_time
+            change_time: change_time,
+            hold: gate_hold[p]
         };
 
     for (genvar tc = 0; tc < NumTc; tc++) begin : gen_class

@@ -224,6 +224,10 @@ package mts_gcl_pkg;
     logic show;
     logic [NumTc-1:0] shown_early;
     logic [NumTc-1:0] shown;
+    logic mac_hold;
+    logic [OpenRunW-1:0] hold_run;
+    logic mac_hold_early;
+    logic mac_hold_shown;
     logic hold;
     logic [2:0] age;
 

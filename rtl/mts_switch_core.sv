@@ -48,7 +48,8 @@ module mts_switch_core
     output logic        pslverr,
     output logic        irq,
 
-    output logic [NumTc-1:0] gate_state[NUM_PORTS]
+    output logic [NumTc-1:0] gate_state[NUM_PORTS],
+    output logic             gate_hold [NUM_PORTS]
 );
 
   localparam int unsigned BUF_W = 64 * BUF_LANES;
@@ -182,6 +183,10 @@ module mts_switch_core
 
   logic gate_open[NUM_PORTS][NumTc];
   logic [TimeNsW-1:0] close_ns[NUM_PORTS][NumTc];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The next hold time waits for the preemptible fit check of the egress, which is not in yet.
+  logic [TimeNsW-1:0] hold_ns[NUM_PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission to queues, FRER and cells
   logic resv_valid;
@@ -687,7 +692,9 @@ module mts_switch_core
       .evt_tmr_gate       (evt_tmr_gate),
       .gate_open          (gate_open),
       .close_ns           (close_ns),
-      .gate_state         (gate_state)
+      .gate_state         (gate_state),
+      .gate_hold          (gate_hold),
+      .hold_ns            (hold_ns)
   );
 
   // Register block

@@ -58,6 +58,7 @@ module mts_switch_top
   logic tx_ret_valid[NUM_PORTS];
   logic [ResStampW-1:0] tx_ret_stamp[NUM_PORTS];
   logic [NumTc-1:0] core_gate_state[NUM_PORTS];
+  logic core_gate_hold[NUM_PORTS];
 
   // The core has no preemptible stream yet: every port runs with the MAC merge disabled
   localparam mts_mac_pkg::mm_cfg_t MmCfgOff = '{
@@ -111,7 +112,7 @@ module mts_switch_top
         .pre_tx_ret_stamp  ('0),
         .tx_frame_end      (tx_frame_end[p]),
         .mm_cfg            (MmCfgOff),
-        .mm_hold           (1'b0),
+        .mm_hold           (core_gate_hold[p]),
         .mm_status         (mm_status[p]),
         .mm_count          (mm_count[p]),
         .rx_clk            (rx_clk[p]),
@@ -159,7 +160,8 @@ module mts_switch_top
       .pready        (pready),
       .pslverr       (pslverr),
       .irq           (irq),
-      .gate_state    (core_gate_state)
+      .gate_state    (core_gate_state),
+      .gate_hold     (core_gate_hold)
   );
 
 endmodule

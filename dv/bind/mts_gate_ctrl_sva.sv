@@ -1,5 +1,6 @@
 // Gate control checks at the ports: the change time, the swap and the resync bounds, gates closed
-// while the engine finds its place and then following the list, and upsets outvoted
+// and the hold set while the engine finds its place and then following the list, and upsets
+// outvoted
 module mts_gate_ctrl_sva
   import mts_pkg::*;
   import mts_gcl_pkg::*;
@@ -23,6 +24,7 @@ module mts_gate_ctrl_sva
     input logic                            status_resync,
     input logic            [  TimeNsW-1:0] change_time,
     input logic            [    NumTc-1:0] gate_state,
+    input logic                            gate_hold,
     input logic                            fetch_bank,
     input logic            [  GclIdxW-1:0] fetch_index,
     input logic                            fetch_grant,
@@ -86,6 +88,10 @@ module mts_gate_ctrl_sva
                    &resync_last[GateLatency-2:0] && &enable_last[GateLatency-2:0] |->
                    gate_state == '0)
   else $error("gates %h open while finding the place after a time step", $sampled(gate_state));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   &resync_last[GateLatency-2:0] && &enable_last[GateLatency-2:0] |-> gate_hold)
+  else $error("hold clear while finding the place after a time step");
 
   // One upset is outvoted on the next cycle. Testbench upsets are deposited on a falling edge
   // into one copy's state register, so exactly one rising edge sees them.
@@ -233,17 +239,19 @@ module mts_gate_ctrl_sva
     if (evt_swapped) fetch_oper <= 1'b0;
   end
 
-  // Gates the list gives for a time, if the entries up to its place are known
+  // Hold and gates the list gives for a time, if the entries up to its place are known
   logic [HistoryW-1:0][TimeNsW-1:0] time_last;
 
   always_ff @(posedge clk) time_last <= {time_last[HistoryW-2:0], now_ns};
 
-  function automatic logic [NumTc:0] listed_gates(input logic [TimeNsW-1:0] time_ns);
+  function automatic logic [NumTc+1:0] listed_gates(input logic [TimeNsW-1:0] time_ns);
     logic [TimeNsW-1:0] offset;
     offset = cycle_offset(time_ns, oper_start, oper_cycle);
     for (int i = 0; i < GclDepth; i++) begin
       if (i >= int'(oper_length) || !entry_known[i]) return '0;
-      if (offset < TimeNsW'(entries[i].end_offset)) return {1'b1, entries[i].gates};
+      if (offset < TimeNsW'(entries[i].end_offset)) begin
+        return {1'b1, entries[i].hold, entries[i].gates};
+      end
     end
     return '0;
   endfunction
@@ -251,9 +259,12 @@ module mts_gate_ctrl_sva
   // Once the place is found, the gates follow the list GATE_LATENCY cycles behind the time. A
   // boundary after an entry cut short by the cycle end may show up to two cycles later.
   logic following;
-  logic [NumTc:0] listed_now;
-  logic [NumTc:0] listed_late;
-  logic [NumTc:0] listed_later;
+  logic [NumTc+1:0] listed_now;
+  logic [NumTc+1:0] listed_late;
+  logic [NumTc+1:0] listed_later;
+  logic [NumTc:0] shown;
+
+  assign shown = {gate_hold, gate_state};
 
   assign following = oper_known && !status_pending && time_last[HistoryW-1] >= oper_start &&
       &enable_last && resync_last == '0 && !status_resync && step_last == '0 && !time_step;
@@ -262,11 +273,12 @@ module mts_gate_ctrl_sva
   assign listed_later = listed_gates(time_last[GateLatency+1]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   following && listed_now[NumTc] && listed_late[NumTc] && listed_later[NumTc] |->
-                   gate_state == listed_now[NumTc-1:0] ||
-                   gate_state == listed_late[NumTc-1:0] && listed_late != listed_now ||
-                   gate_state == listed_later[NumTc-1:0] && listed_later != listed_now)
-  else $error("gates %h, listed %h", $sampled(gate_state), $sampled(listed_now[NumTc-1:0]));
+                   following && listed_now[NumTc+1] && listed_late[NumTc+1] &&
+                   listed_later[NumTc+1] |->
+                   shown == listed_now[NumTc:0] ||
+                   shown == listed_late[NumTc:0] && listed_late != listed_now ||
+                   shown == listed_later[NumTc:0] && listed_later != listed_now)
+  else $error("hold and gates %h, listed %h", $sampled(shown), $sampled(listed_now[NumTc:0]));
 
 endmodule
 
@@ -287,6 +299,7 @@ bind mts_gate_ctrl mts_gate_ctrl_sva u_gate_ctrl_sva (
     .status_resync   (status_resync),
     .change_time     (change_time),
     .gate_state      (gate_state),
+    .gate_hold       (gate_hold),
     .fetch_bank      (fetch_bank),
     .fetch_index     (fetch_index),
     .fetch_grant     (fetch_grant),

@@ -21,6 +21,7 @@ module gate_ctrl_props
     input logic [ GclLenW-1:0]                length_choice,
     input logic [GclDepth-1:0][IntervalW-1:0] interval_choice,
     input logic [GclDepth-1:0][    NumTc-1:0] gates_choice,
+    input logic [GclDepth-1:0]                hold_choice,
 
     // Store, precompute and divider timing
     input logic        fetch_return_choice,
@@ -44,6 +45,7 @@ module gate_ctrl_props
   logic [GclLenW-1:0] length;
   logic [GclDepth-1:0][IntervalW-1:0] interval;
   logic [GclDepth-1:0][NumTc-1:0] gates;
+  logic [GclDepth-1:0] holds;
 
   always_ff @(posedge clk) begin
     reset_seen <= 1'b1;
@@ -53,6 +55,7 @@ module gate_ctrl_props
       length <= length_choice;
       interval <= interval_choice;
       gates <= gates_choice;
+      holds <= hold_choice;
     end
   end
 
@@ -95,6 +98,8 @@ module gate_ctrl_props
 
   function automatic gate_entry_t list_entry(input logic [GclIdxW-1:0] index);
     gate_entry_t entry;
+    entry.hold_run = '0;
+    entry.hold = holds[index];
     entry.run = '0;
     entry.end_offset = list_end[index];
     entry.gates = gates[index];
@@ -225,6 +230,7 @@ module gate_ctrl_props
   logic status_resync;
   logic [TimeNsW-1:0] change_time;
   logic [NumTc-1:0] gate_state;
+  logic gate_hold;
   logic swapped;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -254,6 +260,8 @@ module gate_ctrl_props
       .change_time      (change_time),
       .gate_state       (gate_state),
       .close_ns         (),
+      .gate_hold        (gate_hold),
+      .hold_ns          (),
       .oper_bank        (),
       .pending          (),
       .fetch_req        (fetch_req),
@@ -309,6 +317,7 @@ module gate_ctrl_props
   logic [TimeNsW-1:0] ref_difference;
   logic [IntervalW-1:0] ref_offset;
   logic [NumTc-1:0] ref_gates;
+  logic ref_hold;
 
   always_ff @(posedge clk) now_past <= {now_past[GateLatency-2:0], now};
 
@@ -320,9 +329,11 @@ module gate_ctrl_props
     logic found;
     found = 1'b0;
     ref_gates = gates[length-1'b1];
+    ref_hold = holds[length-1'b1];
     for (int i = 0; i < GclDepth; i++) begin
       if (i < int'(length) && !found && SumW'(ref_offset) < list_sum[i]) begin
         ref_gates = gates[i];
+        ref_hold = holds[i];
         found = 1'b1;
       end
     end
@@ -406,10 +417,10 @@ module gate_ctrl_props
     divide_ok = !div_grant || div_d == cycle;
     resync_ok = !(stepped && status_resync && since_step >= 8'(RESYNC_CYCLES));
     swap_ok = due_cycles < 8'(RESYNC_CYCLES);
-    closed_ok = !(&resync_last[GateLatency-2:0] && gate_state != '0);
+    closed_ok = !(&resync_last[GateLatency-2:0] && (gate_state != '0 || !gate_hold));
     following = shown_time >= oper_start && change_done && status_oper_valid && &oper_last &&
         !status_resync && resync_last == '0 && step_last == '0 && !time_step;
-    follow_ok = !following || gate_state == ref_gates;
+    follow_ok = !following || gate_state == ref_gates && gate_hold == ref_hold;
   end
 
   assert property (@(posedge clk) !checking || change_ok);

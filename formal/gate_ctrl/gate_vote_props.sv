@@ -54,6 +54,8 @@ module gate_vote_props
     logic [TimeNsW-1:0]            change_time;
     logic [NumTc-1:0]              gate_state;
     logic [NumTc-1:0][TimeNsW-1:0] close_ns;
+    logic                          gate_hold;
+    logic [TimeNsW-1:0]            hold_ns;
     logic                          oper_bank;
     logic                          pending;
     logic                          fetch_req;
@@ -111,6 +113,8 @@ module gate_vote_props
       .change_time      (disturbed.change_time),
       .gate_state       (disturbed.gate_state),
       .close_ns         (disturbed_close),
+      .gate_hold        (disturbed.gate_hold),
+      .hold_ns          (disturbed.hold_ns),
       .oper_bank        (disturbed.oper_bank),
       .pending          (disturbed.pending),
       .fetch_req        (disturbed.fetch_req),
@@ -172,6 +176,8 @@ module gate_vote_props
       .change_time      (intact.change_time),
       .gate_state       (intact.gate_state),
       .close_ns         (intact_close),
+      .gate_hold        (intact.gate_hold),
+      .hold_ns          (intact.hold_ns),
       .oper_bank        (intact.oper_bank),
       .pending          (intact.pending),
       .fetch_req        (intact.fetch_req),

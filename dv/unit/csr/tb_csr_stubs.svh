@@ -315,6 +315,7 @@ always_comb begin
       gcl_status[port].oper_extension = 32'h77 + 32'(port);
       gcl_status[port].oper_length = 7'(port + 3);
       gcl_status[port].change_time = 64'h0000_0007_0000_0000 + 64'(port);
+      gcl_status[port].hold = 1'(port % 2);
     end
   end
 end

@@ -138,7 +138,7 @@ function automatic void build_table(int ports, logic [31:0] variant, logic [31:0
       end
       add_reg(base + 16'h20, AccRW, 0, 32'h7F);
       add_reg(base + 16'h24, AccRW, 0, 32'h3F);
-      for (int offset = 'h30; offset <= 'h48; offset += 4) add_reg(base + 16'(offset), AccRO);
+      for (int offset = 'h30; offset <= 'h4C; offset += 4) add_reg(base + 16'(offset), AccRO);
     end
     for (int offset = 0; offset < 'h40; offset += 4) begin
       add_reg(16'(16'h3000 + 16'h100 * port + offset), AccRO);
@@ -1311,6 +1311,8 @@ task automatic test_gcl();
   apb.expect_read(16'h2540, 32'd8, "OPER_LENGTH");
   apb.expect_read(16'h2544, 32'h5, "CHANGE_TIME_LO");
   apb.expect_read(16'h2548, 32'h7, "CHANGE_TIME_HI");
+  apb.expect_read(16'h254C, 32'h1, "HOLD_STATE of port 5");
+  apb.expect_read(16'h264C, 32'h0, "HOLD_STATE of port 6");
   status_pattern = 0;
   for (int offset = 0; offset <= 'h24; offset += 4) begin
     if (offset != 4 && offset != 8 && offset != 'hC) apb.write(base + 16'(offset), 32'h0);

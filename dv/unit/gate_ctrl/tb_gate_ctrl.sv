@@ -106,6 +106,8 @@ module tb_gate_ctrl
   logic [63:0] change_time[NumPorts];
   logic [NumTc-1:0] gate_state[NumPorts];
   logic [63:0] close_ns[NumPorts][NumTc];
+  logic gate_hold[NumPorts];
+  logic [63:0] hold_ns[NumPorts];
   logic inj_valid[NumPorts];
   logic [1:0] inj_copy;
   logic [2:0] inj_bit;
@@ -195,6 +197,8 @@ module tb_gate_ctrl
         .change_time      (change_time[p]),
         .gate_state       (gate_state[p]),
         .close_ns         (close_ns[p]),
+        .gate_hold        (gate_hold[p]),
+        .hold_ns          (hold_ns[p]),
         .oper_bank        (oper_bank[p]),
         .pending          (pending[p]),
         .fetch_req        (fetch_req[p]),
@@ -298,6 +302,7 @@ module tb_gate_ctrl
   typedef struct {
     int length;
     logic [7:0] gates[GclDepth];
+    logic [1:0] op[GclDepth];
     longint interval[GclDepth];
     longint cycle;
     longint extension;
@@ -305,6 +310,8 @@ module tb_gate_ctrl
     longint duration[GclDepth];
     int last_running;
     longint run[GclDepth][NumTc];
+    bit hold[GclDepth];
+    longint hold_run[GclDepth];
   } list_t;
 
   typedef struct {
@@ -319,6 +326,8 @@ module tb_gate_ctrl
     longint valid_until;
     logic [7:0] gates;
     longint close[NumTc];
+    bit hold;
+    longint hold_ns;
   } port_model_t;
 
   port_model_t model[NumPorts];
@@ -353,6 +362,36 @@ module tb_gate_ctrl
         list.run[i][c] = open_time > 65535 ? 65535 : open_time;
       end
     end
+
+    // The hold of an entry is set by the latest Set-And-Hold-MAC entry and cleared by the latest
+    // Set-And-Release-MAC entry that runs, looking back into the previous cycle, and clear in a
+    // list without either. The hold run goes from the entry's end to the next Set-And-Hold-MAC
+    // entry.
+    for (int i = 0; i <= list.last_running; i++) begin
+      int j = i;
+      longint hold_time = 0;
+      list.hold[i] = 0;
+      for (int k = 0; k <= list.last_running; k++) begin
+        if (list.op[j] == 2'd1 || list.op[j] == 2'd2) begin
+          list.hold[i] = list.op[j] == 2'd1;
+          break;
+        end
+        j = j == 0 ? list.last_running : j - 1;
+      end
+      j = i == list.last_running ? 0 : i + 1;
+      while (list.op[j] != 2'd1 && hold_time < 65535) begin
+        hold_time += list.duration[j];
+        j = j == list.last_running ? 0 : j + 1;
+      end
+      list.hold_run[i] = hold_time > 65535 ? 65535 : hold_time;
+    end
+  endfunction
+
+  // Next hold time cut at a pending change: the change time when the new list holds in its entry
+  // 0, else the start of its first Set-And-Hold-MAC entry after the change time
+  function automatic longint change_hold(input port_model_t m);
+    if (m.next.hold[0]) return m.change_time;
+    return m.change_time + m.next.duration[0] + m.next.hold_run[0];
   endfunction
 
   // Close time of class c cut at a pending change: the change time plus the time the class stays
@@ -380,6 +419,8 @@ module tb_gate_ctrl
     if (!m.enable || !m.oper_valid) begin
       m.gates = 8'hFF;
       foreach (m.close[c]) m.close[c] = m.enable && m.pending ? change_close(m, c) : -1;
+      m.hold = 0;
+      m.hold_ns = m.enable && m.pending ? change_hold(m) : -1;
       model[port] = m;
       return;
     end
@@ -416,6 +457,9 @@ module tb_gate_ctrl
       m.close[c] = m.gates[c] ? entry_end + m.oper.run[entry][c] : entry_end;
       if (m.pending && m.close[c] > m.change_time) m.close[c] = change_close(m, c);
     end
+    m.hold = m.oper.hold[entry];
+    m.hold_ns = entry_end + m.oper.hold_run[entry];
+    if (m.pending && m.hold_ns > m.change_time) m.hold_ns = change_hold(m);
     model[port] = m;
   endfunction
 
@@ -476,6 +520,9 @@ module tb_gate_ctrl
   int close_quiet[NumPorts];
   bit checking = 0;
   int boundaries_checked = 0;
+  int hold_changes = 0;
+  int held_cycles = 0;
+  int resync_holds = 0;
 
   always @(negedge clk) begin
     for (int i = GateLatency; i > 0; i--) time_history[i] = time_history[i-1];
@@ -491,21 +538,36 @@ module tb_gate_ctrl
       for (int p = 0; p < NumPorts; p++) begin
         automatic longint t = time_history[GateLatency];
         automatic logic [7:0] previous = model[p].gates;
+        automatic bit previous_hold = model[p].hold;
         if (t >= model[p].valid_until || model[p].valid_until == 0) begin
           evaluate(p, t);
           if (model[p].gates != previous) boundaries_checked++;
+          if (model[p].hold != previous_hold) hold_changes++;
         end
         if (quiet[p] != 0) continue;
         if (resync_history[p][2] && model[p].enable) begin
           if (gate_state[p] !== 8'h00)
             fail($sformatf("port %0d gates %h while finding its place", p, gate_state[p]));
+          if (gate_hold[p] !== 1'b1)
+            fail($sformatf("port %0d hold clear while finding its place", p));
+          else resync_holds++;
           continue;
         end
         if (gate_state[p] !== model[p].gates) begin
           fail($sformatf(
                "port %0d at %0d ns: gates %h, expected %h", p, t, gate_state[p], model[p].gates));
         end
+        if (gate_hold[p] !== model[p].hold) begin
+          fail($sformatf(
+               "port %0d at %0d ns: hold %0b, expected %0b", p, t, gate_hold[p], model[p].hold));
+        end
+        if (gate_hold[p]) held_cycles++;
         if (close_quiet[p] != 0) continue;
+        if (hold_ns[p] !== 64'(model[p].hold_ns)) begin
+          fail($sformatf(
+               "port %0d at %0d ns: next hold %0d, expected %0d", p, t, hold_ns[p], model[p].hold_ns
+               ));
+        end
         for (int c = 0; c < NumTc; c++) begin
           if (close_ns[p][c] !== 64'(model[p].close[c])) begin
             fail($sformatf(
@@ -527,12 +589,13 @@ module tb_gate_ctrl
 
   task automatic register_access(input logic write, input int port, input int index,
                                  input logic [7:0] gates, input logic [31:0] interval,
-                                 output gcl_rsp_t answer);
+                                 output gcl_rsp_t answer, input logic [1:0] op = 2'd0);
     register_lock.get();
     cmd_valid = 1;
     cmd.write = write;
     cmd.port = PortW'(port);
     cmd.index = GclIdxW'(index);
+    cmd.op = op;
     cmd.gates = gates;
     cmd.interval = interval;
     do @(negedge clk); while (!cmd_ready);
@@ -547,7 +610,7 @@ module tb_gate_ctrl
   task automatic write_list(input int port, input list_t list, input bit expect_refused = 0);
     gcl_rsp_t answer;
     for (int i = 0; i < list.length; i++) begin
-      register_access(1, port, i, list.gates[i], 32'(list.interval[i]), answer);
+      register_access(1, port, i, list.gates[i], 32'(list.interval[i]), answer, list.op[i]);
       if (answer.refused != expect_refused)
         fail($sformatf("port %0d write refused %0b", port, answer.refused));
     end
@@ -558,14 +621,16 @@ module tb_gate_ctrl
     gcl_rsp_t answer;
     for (int i = 0; i < admin[port].length; i++) begin
       register_access(0, port, i, 0, 0, answer);
-      if (answer.gates !== admin[port].gates[i] ||
+      if (answer.gates !== admin[port].gates[i] || answer.op !== admin[port].op[i] ||
           answer.interval !== 32'(admin[port].interval[i])) begin
         fail($sformatf(
-             "port %0d admin entry %0d reads %h/%0d, expected %h/%0d",
+             "port %0d admin entry %0d reads %0d/%h/%0d, expected %0d/%h/%0d",
              port,
              i,
+             answer.op,
              answer.gates,
              answer.interval,
+             admin[port].op[i],
              admin[port].gates[i],
              admin[port].interval[i]
              ));
@@ -639,6 +704,7 @@ module tb_gate_ctrl
     for (int i = 0; i < length; i++) begin
       list.interval[i] = $urandom_range(shortest, longest);
       list.gates[i] = $urandom_range(0, 3) == 0 ? 8'hFF : 8'($urandom);
+      list.op[i] = $urandom_range(0, 1) ? 2'd0 : 2'($urandom);
       total += list.interval[i];
     end
     case ($urandom_range(
@@ -827,6 +893,162 @@ module tb_gate_ctrl
     end
   endtask
 
+  // List of equal entries, every gate open, every entry SetGateStates
+  function automatic list_t even_list(input int length, input longint interval,
+                                      input longint cycle);
+    list_t list;
+    list.length = length;
+    list.cycle = cycle;
+    list.extension = 0;
+    for (int i = 0; i < length; i++) begin
+      list.gates[i] = 8'hFF;
+      list.op[i] = 2'd0;
+      list.interval[i] = interval;
+    end
+    return list;
+  endfunction
+
+  // Base one whole cycle of the running list plus offset past the next cycle start at least
+  // lead ns ahead, so the change lands at a chosen place in the old list
+  function automatic longint base_in_cycle(input int port, input longint offset,
+                                           input longint lead);
+    longint cycle = model[port].oper.cycle;
+    longint start = model[port].oper_start;
+    return start + (floor_div(longint'(now_ns) + lead - start, cycle) + 1) * cycle + offset;
+  endfunction
+
+  // The hold shown once the time has passed t, checked against a value from the list
+  task automatic expect_hold_at(input int port, input longint t, input bit value,
+                                input string what);
+    while (longint'(now_ns) < t) @(negedge clk);
+    repeat (GateLatency + 1) @(negedge clk);
+    if (gate_hold[port] !== value)
+      fail($sformatf("%s: hold %0b, expected %0b", what, gate_hold[port], value));
+  endtask
+
+  function automatic int state_bit(input bit shown);
+    gate_state_t probe;
+    probe = '0;
+    if (shown) probe.mac_hold_shown = 1'b1;
+    else probe.mac_hold = 1'b1;
+    for (int i = 0; i < GateStateW; i++) if (probe[i]) return i;
+    return -1;
+  endfunction
+
+  // Hold and release: lists that hold across the cycle end, a hold entry that is the last entry,
+  // saturated hold runs, changes between lists that hold differently, a time step during a hold
+  // and upsets of the hold in one engine copy. The output checker compares the hold and the next
+  // hold time with the model in every cycle; the checks here make sure each case happened.
+  task automatic hold_lists();
+    list_t list;
+    longint base;
+    longint start;
+    int changes_before = hold_changes;
+    int resync_before = resync_holds;
+    int mismatch_before;
+
+    // Port 0: release in entry 0, hold from entry 2 across the cycle end
+    list = even_list(5, 2000, 10000);
+    list.op[0] = 2'd2;
+    list.op[2] = 2'd1;
+    write_list(0, list);
+    config_change(0, longint'(now_ns) + 20000, 1);
+    // Port 1: the hold entry is the last one, so entry 0 starts held; value 3 is SetGateStates
+    list = even_list(4, 3000, 12000);
+    list.op[1] = 2'd2;
+    list.op[2] = 2'd3;
+    list.op[3] = 2'd1;
+    write_list(1, list);
+    config_change(1, longint'(now_ns) + 20000, 1);
+    // Port 2: no hold at all, so the next hold time saturates in every entry
+    list = even_list(3, 5000, 15000);
+    write_list(2, list);
+    config_change(2, longint'(now_ns) + 20000, 1);
+    wait_swap(0);
+    wait_swap(1);
+    wait_swap(2);
+
+    start = base_in_cycle(0, 0, 0);
+    expect_hold_at(0, start + 1000, 0, "port 0 entry 0");
+    expect_hold_at(0, start + 5000, 1, "port 0 entry 2");
+    expect_hold_at(0, start + 9000, 1, "port 0 entry 4");
+    if (hold_ns[0] !== 64'(start + 10000 + 4000))
+      fail($sformatf("port 0 next hold %0d, expected %0d", hold_ns[0], start + 14000));
+    expect_hold_at(0, start + 10500, 0, "port 0 entry 0 of the next cycle");
+    start = base_in_cycle(1, 0, 0);
+    expect_hold_at(1, start + 1000, 1, "port 1 entry 0");
+    expect_hold_at(1, start + 4000, 0, "port 1 entry 1");
+    expect_hold_at(1, start + 7000, 0, "port 1 entry 2");
+    expect_hold_at(1, start + 10000, 1, "port 1 entry 3");
+    if (hold_ns[1] !== 64'(start + 12000 + 9000))
+      fail($sformatf("port 1 next hold %0d, expected %0d", hold_ns[1], start + 21000));
+    start = base_in_cycle(2, 0, 0);
+    expect_hold_at(2, start + 1000, 0, "port 2 entry 0");
+    if (hold_ns[2] !== 64'(start + 5000 + 65535))
+      fail($sformatf("port 2 next hold %0d, expected %0d", hold_ns[2], start + 5000 + 65535));
+
+    // Port 2: a hold 100 us after the entry's end also saturates
+    list = even_list(3, 100000, 201000);
+    list.interval[0] = 1000;
+    list.op[0] = 2'd1;
+    write_list(2, list);
+    config_change(2, longint'(now_ns) + 20000, 1);
+    wait_swap(2);
+
+    // Port 0: change from a holding entry to a list whose entry 0 does not hold, then back
+    list = even_list(4, 3000, 12000);
+    list.op[1] = 2'd1;
+    list.op[3] = 2'd2;
+    write_list(0, list);
+    base = base_in_cycle(0, 5000, 20000);
+    config_change(0, base, 1);
+    expect_hold_at(0, base - 300, 1, "port 0 before the change");
+    expect_hold_at(0, base + 300, 0, "port 0 after the change");
+    wait_swap(0);
+    list = even_list(2, 4000, 8000);
+    list.op[1] = 2'd1;
+    write_list(0, list);
+    base = base_in_cycle(0, 1000, 20000);
+    config_change(0, base, 1);
+    expect_hold_at(0, base - 300, 0, "port 0 before the second change");
+    expect_hold_at(0, base + 300, 1, "port 0 after the second change");
+    wait_swap(0);
+    repeat (5000) @(negedge clk);
+
+    // Time step while port 1 holds: the hold stays set while the engine finds its place
+    while (gate_hold[1] !== 1'b1) @(negedge clk);
+    time_step_to(longint'(now_ns) + 7777777);
+    repeat (10000) @(negedge clk);
+    if (resync_holds == resync_before) fail("no hold seen while finding the place");
+
+    // Upsets of the hold and of its output stage in one copy are outvoted
+    while (gate_hold[1] !== 1'b1) @(negedge clk);
+    mismatch_before = mismatch_cycles;
+    gen_port[1].upset(1, state_bit(0));
+    gen_port[1].upset(2, state_bit(1));
+    repeat (3) @(negedge clk);
+    if (gate_hold[1] !== 1'b1) fail("hold upset in one copy reached the output");
+    while (gate_hold[1] !== 1'b0) @(negedge clk);
+    gen_port[1].upset(0, state_bit(0));
+    gen_port[1].upset(0, state_bit(1));
+    repeat (3) @(negedge clk);
+    if (gate_hold[1] !== 1'b0) fail("hold upset in one copy reached the output");
+    if (mismatch_cycles - mismatch_before != 4)
+      fail($sformatf("%0d mismatch cycles for 4 hold upsets", mismatch_cycles - mismatch_before));
+
+    // GATE_ENABLE clear clears the hold
+    while (gate_hold[1] !== 1'b1) @(negedge clk);
+    set_enable(1, 0);
+    repeat (GateLatency + 2) @(negedge clk);
+    if (gate_hold[1] !== 1'b0) fail("hold set with GATE_ENABLE clear");
+    repeat (3000) @(negedge clk);
+    set_enable(1, 1);
+    repeat (10000) @(negedge clk);
+
+    $display("hold lists: %0d hold changes checked, %0d held cycles, %0d resync cycles held",
+             hold_changes - changes_before, held_cycles, resync_holds - resync_before);
+  endtask
+
   initial begin
     list_t list;
     bit upsets_only;
@@ -864,6 +1086,7 @@ module tb_gate_ctrl
       // first cycle after reset waits for the store's init sequence. Class 2 is open in entry 0
       // only.
       list.length = 8;
+      list.op = '{default: 0};
       for (int i = 0; i < 7; i++) begin
         list.gates[i] = 8'h01;
         list.interval[i] = 5000;
@@ -1057,6 +1280,8 @@ module tb_gate_ctrl
       repeat (3000) @(negedge clk);
       set_enable(1, 1);
       repeat (3000) @(negedge clk);
+
+      hold_lists();
     end
 
     if (SCENARIO == 0) begin
