@@ -470,6 +470,17 @@ arbiter and the engine handshakes take copy 0's outputs, as the rest of the shar
 This triples the store's writer flops, which is most of why the store grew from about 41,000 to
 about 138,000 cells.
 
+For frame preemption each stored word also carries the entry's operation, the hold in force during
+the entry and the run to the next Set-And-Hold-MAC entry, which makes it 219 bits wide. That still
+fits one 256-bit macro column, so each copy keeps its four 256 x 256 macros on the bus variant and
+two on the payload variant. The writer works out the hold and its run in the passes it already
+makes, so a precompute takes no more cycles. The forward scan records the hold that each entry
+leaves, and the last one of the cycle for the entries ahead of the first Set-And-Hold-MAC or
+Set-And-Release-MAC entry. The backward passes treat the hold run as a ninth class whose gate only a
+Set-And-Hold-MAC entry closes. We store the resolved hold rather than let the engine track it from
+the operations, because after a time step the engine jumps into the middle of the list and would
+otherwise need the history of the entries before its place.
+
 The writer picks its next job in a fixed order. A copy-back whose port also asks for its
 precompute goes first, since both use that port's admin bank. A precompute comes next, so a
 ConfigChange never waits behind the copy-backs of other ports. Other copy-backs follow in round
@@ -496,6 +507,13 @@ short entries, a backward pass at config change stores in each entry how long ev
 after it. For example, with seven entries of 5 us that open class 0 and then a closed entry, entry 0
 stores 30 us for class 0, so in entry 0 the class closes 35 us after the cycle start and a 12.3 us
 frame fits.
+
+The engine loads the entry's hold and hold run with its gate states, so the voted hold reaches the
+port's MAC merge sublayer with the same latency as the gates. While the engine looks for its place
+after a time step it shows the hold set, as it shows the gates closed. The next hold time is built
+in the same two stages as the close times, as a ninth lane whose gate is open in every running entry
+and, for the cut at a pending change, in the new list's entry 0 unless that entry holds. The core
+leaves the next hold time unused until the preemptible fit check of the egress is in.
 
 A fetched entry goes to every engine copy of every port, which is 24 copies on the bus variant. The
 store sends it straight from its voter, a cycle ahead of its other readers, and each engine copy

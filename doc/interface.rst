@@ -499,7 +499,8 @@ Offset  Register         Bits   Field          Access  Reset  Meaning
 +0x44   CHANGE_TIME_LO   31:0                  RO      0      change time of the pending change, bits
                                                               31:0
 +0x48   CHANGE_TIME_HI   31:0                  RO      0      bits 63:32
-+0x4C   HOLD_STATE       0      HOLD           RO      0      hold now driven by the oper list
++0x4C   HOLD_STATE       0      HOLD           RO      0      hold now shown to the MAC merge
+                                                              sublayer (Hold and release)
 ======  ===============  =====  =============  ======  =====  ==========================================
 
 ADMIN_INDEX steps to the next entry and wraps from 63 to 0. A write to ADMIN_INTERVAL stores the
@@ -1005,8 +1006,8 @@ than the copy.
 Time steps
 ~~~~~~~~~~
 
-A SET or ADD closes every gate of every port that has GATE_ENABLE set and an oper list, and sets
-RESYNC. ``gate_state`` shows 0x00 from ``GATE_LATENCY`` - 1 cycles after the first cycle that shows
+A SET or ADD closes every gate of every port that has GATE_ENABLE set and an oper list, sets its
+hold (Hold and release), and sets RESYNC. ``gate_state`` shows 0x00 from ``GATE_LATENCY`` - 1 cycles after the first cycle that shows
 the new time. Each engine then finds its place at the
 new time with the shared divider, as (now - OPER_START) modulo OperCycleTime (a floor modulo, so a
 time before OPER_START works too), and follows its schedule again. Within ``RESYNC_CYCLES`` of the
@@ -1234,10 +1235,28 @@ Hold and release
 Every gate control list entry has an operation (ADMIN_GATES.OP): SetGateStates (0),
 Set-And-Hold-MAC (1) or Set-And-Release-MAC (2), IEEE 802.1Q-2018 Table 8-7. Value 3 is stored and
 read back, and acts as SetGateStates. A Set-And-Hold-MAC entry sets the port's hold, a
-Set-And-Release-MAC entry clears it, and a SetGateStates entry leaves it as it is. The hold is
-cleared while GATE_ENABLE is 0 or no oper list runs, and at a config change it follows the new list
-from its entry 0. The gate engine keeps the hold in its three copies with the gate states and shows
-the voted hold with the same ``GATE_LATENCY`` as the gate states.
+Set-And-Release-MAC entry clears it, and a SetGateStates entry leaves it as it is. The operation is
+written, stored in all three copies, copied back, voted and scrubbed with the gate states.
+
+The hold of an entry depends on the list alone. It is the one left by the latest Set-And-Hold-MAC or
+Set-And-Release-MAC entry at or before it in the cycle, and for a SetGateStates entry ahead of the
+first such entry, the one left by the last such entry of the cycle. Entries that the cycle time
+cuts off do not count. A list with neither operation never holds. So every cycle holds alike, the
+first one after a config change included, and at the change time the hold follows the new list from
+its entry 0 whatever the old list did. For example, with entries 0 to 3 of 3 us in a 12 us cycle and
+the operations SetGateStates, Set-And-Release-MAC, SetGateStates and Set-And-Hold-MAC, the hold is
+set in entries 3 and 0 and clear in entries 1 and 2, from the first cycle on. Note that IEEE 802.1Q
+carries the hold over from the old list into the new list's first SetGateStates entries, which we
+do not.
+
+The hold is clear while GATE_ENABLE is 0 or no oper list runs. While the engine finds its place
+after a time step (RESYNC, see Time steps), the hold is set, together with the gates closed, because
+the engine cannot tell whether a hold runs at the new time. It then follows the list again.
+
+The gate engine keeps the hold of the running entry in its three copies with the gate states and
+shows the voted hold with the same ``GATE_LATENCY`` as the gate states, to the port's MAC merge
+sublayer and in HOLD_STATE. An upset of the hold in one copy is outvoted and counted like any upset
+of the engine state.
 
 While the hold is set and preemption is active, no preemptible frame or continuation starts, and a
 preemptible frame on the line is cut at its first allowed octet. The core selects no preemptible
@@ -1249,9 +1268,20 @@ Fit rule with preemption
 Both streams of a port share one projected wire-free time, in commit order. A preemptible frame fits
 only if it ends, as a whole frame, before the earlier of its class's close time and the next
 Set-And-Hold-MAC boundary. For that the precompute at a config change stores with every entry a
-ninth run, the time from the entry's end to the next Set-And-Hold-MAC boundary, saturating at
-``OPEN_RUN_CAP`` like the open runs, and the gate engine shows the next hold time beside the close
-times.
+ninth run, the time from the entry's end to the start of the next Set-And-Hold-MAC entry, following
+the list through the cycle end into the next cycle with the cycle time's cut. It is 0 when the next
+entry is a Set-And-Hold-MAC entry and saturates at ``OPEN_RUN_CAP`` like the open runs, also in a
+list without a Set-And-Hold-MAC entry.
+
+The gate engine shows the next hold time beside the close times, with the same timing. It is the
+end of the current entry plus the entry's hold run, as the close time of a ninth class that only a
+Set-And-Hold-MAC entry closes. While the engine finds its place after a time step it is the end of
+the current entry, and with GATE_ENABLE at 0 or no oper list it is infinite (all ones). While a
+change is pending, a next hold time later than CT is cut to CT if the new list holds in its entry 0,
+and otherwise to CT plus the duration of entry 0 and its hold run, with the first 7 cycles of the
+cut going to CT itself as for the close times. For example, with five entries of 2 us in a 10 us
+cycle and a Set-And-Hold-MAC entry 2, entry 4 stores a hold run of 4 us, so in entry 4 the next hold
+time is the next cycle start plus 4 us.
 
 While preemption is active, an express frame's projected start is the later of the release 1.0
 projection and the projected start of the last committed preemptible frame plus the blocking bound
@@ -1462,8 +1492,10 @@ INJ_TMR with ARM set flips one bit of one copy. For the PTP clock and the reside
 states. For the clocks and a gate engine the flip happens in the cycle after the write completes.
 For the gate control list, the next write into the store (from APB, the copy-back or a scrub
 correction) has data bit BIT of copy COPY flipped. The stored word has the interval in bits 0 to
-31, the gate states in 32 to 39, the end offset of the entry in 40 to 71, and from bit 72 the open
-runs, 16 bits per class from class 0. ARM clears when the flip is done.
+31, the gate states in 32 to 39, the operation in 40 and 41, the end offset of the entry in 42 to
+73, and from bit 74 the open runs, 16 bits per class from class 0, so BIT reaches the open runs of
+classes 0 to 2 and bits 0 to 5 of class 3. The hold (bit 202) and the hold run (bits 203 to 218)
+are out of its reach. ARM clears when the flip is done.
 
 Protection boundary
 ~~~~~~~~~~~~~~~~~~~
