@@ -462,7 +462,7 @@ gives port 3 its entry in the cycle it expects, and TMR_GCL counts one.
 The writer needs the same treatment. With one sequencer, a flipped bit in its index or in the
 list it holds during a precompute went into the write request of all three RAM copies, so the
 vote could not repair it. We now keep three ``mts_gcl_precompute`` instances. Each holds the whole
-job state (about 6,400 bits, most of them the 64-entry list under precompute), votes the three
+job state (about 6,700 bits, most of them the 64-entry list under precompute), votes the three
 states itself, and computes its next state and its RAM copy's write address and data from that
 vote. A flipped bit in copy 2's list during the backward pass is therefore outvoted in copies 0
 and 1 as well as in copy 2 itself, every RAM copy gets the right word, and TMR_GCL counts one. The
@@ -474,7 +474,9 @@ For frame preemption each stored word also carries the entry's operation, the ho
 the entry and the run to the next Set-And-Hold-MAC entry, which makes it 219 bits wide. That still
 fits one 256-bit macro column, so each copy keeps its four 256 x 256 macros on the bus variant and
 two on the payload variant. The writer works out the hold and its run in the passes it already
-makes, so a precompute takes no more cycles. The forward scan records the hold that each entry
+makes, so a precompute takes no more cycles. The operations and holds of the list under precompute
+add about 300 flops to each writer copy, and synthesis of the store alone at the slow corner went
+from about 139,000 to about 160,000 cells. The forward scan records the hold that each entry
 leaves, and the last one of the cycle for the entries ahead of the first Set-And-Hold-MAC or
 Set-And-Release-MAC entry. The backward passes treat the hold run as a ninth class whose gate only a
 Set-And-Hold-MAC entry closes. We store the resolved hold rather than let the engine track it from
