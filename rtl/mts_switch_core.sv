@@ -58,7 +58,8 @@ module mts_switch_core
     output logic        pslverr,
     output logic        irq,
 
-    output logic [NumTc-1:0] gate_state[NUM_PORTS]
+    output logic [NumTc-1:0] gate_state[NUM_PORTS],
+    output logic             gate_hold [NUM_PORTS]
 );
 
   localparam int unsigned BUF_W = 64 * BUF_LANES;
@@ -188,21 +189,15 @@ module mts_switch_core
   logic pre_tx_info_valid[NUM_PORTS];
   tx_ptp_info_t pre_tx_info[NUM_PORTS];
 
-  // Frame preemption settings of other units, at their reset values until those are connected
-  // MM_CLASS_PREEMPT of the register block: every class express
+  // MM_CLASS_PREEMPT of the register block, every class express until it is connected
   logic [NumTc-1:0] class_preempt[NUM_PORTS];
-  // Hold of the gate engine: clear
-  logic preempt_hold[NUM_PORTS];
-  // Next Set-And-Hold-MAC boundary of the gate engine: never
-  logic [TimeNsW-1:0] next_hold_ns[NUM_PORTS];
 
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
       class_preempt[port] = '0;
-      preempt_hold[port]  = 1'b0;
-      next_hold_ns[port]  = '1;
     end
   end
+
   logic evt_tx_frame[NUM_PORTS];
   logic evt_tx_link_down[NUM_PORTS];
   logic evt_tx_uncorrectable[NUM_PORTS];
@@ -210,6 +205,7 @@ module mts_switch_core
 
   logic gate_open[NUM_PORTS][NumTc];
   logic [TimeNsW-1:0] close_ns[NUM_PORTS][NumTc];
+  logic [TimeNsW-1:0] hold_ns[NUM_PORTS];
 
   // Admission to queues, FRER and cells
   logic resv_valid;
@@ -354,8 +350,8 @@ module mts_switch_core
         .tx_link_up          (tx_link_up[p]),
         .tx_frame_end        (tx_frame_end[p]),
         .class_preempt       (class_preempt[p]),
-        .preempt_hold        (preempt_hold[p]),
-        .next_hold_ns        (next_hold_ns[p]),
+        .preempt_hold        (gate_hold[p]),
+        .next_hold_ns        (hold_ns[p]),
         .mm_status           (mm_status[p]),
         .gate_open           (gate_open[p]),
         .close_ns            (close_ns[p]),
@@ -730,7 +726,9 @@ module mts_switch_core
       .evt_tmr_gate       (evt_tmr_gate),
       .gate_open          (gate_open),
       .close_ns           (close_ns),
-      .gate_state         (gate_state)
+      .gate_state         (gate_state),
+      .gate_hold          (gate_hold),
+      .hold_ns            (hold_ns)
   );
 
   // Register block

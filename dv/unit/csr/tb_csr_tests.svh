@@ -138,7 +138,7 @@ function automatic void build_table(int ports, logic [31:0] variant, logic [31:0
       end
       add_reg(base + 16'h20, AccRW, 0, 32'h7F);
       add_reg(base + 16'h24, AccRW, 0, 32'h3F);
-      for (int offset = 'h30; offset <= 'h48; offset += 4) add_reg(base + 16'(offset), AccRO);
+      for (int offset = 'h30; offset <= 'h4C; offset += 4) add_reg(base + 16'(offset), AccRO);
     end
     for (int offset = 0; offset < 'h40; offset += 4) begin
       add_reg(16'(16'h3000 + 16'h100 * port + offset), AccRO);
@@ -1168,15 +1168,17 @@ task automatic test_gcl();
   apb.write(base + 16'h24, 32'd5);
   apb.write(base + 16'h28, 32'h3C);
   apb.write(base + 16'h2C, 32'd1000);
-  apb.write(base + 16'h28, 32'h81);
+  apb.write(base + 16'h28, 32'hFFFF_F281);
   apb.write(base + 16'h2C, 32'd2000);
   check(admin_gates_model[2][5] == 8'h3C && admin_interval_model[2][5] == 1000, "admin entry 5");
   check(admin_gates_model[2][6] == 8'h81 && admin_interval_model[2][6] == 2000, "admin entry 6");
+  check(admin_op_model[2][5] == 2'd0 && admin_op_model[2][6] == 2'd2, "admin operations");
   apb.expect_read(base + 16'h24, 32'd7, "ADMIN_INDEX steps on writes");
   apb.write(base + 16'h24, 32'd5);
   apb.expect_read(base + 16'h28, 32'h3C, "ADMIN_GATES of entry 5");
   apb.expect_read(base + 16'h24, 32'd5, "ADMIN_GATES read keeps the index");
   apb.expect_read(base + 16'h2C, 32'd1000, "ADMIN_INTERVAL of entry 5");
+  apb.expect_read(base + 16'h28, 32'h281, "ADMIN_GATES with OP of entry 6");
   apb.expect_read(base + 16'h2C, 32'd2000, "ADMIN_INTERVAL of entry 6");
   apb.expect_read(base + 16'h24, 32'd7, "ADMIN_INDEX steps on interval reads");
   apb.write(base + 16'h24, 32'd63);
@@ -1309,6 +1311,8 @@ task automatic test_gcl();
   apb.expect_read(16'h2540, 32'd8, "OPER_LENGTH");
   apb.expect_read(16'h2544, 32'h5, "CHANGE_TIME_LO");
   apb.expect_read(16'h2548, 32'h7, "CHANGE_TIME_HI");
+  apb.expect_read(16'h254C, 32'h1, "HOLD_STATE of port 5");
+  apb.expect_read(16'h264C, 32'h0, "HOLD_STATE of port 6");
   status_pattern = 0;
   for (int offset = 0; offset <= 'h24; offset += 4) begin
     if (offset != 4 && offset != 8 && offset != 'hC) apb.write(base + 16'(offset), 32'h0);
