@@ -104,4 +104,25 @@ package mts_mac_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
+  // Receive MAC to MAC merge sublayer. Every word of an mPacket carries its delimiter and counts,
+  // and the last word tells whether the CRC register ended on the FCS or on the mCRC residue.
+  typedef struct packed {
+    mpacket_e kind;
+    logic [1:0] frame_count;
+    logic [1:0] frag_count;
+    logic frag_count_ok;
+    logic fcs_ok;
+    logic mcrc_ok;
+  } mm_rx_side_t;
+
+  typedef struct packed {
+    mm_rx_side_t side;
+    mts_pkg::rx_word_t word;
+  } mac_rx_word_t;
+
+  // CRC register after the frame octets so far and their mCRC, and the mask that turns the mCRC
+  // octets (least significant first) back into the register before them
+  localparam logic [31:0] McrcResidue = 32'h609D_321C;
+  localparam logic [31:0] McrcMask = 32'h0000_FFFF;
+
 endpackage

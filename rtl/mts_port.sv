@@ -102,12 +102,13 @@ module mts_port
   );
 
   // Receive MAC
-  logic     mac_rx_valid;
-  logic     mac_rx_ready;
-  rx_word_t mac_rx_word;
-  logic     mac_rx_sof;
-  logic     mac_rx_lane4;
-  logic     mac_rx_link_up;
+  logic         mac_rx_valid;
+  logic         mac_rx_ready;
+  mac_rx_word_t mac_rx_word;
+  logic         mac_rx_sof;
+  logic         mac_rx_lane4;
+  mpacket_e     mac_rx_kind;
+  logic         mac_rx_link_up;
 
   if (XGMII) begin : gen_xgmii_rx
     mts_xgmii_rx u_mac_rx (
@@ -120,7 +121,8 @@ module mts_port
         .fifo_ready(mac_rx_ready),
         .fifo_word (mac_rx_word),
         .sof_event (mac_rx_sof),
-        .sof_lane4 (mac_rx_lane4)
+        .sof_lane4 (mac_rx_lane4),
+        .sof_kind  (mac_rx_kind)
     );
   end else begin : gen_gmii_rx
     mts_gmii_rx u_mac_rx (
@@ -133,7 +135,8 @@ module mts_port
         .fifo_valid(mac_rx_valid),
         .fifo_ready(mac_rx_ready),
         .fifo_word (mac_rx_word),
-        .sof_event (mac_rx_sof)
+        .sof_event (mac_rx_sof),
+        .sof_kind  (mac_rx_kind)
     );
     assign mac_rx_lane4 = 1'b0;
 
@@ -143,6 +146,12 @@ module mts_port
     assign unused_rx = {phy_rxd[63:8], phy_rxc[7:2]};
     /* verilator lint_on UNUSEDSIGNAL */
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Delimiters stay unread until the receive side of the MAC merge sublayer is in
+  logic unused_rx_mm;
+  assign unused_rx_mm = ^{mac_rx_kind, mac_rx_word.side};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Receive crossing
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,7 +170,7 @@ module mts_port
       .wr_rst_n     (rx_rst_sync_n),
       .wr_valid     (mac_rx_valid),
       .wr_ready     (mac_rx_ready),
-      .wr_data      (mac_rx_word),
+      .wr_data      (mac_rx_word.word),
       .wr_level     (rx_wr_level),
       .wr_event     (mac_rx_sof),
       .wr_event_data(mac_rx_lane4),

@@ -8,6 +8,7 @@
 // its own to write.
 module mts_rx_queue
   import mts_pkg::*;
+  import mts_mac_pkg::*;
 (
     input logic rx_clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -18,26 +19,27 @@ module mts_rx_queue
     input logic link_up,
 
     // Words from the MAC
-    input  logic     emit,
-    input  rx_word_t emit_word,
-    input  logic     tail_pending,
-    input  rx_word_t tail_word,
-    input  logic     abort_pending,
-    input  logic     abort_first,
-    output logic     overflow,
-    output logic     push_tail,
-    output logic     push_abort,
+    input  logic         emit,
+    input  mac_rx_word_t emit_word,
+    input  logic         tail_pending,
+    input  mac_rx_word_t tail_word,
+    input  logic         abort_pending,
+    input  logic         abort_first,
+    input  mm_rx_side_t  abort_side,
+    output logic         overflow,
+    output logic         push_tail,
+    output logic         push_abort,
 
-    output logic     fifo_valid,
-    input  logic     fifo_ready,
-    output rx_word_t fifo_word
+    output logic         fifo_valid,
+    input  logic         fifo_ready,
+    output mac_rx_word_t fifo_word
 );
 
-  rx_word_t [1:0] queue_word;
-  logic     [1:0] queue_count;
-  logic           push;
-  rx_word_t       push_word;
-  logic           out_free;
+  mac_rx_word_t [1:0] queue_word;
+  logic         [1:0] queue_count;
+  logic               push;
+  mac_rx_word_t       push_word;
+  logic               out_free;
 
   assign out_free   = queue_count != 2'd2 || fifo_ready;
   assign overflow   = emit && (!out_free || tail_pending);
@@ -50,7 +52,8 @@ module mts_rx_queue
     if (push_tail) begin
       push_word = tail_word;
     end else if (push_abort) begin
-      push_word = '{
+      push_word.side = abort_side;
+      push_word.word = '{
           first: abort_first,
           last: 1'b1,
           empty: 1'b0,
@@ -101,11 +104,11 @@ module mts_rx_queue
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) pushed_in_frame <= 1'b0;
     else if (!link_up) pushed_in_frame <= 1'b0;
-    else if (push) pushed_in_frame <= !push_word.last;
+    else if (push) pushed_in_frame <= !push_word.word.last;
   end
 
   property p_frames_whole;
-    @(posedge rx_clk) disable iff (!rx_rst_n || !link_up) push |-> push_word.first == !pushed_in_frame;
+    @(posedge rx_clk) disable iff (!rx_rst_n || !link_up) push |-> push_word.word.first == !pushed_in_frame;
   endproperty
 
   a_frames_whole :

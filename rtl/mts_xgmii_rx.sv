@@ -4,9 +4,11 @@
 // so a lane-4 start is realigned by four bytes into the 64-bit receive FIFO words. One cycle of
 // look-ahead tells whether the next cycle ends the frame in lane 0, so every word knows whether it
 // is the last. A start is taken in the same cycle as the end of the frame before it, which keeps
-// every frame at the shortest gap. Status, backpressure and link handling follow the GMII MAC.
+// every frame at the shortest gap. Status, backpressure, link handling and the MAC merge
+// delimiters, counts and CRC context follow the GMII MAC.
 module mts_xgmii_rx
   import mts_pkg::*;
+  import mts_mac_pkg::*;
 (
     input logic rx_clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -19,12 +21,13 @@ module mts_xgmii_rx
 
     input logic link_up,
 
-    output logic     fifo_valid,
-    input  logic     fifo_ready,
-    output rx_word_t fifo_word,
+    output logic         fifo_valid,
+    input  logic         fifo_ready,
+    output mac_rx_word_t fifo_word,
 
-    output logic sof_event,
-    output logic sof_lane4
+    output logic     sof_event,
+    output logic     sof_lane4,
+    output mpacket_e sof_kind
 );
 
   // Cycles from the cycle carrying /S/ to sof_event high, for both start lanes
@@ -33,8 +36,7 @@ module mts_xgmii_rx
   localparam logic [7:0] Start = 8'hFB;
   localparam logic [7:0] Terminate = 8'hFD;
   localparam logic [7:0] Idle_ = 8'h07;
-  localparam logic [7:0] Preamble = 8'h55;
-  localparam logic [7:0] Sfd = 8'hD5;
+  localparam logic [7:0] Preamble = PreambleOctet;
   localparam logic [LenW-1:0] MaxBytes = LenW'(MaxRxFrameBytes);
   localparam logic [LenW-1:0] MinBytes = LenW'(MinFrameBytes);
 
@@ -88,11 +90,60 @@ module mts_xgmii_rx
   logic [       8:0] lost_end;
   logic              next_terminate;
 
-  assign start0 = cur_c == 8'h01 && lane(cur_d, 0) == Start && cur_d[63:8] == {Sfd, {6{Preamble}}};
+  // Delimiters
+  //
+  // After /S/ and five 0x55 octets come two octets: 0x55 and the SFD or SMD, or SMD-C and its
+  // fragment count. 0x55 and an octet that is no delimiter is an unknown SMD, and anything else
+  // is no start at all, as without preemption.
+  typedef struct packed {
+    logic found;
+    mm_rx_side_t side;
+  } delimiter_t;
+
+  function automatic delimiter_t decode(input logic [7:0] octet7, input logic [7:0] octet8);
+    delimiter_t result;
+    result = '0;
+    result.side.kind = MpUnknown;
+    if (octet7 == Preamble) begin
+      result.found = octet8 != Preamble;
+      if (octet8 == SmdExpress) result.side.kind = MpExpress;
+      if (octet8 == SmdVerify) result.side.kind = MpVerify;
+      if (octet8 == SmdRespond) result.side.kind = MpRespond;
+      for (int i = 0; i < 4; i++) begin
+        if (octet8 == SmdStart[i]) begin
+          result.side.kind = MpStart;
+          result.side.frame_count = 2'(i);
+        end
+      end
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        if (octet7 == SmdContinue[i]) begin
+          result.found = 1'b1;
+          result.side.kind = MpContinue;
+          result.side.frame_count = 2'(i);
+        end
+        if (octet8 == FragCount[i]) begin
+          result.side.frag_count = 2'(i);
+          result.side.frag_count_ok = 1'b1;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  delimiter_t delimiter0;
+  delimiter_t delimiter4;
+
+  assign delimiter0 = decode(lane(cur_d, 6), lane(cur_d, 7));
+  assign delimiter4 = decode(lane(next_d, 2), lane(next_d, 3));
+
+  assign start0 = cur_c == 8'h01 && lane(
+      cur_d, 0
+  ) == Start && cur_d[47:8] == {5{Preamble}} && delimiter0.found;
   assign start4 = cur_c[7:4] == 4'h1 && lane(
       cur_d, 4
   ) == Start && cur_d[63:40] == {3{Preamble}} && next_c[3:0] == 4'h0 &&
-      next_d[31:0] == {Sfd, {3{Preamble}}};
+      next_d[15:0] == {2{Preamble}} && delimiter4.found;
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
@@ -138,29 +189,33 @@ module mts_xgmii_rx
   assign ends_here = end_lane != 4'd8;
 
   // Frame state
-  state_e              state;
-  logic                lane4_first;
-  logic     [    63:0] acc;
-  logic     [     2:0] acc_count;
-  logic     [LenW-1:0] byte_count;
-  logic                first_written;
-  logic                error_seen;
-  logic     [    31:0] crc;
-  logic                abort_pending;
-  logic                abort_first;
-  logic                spill_pending;
-  rx_word_t            spill_word;
+  state_e                  state;
+  logic                    lane4_first;
+  logic         [    63:0] acc;
+  logic         [     2:0] acc_count;
+  logic         [LenW-1:0] byte_count;
+  logic                    first_written;
+  logic                    error_seen;
+  logic         [    31:0] crc;
+  logic                    abort_pending;
+  logic                    abort_first;
+  logic                    spill_pending;
+  mac_rx_word_t            spill_word;
+  mm_rx_side_t             side;
+  logic                    continuing;
+  logic         [    31:0] last_octets;
+  logic         [    31:0] pre_crc;
 
   // Bytes of this cycle, low lanes first
-  logic     [    63:0] chunk;
-  logic     [     3:0] chunk_count;
-  logic                frame_end;
-  logic                oversize_end;
-  logic     [LenW-1:0] total_bytes;
+  logic         [    63:0] chunk;
+  logic         [     3:0] chunk_count;
+  logic                    frame_end;
+  logic                    oversize_end;
+  logic         [LenW-1:0] total_bytes;
 
-  logic                lookahead_end;
-  logic                end_bad;
-  logic                error_lane;
+  logic                    lookahead_end;
+  logic                    end_bad;
+  logic                    error_lane;
 
   assign lookahead_end = !ends_here && (next_terminate || lost_end[8]);
 
@@ -188,7 +243,7 @@ module mts_xgmii_rx
 
   mts_crc32 u_crc (
       .crc_in    (crc),
-      .start     (byte_count == '0),
+      .start     (byte_count == '0 && !continuing),
       .data      (chunk),
       .count     (chunk_count),
       .crc_out   (crc_next),
@@ -199,15 +254,36 @@ module mts_xgmii_rx
       .residue_ok(residue_ok)
   );
 
+  // The last four octets up to this cycle, and the CRC register before a good mCRC
+  logic [95:0] octet_window;
+  logic [31:0] last_octets_next;
+  logic        mcrc_end;
+
+  assign octet_window = {chunk, last_octets};
+
+  always_comb begin
+    last_octets_next = last_octets;
+    for (int n = 1; n <= 8; n++) begin
+      if (chunk_count == 4'(n)) last_octets_next = octet_window[8*n+:32];
+    end
+  end
+  assign mcrc_end = frame_end && !oversize_end && crc_next == McrcResidue &&
+      total_bytes >= LenW'(McrcBytes);
+
+  logic keep_context;
+
+  assign keep_context = state == Data && mcrc_end &&
+      (side.kind == MpStart || side.kind == MpContinue);
+
   // Packing
-  logic                in_data;
-  logic        [127:0] combined;
-  logic        [  3:0] combined_count;
-  logic                emit;
-  logic                emit_spill;
-  rx_word_t            emit_word;
-  rx_word_t            tail_word;
-  mac_status_e         status;
+  logic                 in_data;
+  logic         [127:0] combined;
+  logic         [  3:0] combined_count;
+  logic                 emit;
+  logic                 emit_spill;
+  mac_rx_word_t         emit_word;
+  mac_rx_word_t         tail_word;
+  mac_status_e          status;
 
   assign in_data = state == Data;
   assign combined = {64'd0, acc} | ({64'd0, chunk} << (8 * acc_count));
@@ -225,25 +301,30 @@ module mts_xgmii_rx
     emit = 1'b0;
     emit_spill = 1'b0;
     emit_word = '0;
-    emit_word.first = !first_written;
-    emit_word.data = combined[63:0];
-    emit_word.bytes_m1 = 3'd7;
-    emit_word.status = MacOk;
+    emit_word.side = side;
+    emit_word.word.first = !first_written;
+    emit_word.word.data = combined[63:0];
+    emit_word.word.bytes_m1 = 3'd7;
+    emit_word.word.status = MacOk;
     tail_word = '0;
-    tail_word.last = 1'b1;
-    tail_word.data = combined[127:64];
-    tail_word.bytes_m1 = 3'(combined_count - 4'd9);
-    tail_word.status = status;
+    tail_word.side = side;
+    tail_word.side.fcs_ok = !oversize_end && residue_ok;
+    tail_word.side.mcrc_ok = mcrc_end;
+    tail_word.word.last = 1'b1;
+    tail_word.word.data = combined[127:64];
+    tail_word.word.bytes_m1 = 3'(combined_count - 4'd9);
+    tail_word.word.status = status;
     if (in_data) begin
       if (frame_end) begin
         emit = 1'b1;
         if (combined_count > 4'd8) begin
           emit_spill = 1'b1;
         end else begin
-          emit_word.last = 1'b1;
-          emit_word.status = status;
-          emit_word.empty = combined_count == '0;
-          emit_word.bytes_m1 = combined_count == '0 ? 3'd0 : 3'(combined_count - 4'd1);
+          emit_word.side = tail_word.side;
+          emit_word.word.last = 1'b1;
+          emit_word.word.status = status;
+          emit_word.word.empty = combined_count == '0;
+          emit_word.word.bytes_m1 = combined_count == '0 ? 3'd0 : 3'(combined_count - 4'd1);
         end
       end else if (combined_count >= 4'd8) begin
         emit = 1'b1;
@@ -266,6 +347,7 @@ module mts_xgmii_rx
       .tail_word    (spill_word),
       .abort_pending(abort_pending),
       .abort_first  (abort_first),
+      .abort_side   (side),
       .overflow     (overflow),
       .push_tail    (push_spill),
       .push_abort   (push_abort),
@@ -278,8 +360,11 @@ module mts_xgmii_rx
   //
   // A start is refused in the cycle right after a start, which only a frame of at most four bytes
   // without a gap can bring. That keeps the start events two cycles apart for the clock crossing.
-  logic start_taken;
-  logic start_blocked;
+  logic        start_taken;
+  logic        start_blocked;
+  mm_rx_side_t start_side;
+
+  assign start_side = start4 ? delimiter4.side : delimiter0.side;
 
   assign start_taken = (start0 || start4) && state != WaitIdle && !start_blocked &&
       !abort_pending && !overflow;
@@ -302,6 +387,11 @@ module mts_xgmii_rx
       start_blocked <= 1'b0;
       sof_event <= 1'b0;
       sof_lane4 <= 1'b0;
+      sof_kind <= MpExpress;
+      side <= '0;
+      continuing <= 1'b0;
+      last_octets <= '0;
+      pre_crc <= '0;
     end else begin
       sof_event <= 1'b0;
       start_blocked <= 1'b0;
@@ -319,6 +409,8 @@ module mts_xgmii_rx
             lane4_first <= 1'b0;
             byte_count <= total_bytes;
             crc <= crc_next;
+            last_octets <= last_octets_next;
+            if (keep_context) pre_crc <= last_octets_next ^ McrcMask;
             if (error_lane) error_seen <= 1'b1;
             acc <= combined_count >= 4'd8 ? combined[127:64] : combined[63:0];
             acc_count <= combined_count[2:0];
@@ -331,7 +423,7 @@ module mts_xgmii_rx
         if (overflow) begin
           if (!abort_pending) begin
             abort_pending <= 1'b1;
-            abort_first   <= emit_word.first;
+            abort_first   <= emit_word.word.first;
           end
           if (!frame_end) state <= Idle;
         end else if (emit) begin
@@ -349,6 +441,13 @@ module mts_xgmii_rx
           state <= Data;
           sof_event <= 1'b1;
           sof_lane4 <= start4;
+          sof_kind <= start_side.kind;
+          side <= start_side;
+          continuing <= start_side.kind == MpContinue;
+          // A continuation right behind the fragment that ends in this cycle takes its new CRC
+          if (start_side.kind == MpContinue) begin
+            crc <= keep_context ? last_octets_next ^ McrcMask : pre_crc;
+          end
           lane4_first <= start4;
           acc <= '0;
           acc_count <= '0;
@@ -374,7 +473,7 @@ module mts_xgmii_rx
 
   property p_status_on_last;
     @(posedge rx_clk) disable iff (!rx_rst_n)
-      fifo_valid && !fifo_word.last |-> fifo_word.status == MacOk;
+      fifo_valid && !fifo_word.word.last |-> fifo_word.word.status == MacOk;
   endproperty
 
   property p_event_after_start;

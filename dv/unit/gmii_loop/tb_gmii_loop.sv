@@ -18,7 +18,9 @@ module tb_gmii_loop;
   logic gmii_en;
   logic gmii_er;
   logic fifo_valid;
+  mac_rx_word_t rx_mac_word;
   rx_word_t fifo_word;
+  mpacket_e sof_kind;
   logic sof_event;
 
   always #4 clk = ~clk;
@@ -43,9 +45,12 @@ module tb_gmii_loop;
       .link_up   (rst_n),
       .fifo_valid(fifo_valid),
       .fifo_ready(1'b1),
-      .fifo_word (fifo_word),
-      .sof_event (sof_event)
+      .fifo_word (rx_mac_word),
+      .sof_event (sof_event),
+      .sof_kind  (sof_kind)
   );
+
+  assign fifo_word = rx_mac_word.word;
 
   byte sent[Frames][$];
   bit aborted[Frames];

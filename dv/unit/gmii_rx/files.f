@@ -1,4 +1,5 @@
 ../../../rtl/mts_pkg.sv
+../../../rtl/mts_mac_pkg.sv
 ../../../rtl/mts_crc32.sv
 ../../../rtl/mts_gmii_rx.sv
 ../../../rtl/mts_rx_queue.sv

@@ -1,6 +1,7 @@
-// GMII receive MAC: framing, status, packing, FIFO backpressure and link changes
+// GMII receive MAC: framing, status, packing, FIFO backpressure, link changes and mPackets
 module tb_gmii_rx;
   import mts_pkg::*;
+  import mts_mac_pkg::*;
 
   import "DPI-C" function void ref_clear();
   import "DPI-C" function void ref_push(input int value);
@@ -19,7 +20,9 @@ module tb_gmii_rx;
   logic link_up = 0;
   logic fifo_valid;
   logic fifo_ready = 1;
+  mac_rx_word_t mac_word;
   rx_word_t fifo_word;
+  mpacket_e sof_kind;
   logic sof_event;
 
   always #4 clk = ~clk;
@@ -33,9 +36,12 @@ module tb_gmii_rx;
       .link_up   (link_up),
       .fifo_valid(fifo_valid),
       .fifo_ready(fifo_ready),
-      .fifo_word (fifo_word),
-      .sof_event (sof_event)
+      .fifo_word (mac_word),
+      .sof_event (sof_event),
+      .sof_kind  (sof_kind)
   );
+
+  assign fifo_word = mac_word.word;
 
   // Expected frames, indexed by the id given when the SFD goes out
   byte expected_data[MaxFrames][$];
@@ -44,6 +50,11 @@ module tb_gmii_rx;
   int sent_backpressure[MaxFrames];
   int sent = 0;
   int current = -1;
+
+  // mPackets other than express frames: delimiter and CRC result expected on the last word
+  bit expected_mpacket[MaxFrames];
+  mm_rx_side_t expected_side[MaxFrames];
+  int mpackets_checked = 0;
 
   int accepted[$];
   int received = 0;
@@ -147,6 +158,11 @@ module tb_gmii_rx;
                EventLatency);
         errors++;
       end
+      if (current >= 0 && sof_kind != (expected_mpacket[current] ? expected_side[current].kind :
+                                       MpExpress)) begin
+        $error("start event of %0d: delimiter %s", current, sof_kind.name());
+        errors++;
+      end
       accepted.push_back(current);
     end
   end
@@ -166,11 +182,11 @@ module tb_gmii_rx;
         collected.push_back(byte'(fifo_word.data[8*i+:8]));
       end
       in_frame <= !fifo_word.last;
-      if (fifo_word.last) check_frame(fifo_word.status);
+      if (fifo_word.last) check_frame(fifo_word.status, mac_word.side);
     end
   end
 
-  task automatic check_frame(input mac_status_e status);
+  task automatic check_frame(input mac_status_e status, input mm_rx_side_t side);
     int id;
     if (accepted.size() == 0) begin
       $error("frame end without a start event");
@@ -180,6 +196,20 @@ module tb_gmii_rx;
     end
     id = accepted.pop_front();
     received++;
+    if (expected_mpacket[id]) begin
+      mpackets_checked++;
+      if (side != expected_side[id] || status == MacAborted || collected != expected_data[id]) begin
+        $error("mPacket %0d: side %p, expected %p, %0d bytes, %0d expected, status %s", id, side,
+               expected_side[id], collected.size(), expected_data[id].size(), status.name());
+        errors++;
+      end
+      collected = {};
+      return;
+    end
+    if (side.kind != MpExpress || side.mcrc_ok) begin
+      $error("frame %0d: delimiter %s, mCRC flag %0d", id, side.kind.name(), side.mcrc_ok);
+      errors++;
+    end
     if (status == MacAborted) begin
       aborted++;
       // A frame sent under backpressure can end after it is lifted
@@ -218,6 +248,102 @@ module tb_gmii_rx;
       default: fifo_ready = $urandom_range(0, 15) == 0;
     endcase
   end
+
+  // One mPacket: preamble octets, delimiter, optional fragment count octet, then the octets
+  task automatic send_mpacket(input int preamble, input byte smd, input int frag_octet,
+                              input byte octets[$], input mm_rx_side_t side);
+    int id;
+    id = sent++;
+    expected_mpacket[id] = 1;
+    expected_side[id] = side;
+    expected_data[id] = octets;
+    expected_status[id] = MacOk;
+    for (int i = 0; i < preamble; i++) begin
+      @(negedge clk);
+      gmii_rx_dv = 1;
+      gmii_rx_er = 0;
+      gmii_rxd   = 8'h55;
+    end
+    @(negedge clk);
+    gmii_rxd = smd;
+    current = id;
+    sfd_cycle[id] = cycle + 1;
+    sent_backpressure[id] = backpressure;
+    if (frag_octet >= 0) begin
+      @(negedge clk);
+      gmii_rxd = 8'(frag_octet);
+    end
+    foreach (octets[i]) begin
+      @(negedge clk);
+      gmii_rxd = octets[i];
+    end
+    @(negedge clk);
+    gmii_rx_dv = 0;
+  endtask
+
+  function automatic mm_rx_side_t side_of(input mpacket_e kind, input int frame_count,
+                                          input int frag_count, input bit fcs_ok,
+                                          input bit mcrc_ok);
+    mm_rx_side_t side;
+    side = '0;
+    side.kind = kind;
+    side.frame_count = 2'(frame_count);
+    side.frag_count = 2'(frag_count);
+    side.frag_count_ok = kind == MpContinue;
+    side.fcs_ok = fcs_ok;
+    side.mcrc_ok = mcrc_ok;
+    return side;
+  endfunction
+
+  // A preemptible frame of length octets (FCS included) cut after the given frame octets, with
+  // an express frame between fragments when asked. The CRCs come from zlib.
+  task automatic send_preempted(input int length, input int cuts[$], input int frame_count,
+                                input bit express_between, input bit corrupt_last,
+                                input int gap = 12);
+    byte frame[$];
+    byte octets[$];
+    logic [31:0] crc;
+    int from;
+    ref_clear();
+    for (int i = 0; i < length - 4; i++) begin
+      frame.push_back(byte'($urandom));
+      ref_push(int'(frame[i]) & 8'hff);
+    end
+    crc = ref_crc();
+    for (int i = 0; i < 4; i++) frame.push_back(byte'(crc >> (8 * i)));
+    if (corrupt_last) frame[length-1] ^= 8'h01;
+    cuts.push_back(length);
+    from = 0;
+    foreach (cuts[k]) begin
+      octets = {};
+      for (int i = from; i < cuts[k]; i++) octets.push_back(frame[i]);
+      if (k < cuts.size() - 1) begin
+        ref_clear();
+        for (int i = 0; i < cuts[k]; i++) ref_push(int'(frame[i]) & 8'hff);
+        crc = ref_crc() ^ 32'hFFFF_0000;
+        for (int i = 0; i < 4; i++) octets.push_back(byte'(crc >> (8 * i)));
+      end
+      if (k == 0) begin
+        send_mpacket(
+            7, SmdStart[frame_count], -1, octets, side_of(
+            MpStart, frame_count, 0, k == cuts.size() - 1 && !corrupt_last, k < cuts.size() - 1));
+      end else begin
+        send_mpacket(6, SmdContinue[frame_count], int'(FragCount[(k-1)%4]), octets, side_of(
+                     MpContinue,
+                     frame_count,
+                     (k - 1) % 4,
+                     k == cuts.size() - 1 && !corrupt_last,
+                     k < cuts.size() - 1
+                     ));
+      end
+      from = cuts[k];
+      idle(gap);
+      if (express_between && k < cuts.size() - 1) begin
+        send($urandom_range(64, 200), 0, -1, 7);
+        idle(gap);
+      end
+    end
+  endtask
 
   task automatic expect_all(input int from, input string phase);
     idle(20);
@@ -381,7 +507,92 @@ module tb_gmii_rx;
     send(64, 0, -1, 7);
     expect_all(first, "after reset");
 
-    $display("%0d frames sent, %0d aborted under backpressure, %0d errors", sent, aborted, errors);
+    // mPackets: preempted frames at every fragment size, express frames between fragments, verify
+    // and respond, unknown SMDs, and delimiters after the wrong number of preamble octets
+    received = 0;
+    first = sent;
+    for (int a = 0; a < 4; a++) begin
+      int cut;
+      cut = 64 * (1 + a) - 4;
+      send_preempted(cut + 64, '{cut}, a, 0, 0);
+      send_preempted(cut + 64 + $urandom_range(0, 300), '{cut}, a, 1, 0);
+      send_preempted(3 * cut + 64, '{cut, 2 * cut + 1}, (a + 1) % 4, 1, 0);
+      send_preempted(6 * cut + 64, '{cut, 2 * cut, 3 * cut, 4 * cut, 5 * cut}, a, a[0], 0);
+      send_preempted(cut + 100, '{cut}, a, 1, 1);
+    end
+    for (int n = 0; n < 40; n++) begin
+      int length;
+      int cuts[$];
+      int at;
+      length = $urandom_range(124, 1500);
+      at = 0;
+      cuts = {};
+      while (length - at >= 64 + 124) begin
+        at += $urandom_range(60, length - at - 64);
+        cuts.push_back(at);
+        if ($urandom_range(0, 2) == 0) break;
+      end
+      send_preempted(length, cuts, n % 4, $urandom_range(0, 1), $urandom_range(0, 7) == 0);
+    end
+    begin
+      byte zeros[$];
+      byte octets[$];
+      logic [31:0] crc;
+      ref_clear();
+      for (int i = 0; i < 60; i++) begin
+        zeros.push_back(8'h00);
+        ref_push(0);
+      end
+      crc = ref_crc() ^ 32'hFFFF_0000;
+      octets = zeros;
+      for (int i = 0; i < 4; i++) octets.push_back(byte'(crc >> (8 * i)));
+      send_mpacket(7, SmdVerify, -1, octets, side_of(MpVerify, 0, 0, 0, 1));
+      idle(12);
+      send_mpacket(7, SmdRespond, -1, octets, side_of(MpRespond, 0, 0, 0, 1));
+      idle(12);
+      octets[3] ^= 8'h10;
+      send_mpacket(7, SmdVerify, -1, octets, side_of(MpVerify, 0, 0, 0, 0));
+      idle(12);
+      send_mpacket(7, 8'hA5, -1, zeros, side_of(MpUnknown, 0, 0, 0, 0));
+      idle(12);
+      send_mpacket(7, SmdContinue[1], -1, zeros, side_of(MpUnknown, 0, 0, 0, 0));
+      idle(12);
+    end
+    // A continuation with an unknown fragment count octet
+    begin
+      byte octets[$];
+      mm_rx_side_t side;
+      for (int i = 0; i < 70; i++) octets.push_back(byte'($urandom));
+      side = side_of(MpContinue, 2, 0, 0, 0);
+      side.frag_count_ok = 0;
+      send_mpacket(6, SmdContinue[2], 8'h00, octets, side);
+      idle(12);
+    end
+    // SMD-S after six or eight preamble octets is no delimiter, so the burst is ignored
+    for (int pre = 6; pre <= 8; pre += 2) begin
+      for (int i = 0; i < pre; i++) begin
+        @(negedge clk);
+        gmii_rx_dv = 1;
+        gmii_rxd   = 8'h55;
+      end
+      for (int i = 0; i < 80; i++) begin
+        @(negedge clk);
+        gmii_rxd = i == 0 ? SmdStart[0] : 8'($urandom_range(0, 8'hD4));
+      end
+      idle(12);
+    end
+    // Back to back at the minimum gap
+    for (int n = 0; n < 20; n++) begin
+      send_preempted(124 + 64 * (n % 4), '{60 + 64 * (n % 4)}, n % 4, n % 2, 0, MinGap);
+    end
+    expect_all(first, "mPackets");
+    if (mpackets_checked == 0) begin
+      $error("no mPacket checked");
+      errors++;
+    end
+
+    $display("%0d frames sent, %0d aborted under backpressure, %0d mPackets checked, %0d errors",
+             sent, aborted, mpackets_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
     $finish;
@@ -389,7 +600,7 @@ module tb_gmii_rx;
 
   // Watchdog
   initial begin
-    repeat (400_000) @(posedge clk);
+    repeat (800_000) @(posedge clk);
     $fatal(1, "watchdog expired");
   end
 

@@ -1,6 +1,7 @@
 // XGMII receive MAC: both start lanes, terminate in every lane, errors, backpressure and link
 module tb_xgmii_rx;
   import mts_pkg::*;
+  import mts_mac_pkg::*;
 
   import "DPI-C" function void ref_clear();
   import "DPI-C" function void ref_push(input int value);
@@ -17,7 +18,9 @@ module tb_xgmii_rx;
   logic link_up = 0;
   logic fifo_valid;
   logic fifo_ready = 1;
+  mac_rx_word_t mac_word;
   rx_word_t fifo_word;
+  mpacket_e sof_kind;
   logic sof_event;
   logic sof_lane4;
 
@@ -31,14 +34,22 @@ module tb_xgmii_rx;
       .link_up   (link_up),
       .fifo_valid(fifo_valid),
       .fifo_ready(fifo_ready),
-      .fifo_word (fifo_word),
+      .fifo_word (mac_word),
       .sof_event (sof_event),
-      .sof_lane4 (sof_lane4)
+      .sof_lane4 (sof_lane4),
+      .sof_kind  (sof_kind)
   );
+
+  assign fifo_word = mac_word.word;
 
   byte expected_data[MaxFrames][$];
   mac_status_e expected_status[MaxFrames];
   bit expected_lane4[MaxFrames];
+
+  // mPackets other than express frames: delimiter and CRC result expected on the last word
+  bit expected_mpacket[MaxFrames];
+  mm_rx_side_t expected_side[MaxFrames];
+  int mpackets_checked = 0;
 
   // Lane stream: bit 8 is the control bit, and a start lane carries the frame id
   int lanes[$];
@@ -179,6 +190,97 @@ module tb_xgmii_rx;
     while (lanes.size() > 64) @(negedge clk);
   endtask
 
+  // One mPacket: /S/, five 0x55, the two delimiter octets (0x55 and the SMD, or SMD-C and the
+  // fragment count), the octets and /T/
+  task automatic send_mpacket(input int octet7, input int octet8, input byte octets[$],
+                              input mm_rx_side_t side, input int gap, input bit lane4);
+    int id;
+    if (lanes.size() == 0) begin
+      since_end  = 1 << 20;
+      put_count  = (put_count + 7) / 8 * 8;
+      last_start = -100;
+    end
+    while (since_end < gap || lanes.size() % 8 != (lane4 ? 4 : 0)) put('h107);
+    last_start = put_count / 8;
+    id = sent++;
+    expected_mpacket[id] = 1;
+    expected_side[id] = side;
+    expected_data[id] = octets;
+    expected_status[id] = MacOk;
+    expected_lane4[id] = lane4;
+    put('h1FB, id);
+    for (int i = 0; i < 5; i++) put('h055);
+    put(octet7);
+    put(octet8);
+    foreach (octets[i]) put(int'(octets[i]) & 8'hff);
+    since_end = 0;
+    put('h1FD);
+    while (lanes.size() > 64) @(negedge clk);
+  endtask
+
+  function automatic mm_rx_side_t side_of(input mpacket_e kind, input int frame_count,
+                                          input int frag_count, input bit fcs_ok,
+                                          input bit mcrc_ok);
+    mm_rx_side_t side;
+    side = '0;
+    side.kind = kind;
+    side.frame_count = 2'(frame_count);
+    side.frag_count = 2'(frag_count);
+    side.frag_count_ok = kind == MpContinue;
+    side.fcs_ok = fcs_ok;
+    side.mcrc_ok = mcrc_ok;
+    return side;
+  endfunction
+
+  // A preemptible frame of length octets (FCS included) cut after the given frame octets, with
+  // an express frame between fragments when asked. The CRCs come from zlib.
+  task automatic send_preempted(input int length, input int cuts[$], input int frame_count,
+                                input bit express_between, input bit corrupt_last,
+                                input int gap = 12);
+    byte frame[$];
+    byte octets[$];
+    logic [31:0] crc;
+    int from;
+    ref_clear();
+    for (int i = 0; i < length - 4; i++) begin
+      frame.push_back(byte'($urandom));
+      ref_push(int'(frame[i]) & 8'hff);
+    end
+    crc = ref_crc();
+    for (int i = 0; i < 4; i++) frame.push_back(byte'(crc >> (8 * i)));
+    if (corrupt_last) frame[length-1] ^= 8'h01;
+    cuts.push_back(length);
+    from = 0;
+    foreach (cuts[k]) begin
+      octets = {};
+      for (int i = from; i < cuts[k]; i++) octets.push_back(frame[i]);
+      if (k < cuts.size() - 1) begin
+        ref_clear();
+        for (int i = 0; i < cuts[k]; i++) ref_push(int'(frame[i]) & 8'hff);
+        crc = ref_crc() ^ 32'hFFFF_0000;
+        for (int i = 0; i < 4; i++) octets.push_back(byte'(crc >> (8 * i)));
+      end
+      if (k == 0) begin
+        send_mpacket(
+            'h055, int'(SmdStart[frame_count]), octets, side_of(
+            MpStart, frame_count, 0, k == cuts.size() - 1 && !corrupt_last, k < cuts.size() - 1),
+            gap, $urandom_range(0, 1));
+      end else begin
+        send_mpacket(int'(SmdContinue[frame_count]), int'(FragCount[(k-1)%4]), octets, side_of(
+                     MpContinue,
+                     frame_count,
+                     (k - 1) % 4,
+                     k == cuts.size() - 1 && !corrupt_last,
+                     k < cuts.size() - 1
+                     ), gap, $urandom_range(0, 1));
+      end
+      from = cuts[k];
+      if (express_between && k < cuts.size() - 1) begin
+        send($urandom_range(64, 200), 0, -1, gap, $urandom_range(0, 1));
+      end
+    end
+  endtask
+
   function automatic bit in_error(input int index, input int error_at, input int error_run);
     return error_at >= 0 && index >= error_at && index < error_at + error_run;
   endfunction
@@ -212,6 +314,10 @@ module tb_xgmii_rx;
           $error("frame %0d: lane-4 flag %0d", id, sof_lane4);
           errors++;
         end
+        if (sof_kind != (expected_mpacket[id] ? expected_side[id].kind : MpExpress)) begin
+          $error("start event of %0d: delimiter %s", id, sof_kind.name());
+          errors++;
+        end
         accepted.push_back(id);
       end
     end
@@ -232,11 +338,11 @@ module tb_xgmii_rx;
         collected.push_back(byte'(fifo_word.data[8*i+:8]));
       end
       in_frame <= !fifo_word.last;
-      if (fifo_word.last) check_frame(fifo_word.status);
+      if (fifo_word.last) check_frame(fifo_word.status, mac_word.side);
     end
   end
 
-  task automatic check_frame(input mac_status_e status);
+  task automatic check_frame(input mac_status_e status, input mm_rx_side_t side);
     int id;
     if (accepted.size() == 0) begin
       $error("frame end without a start event");
@@ -246,6 +352,20 @@ module tb_xgmii_rx;
     end
     id = accepted.pop_front();
     received++;
+    if (expected_mpacket[id]) begin
+      mpackets_checked++;
+      if (side != expected_side[id] || status == MacAborted || collected != expected_data[id]) begin
+        $error("mPacket %0d: side %p, expected %p, %0d bytes, %0d expected, status %s", id, side,
+               expected_side[id], collected.size(), expected_data[id].size(), status.name());
+        errors++;
+      end
+      collected = {};
+      return;
+    end
+    if (status != MacAborted && (side.kind != MpExpress || side.mcrc_ok)) begin
+      $error("frame %0d: delimiter %s, mCRC flag %0d", id, side.kind.name(), side.mcrc_ok);
+      errors++;
+    end
     if (status == MacAborted) begin
       aborted++;
       if (backpressure == 0) begin
@@ -468,7 +588,65 @@ module tb_xgmii_rx;
     send(64, 0, -1, 5, 0);
     expect_all(first, "after reset");
 
-    $display("%0d frames sent, %0d aborted under backpressure, %0d errors", sent, aborted, errors);
+    // mPackets: preempted frames at every fragment size, express frames between fragments, verify
+    // and respond, unknown SMDs, and every mPacket at the minimum gap
+    received = 0;
+    first = sent;
+    for (int a = 0; a < 4; a++) begin
+      int cut;
+      cut = 64 * (1 + a) - 4;
+      send_preempted(cut + 64, '{cut}, a, 0, 0);
+      send_preempted(cut + 64 + $urandom_range(0, 300), '{cut}, a, 1, 0);
+      send_preempted(3 * cut + 64, '{cut, 2 * cut + 1}, (a + 1) % 4, 1, 0);
+      send_preempted(6 * cut + 64, '{cut, 2 * cut, 3 * cut, 4 * cut, 5 * cut}, a, a[0], 0);
+      send_preempted(cut + 100, '{cut}, a, 1, 1);
+    end
+    for (int n = 0; n < 60; n++) begin
+      int length;
+      int cuts[$];
+      int at;
+      length = $urandom_range(124, 1500);
+      at = 0;
+      cuts = {};
+      while (length - at >= 64 + 124) begin
+        at += $urandom_range(60, length - at - 64);
+        cuts.push_back(at);
+        if ($urandom_range(0, 2) == 0) break;
+      end
+      send_preempted(length, cuts, n % 4, $urandom_range(0, 1), $urandom_range(0, 7) == 0,
+                     $urandom_range(0, 1) ? MinGap : 12);
+    end
+    begin
+      byte zeros[$];
+      byte octets[$];
+      logic [31:0] crc;
+      mm_rx_side_t side;
+      ref_clear();
+      for (int i = 0; i < 60; i++) begin
+        zeros.push_back(8'h00);
+        ref_push(0);
+      end
+      crc = ref_crc() ^ 32'hFFFF_0000;
+      octets = zeros;
+      for (int i = 0; i < 4; i++) octets.push_back(byte'(crc >> (8 * i)));
+      for (int lane4 = 0; lane4 < 2; lane4++) begin
+        send_mpacket('h055, int'(SmdVerify), octets, side_of(MpVerify, 0, 0, 0, 1), MinGap, lane4);
+        send_mpacket('h055, int'(SmdRespond), octets, side_of(MpRespond, 0, 0, 0, 1), MinGap,
+                     lane4);
+        send_mpacket('h055, 'hA5, zeros, side_of(MpUnknown, 0, 0, 0, 0), MinGap, lane4);
+        side = side_of(MpContinue, 3, 0, 0, 0);
+        side.frag_count_ok = 0;
+        send_mpacket(int'(SmdContinue[3]), 'h00, zeros, side, MinGap, lane4);
+      end
+    end
+    expect_all(first, "mPackets");
+    if (mpackets_checked == 0) begin
+      $error("no mPacket checked");
+      errors++;
+    end
+
+    $display("%0d frames sent, %0d aborted under backpressure, %0d mPackets checked, %0d errors",
+             sent, aborted, mpackets_checked, errors);
     $display("starts in lane 0: %0d, lane 4: %0d", start_lanes[0], start_lanes[1]);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
@@ -477,7 +655,7 @@ module tb_xgmii_rx;
 
   // Watchdog
   initial begin
-    repeat (400_000) @(posedge clk);
+    repeat (800_000) @(posedge clk);
     $fatal(1, "watchdog expired");
   end
 
