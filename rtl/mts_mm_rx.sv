@@ -144,6 +144,9 @@ module mts_mm_rx
   logic                         head_counts_ok;
   action_e                      head_action;
   logic                         idle_kill;
+  logic                         count_pulse;
+
+  assign count_pulse = frag_rx || assembly_ok || assembly_error || smd_error;
 
   assign head_valid = link_up && mac_valid && !in_mpacket;
   assign head_counts_ok = mac_word.side.frame_count == frame_count && mac_word.side.frag_count_ok &&
@@ -178,8 +181,10 @@ module mts_mm_rx
       default:   head_smd_error = 1'b1;
     endcase
 
-    // Every mPacket other than an express frame waits for the repacker to be between fragments
-    if (head_action != ActExpress && (pre_state != PreIdle || idle_kill)) begin
+    // Every mPacket other than an express frame waits for the repacker to be between fragments.
+    // It also waits a cycle after a counter event, because each counter crosses to the core as a
+    // toggle that must not move again within two receive cycles.
+    if (head_action != ActExpress && (pre_state != PreIdle || idle_kill || count_pulse)) begin
       head_wait = 1'b1;
       head_kill = 1'b0;
       head_smd_error = 1'b0;
@@ -187,7 +192,7 @@ module mts_mm_rx
   end
 
   // Clearing pEnable ends the frame under assembly between fragments
-  assign idle_kill = link_up && pre_state == PreIdle && assembling && !p_enable;
+  assign idle_kill = link_up && pre_state == PreIdle && assembling && !p_enable && !count_pulse;
 
   // Word routing
   action_e route;
@@ -541,6 +546,21 @@ module mts_mm_rx
     @(posedge rx_clk) disable iff (!rx_rst_n) !(express_event && pre_event);
   endproperty
 
+  // Counter events at least two cycles apart for their toggles
+  property p_counts_apart;
+    @(posedge rx_clk) disable iff (!rx_rst_n) count_pulse |=> !(frag_rx && $past(
+        frag_rx
+    )) && !(assembly_ok && $past(
+        assembly_ok
+    )) && !(assembly_error && $past(
+        assembly_error
+    )) && !(smd_error && $past(
+        smd_error
+    ));
+  endproperty
+
+  a_counts_apart :
+  assert property (p_counts_apart);
   a_express_start_owed :
   assert property (p_express_start_owed);
   a_pre_start_owed :

@@ -1,6 +1,8 @@
 // Port side of one switch port: MACs, transmit editor and the crossings to the core.
 //
-// The receive MAC feeds the core through a CDC FIFO that also carries the start-of-frame event.
+// The receive MAC feeds the receive side of the MAC merge sublayer, which splits the line into an
+// express and a preemptible stream, each crossing to the core in a CDC FIFO with its own
+// start-of-frame event. The MAC merge counter events ride on the express FIFO's link.
 // The core feeds the editor through a second CDC FIFO. The editor's commit event crosses to the
 // core and the egress residence stamp crosses back, both under the transmit FIFO's link state,
 // so a reset on either side drops events together with their frames.
@@ -65,21 +67,18 @@ module mts_port
     output logic [ 7:0] phy_txc
 );
 
-  // MAC merge sublayer not yet in the port: the preemptible stream stays empty and idle
-  assign pre_rx_valid = 1'b0;
-  assign pre_rx_word = '0;
-  assign pre_rx_event = 1'b0;
-  assign pre_rx_event_lane4 = 1'b0;
+  // Transmit side of the MAC merge sublayer not yet in the port: its stream stays idle
   assign pre_tx_ready = 1'b0;
   assign pre_tx_event = 1'b0;
   assign tx_frame_end = '0;
   assign mm_status = '{verify_state: VerifyInitial, active: 1'b0, frag_size: 2'd0};
-  assign mm_count = '0;
+  assign mm_count.frag_tx = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_mm;
-  assign unused_mm = ^{pre_rx_ready, pre_tx_valid, pre_tx_word, pre_tx_ret_valid, pre_tx_ret_stamp,
-                       mm_cfg, mm_hold};
+  assign unused_mm = ^{pre_tx_valid, pre_tx_word, pre_tx_ret_valid, pre_tx_ret_stamp,
+                       mm_cfg.verify_disable, mm_cfg.verify_time_ms, mm_cfg.add_frag_size,
+                       mm_hold};
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned RxLevelW = $clog2(RX_FIFO_DEPTH) + 1;
@@ -147,17 +146,116 @@ module mts_port
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Delimiters stay unread until the receive side of the MAC merge sublayer is in
-  logic unused_rx_mm;
-  assign unused_rx_mm = ^{mac_rx_kind, mac_rx_word.side};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Receive side of the MAC merge sublayer
+  logic     rx_p_enable;
+  logic     express_wr_valid;
+  logic     express_wr_ready;
+  rx_word_t express_wr_word;
+  logic     express_wr_event;
+  logic     express_link_up;
+  logic     pre_wr_valid;
+  logic     pre_wr_ready;
+  rx_word_t pre_wr_word;
+  logic     pre_wr_event;
+  logic     pre_link_up;
+  logic     rx_verify_seen;
+  logic     rx_respond_seen;
+  logic     rx_frag;
+  logic     rx_assembly_ok;
+  logic     rx_assembly_error;
+  logic     rx_smd_error;
 
-  // Receive crossing
+  mts_sync #(
+      .STAGES(2),
+      .WIDTH (1)
+  ) u_p_enable_sync (
+      .clk  (rx_clk),
+      .rst_n(rx_rst_sync_n),
+      .d    (mm_cfg.p_enable),
+      .q    (rx_p_enable)
+  );
+
+  // The MAC takes the line only while both streams can take its frames
+  assign mac_rx_link_up = express_link_up && pre_link_up;
+
+  mts_mm_rx u_mm_rx (
+      .rx_clk        (rx_clk),
+      .rx_rst_n      (rx_rst_sync_n),
+      .link_up       (mac_rx_link_up),
+      .p_enable      (rx_p_enable),
+      .mac_valid     (mac_rx_valid),
+      .mac_ready     (mac_rx_ready),
+      .mac_word      (mac_rx_word),
+      .mac_event     (mac_rx_sof),
+      .mac_event_kind(mac_rx_kind),
+      .express_valid (express_wr_valid),
+      .express_ready (express_wr_ready),
+      .express_word  (express_wr_word),
+      .express_event (express_wr_event),
+      .pre_valid     (pre_wr_valid),
+      .pre_ready     (pre_wr_ready),
+      .pre_word      (pre_wr_word),
+      .pre_event     (pre_wr_event),
+      .verify_seen   (rx_verify_seen),
+      .respond_seen  (rx_respond_seen),
+      .frag_rx       (rx_frag),
+      .assembly_ok   (rx_assembly_ok),
+      .assembly_error(rx_assembly_error),
+      .smd_error     (rx_smd_error)
+  );
+
+  // Receive crossings
+  //
+  // Event 0 of the express FIFO is its start of frame with the lane-4 flag, and events 1 to 4
+  // carry the MAC merge counter events under the same link.
+  localparam int unsigned RxExpressEvents = 5;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  // Levels are not needed on the receive path
-  logic [RxLevelW-1:0] rx_wr_level;
-  logic [RxLevelW-1:0] rx_rd_level;
+  // Levels are not needed on the receive path, and the counter events have no payload
+  logic [       RxLevelW-1:0] rx_wr_level;
+  logic [       RxLevelW-1:0] rx_rd_level;
+  logic [       RxLevelW-1:0] pre_wr_level;
+  logic [       RxLevelW-1:0] pre_rd_level;
+  logic [RxExpressEvents-1:0] rx_rd_event_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RxExpressEvents-1:0] rx_rd_event;
+
+  mts_cdc_fifo #(
+      .WIDTH     ($bits(rx_word_t)),
+      .DEPTH     (RX_FIFO_DEPTH),
+      .NUM_EVENTS(RxExpressEvents),
+      .EVENT_W   (1)
+  ) u_rx_fifo (
+      .wr_clk       (rx_clk),
+      .wr_rst_n     (rx_rst_sync_n),
+      .wr_valid     (express_wr_valid),
+      .wr_ready     (express_wr_ready),
+      .wr_data      (express_wr_word),
+      .wr_level     (rx_wr_level),
+      .wr_event     ({rx_smd_error, rx_assembly_error, rx_assembly_ok, rx_frag, express_wr_event}),
+      .wr_event_data({4'd0, mac_rx_lane4}),
+      .wr_link_up   (express_link_up),
+      .rd_clk       (clk),
+      .rd_rst_n     (rst_n),
+      .rd_valid     (rx_valid),
+      .rd_ready     (rx_ready),
+      .rd_data      (rx_word),
+      .rd_level     (rx_rd_level),
+      .rd_event     (rx_rd_event),
+      .rd_event_data(rx_rd_event_data),
+      .rd_link_up   (rx_link_up)
+  );
+
+  assign rx_event = rx_rd_event[0];
+  assign rx_event_lane4 = rx_rd_event_data[0];
+  assign mm_count.frag_rx = rx_rd_event[1];
+  assign mm_count.assembly_ok = rx_rd_event[2];
+  assign mm_count.assembly_error = rx_rd_event[3];
+  assign mm_count.smd_error = rx_rd_event[4];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The core reads the express FIFO's link for both streams
+  logic pre_rd_link_up;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mts_cdc_fifo #(
@@ -165,25 +263,73 @@ module mts_port
       .DEPTH     (RX_FIFO_DEPTH),
       .NUM_EVENTS(1),
       .EVENT_W   (1)
-  ) u_rx_fifo (
+  ) u_pre_rx_fifo (
       .wr_clk       (rx_clk),
       .wr_rst_n     (rx_rst_sync_n),
-      .wr_valid     (mac_rx_valid),
-      .wr_ready     (mac_rx_ready),
-      .wr_data      (mac_rx_word.word),
-      .wr_level     (rx_wr_level),
-      .wr_event     (mac_rx_sof),
+      .wr_valid     (pre_wr_valid),
+      .wr_ready     (pre_wr_ready),
+      .wr_data      (pre_wr_word),
+      .wr_level     (pre_wr_level),
+      .wr_event     (pre_wr_event),
       .wr_event_data(mac_rx_lane4),
-      .wr_link_up   (mac_rx_link_up),
+      .wr_link_up   (pre_link_up),
       .rd_clk       (clk),
       .rd_rst_n     (rst_n),
-      .rd_valid     (rx_valid),
-      .rd_ready     (rx_ready),
-      .rd_data      (rx_word),
-      .rd_level     (rx_rd_level),
-      .rd_event     (rx_event),
-      .rd_event_data(rx_event_lane4),
-      .rd_link_up   (rx_link_up)
+      .rd_valid     (pre_rx_valid),
+      .rd_ready     (pre_rx_ready),
+      .rd_data      (pre_rx_word),
+      .rd_level     (pre_rd_level),
+      .rd_event     (pre_rx_event),
+      .rd_event_data(pre_rx_event_lane4),
+      .rd_link_up   (pre_rd_link_up)
+  );
+
+  // Valid verify and respond mPackets, as toggles into the transmit domain
+  //
+  // A one-bit FIFO that never takes a word gives the two toggles the reset handshake of the other
+  // crossings, so neither side sees a stale event after a reset of the other.
+  logic       tx_verify_seen;
+  logic       tx_respond_seen;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Levels, data and links of the event-only crossing, and the events until the transmit side
+  // of the MAC merge sublayer reads them
+  logic [1:0] mm_event_wr_level;
+  logic [1:0] mm_event_rd_level;
+  logic       mm_event_ready;
+  logic       mm_event_valid;
+  logic       mm_event_data;
+  logic       mm_event_wr_link_up;
+  logic       mm_event_rd_link_up;
+  logic [1:0] mm_event_payload;
+  logic       unused_tx_events;
+  assign unused_tx_events = ^{tx_verify_seen, tx_respond_seen};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mts_cdc_fifo #(
+      .WIDTH     (1),
+      .DEPTH     (2),
+      .NUM_EVENTS(2),
+      .EVENT_W   (1)
+  ) u_mm_event_link (
+      .wr_clk       (rx_clk),
+      .wr_rst_n     (rx_rst_sync_n),
+      .wr_valid     (1'b0),
+      .wr_ready     (mm_event_ready),
+      .wr_data      (1'b0),
+      .wr_level     (mm_event_wr_level),
+      .wr_event     ({rx_respond_seen, rx_verify_seen}),
+      .wr_event_data(2'd0),
+      .wr_link_up   (mm_event_wr_link_up),
+      .rd_clk       (tx_clk),
+      .rd_rst_n     (tx_rst_sync_n),
+      .rd_valid     (mm_event_valid),
+      .rd_ready     (1'b0),
+      .rd_data      (mm_event_data),
+      .rd_level     (mm_event_rd_level),
+      .rd_event     ({tx_respond_seen, tx_verify_seen}),
+      .rd_event_data(mm_event_payload),
+      .rd_link_up   (mm_event_rd_link_up)
   );
 
   // Transmit crossing
