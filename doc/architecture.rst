@@ -31,6 +31,8 @@ Unit                               Domain          Job
 =================================  ==============  ============================================================
 ``mts_gmii_rx``, ``mts_xgmii_rx``  receive         preamble and SFD, FCS and length checks, packing into 64-bit
                                                    words, start-of-frame event
+``mts_mm_rx``                      receive         MAC merge receive: reassembly rules, preemptible repacker,
+                                                   start events by stream, verify and respond, counter events
 ``mts_gmii_tx``, ``mts_xgmii_tx``  transmit        preamble, FCS, gap, abort code
 ``mts_tx_editor``                  transmit        R-TAG insert and strip, padding, the fixed-latency path with
                                                    the commit event, FCS re-check, correctionField add
@@ -174,6 +176,52 @@ of the MAC's queue, one held word and the frame the MAC is receiving, 12 in all
 frames never pushes an event into a full queue. A shorter queue would not do: 1-word frames at the
 minimum gap behind a slow record could overrun it, and every later frame would then take the
 timestamp of the frame after it.
+
+MAC merge receive
+~~~~~~~~~~~~~~~~~
+
+With frame preemption the receive MACs deliver mPackets rather than frames. The MAC finds the SFD or
+SMD and the fragment count, packs every octet after them into words as before, mCRC or FCS
+included, and tags each word with the delimiter, the frame and fragment counts and, on the last
+word, whether the CRC register ended on the FCS residue (0xDEBB20E3) or on the mCRC residue
+(0x609D321C). The CRC register of the preemptible frame is not saved as a second running copy.
+At a good mCRC the MAC takes it back from the mCRC octets themselves (the octets, least significant
+first, XORed with 0x0000FFFF are the register before them) and loads it at the next SMD-C, so an
+express frame in between simply uses the one register. The start event keeps its release 1.0
+timing and carries the delimiter beside it.
+
+``mts_mm_rx`` sits between the MAC's queue and the two receive CDC FIFOs, one per port in the
+receive domain. It judges every mPacket at its first word by the rules of the specification's
+Receive table, with the P_ENABLE that was in force at the mPacket's start event. Those values wait
+in a four-entry queue, because start events run ahead of the words by up to the MAC's two queue
+words, its held word and the mPacket on the line. Express frames pass straight through to the
+express FIFO, with the FIFO's ready as the MAC's ready, so the express path has no added latency.
+Verify and respond mPackets are checked word by word and dropped. Each valid one raises a pulse
+that crosses to the transmit domain as a toggle. The crossing is a one-bit CDC FIFO that never
+takes a word, which gives the toggles the same reset handshake as every other crossing.
+
+Fragments go through a byte repacker of 24 octets. It writes a full word only while at least four
+octets stay behind it, because the last four octets of a fragment may turn out to be its mCRC. At a
+good mCRC it drops those four and keeps the rest (0 to 7 octets) for the next fragment, so words in
+the preemptible FIFO are full up to the frame's last word, as the ingress needs. At any other end it
+writes what it holds, at most three words, with the frame's status. A new SMD-S while a frame is
+under assembly waits until the old frame has been written out with a receive error. An mPacket
+other than an express frame waits while the repacker is closing a fragment, and for one cycle after
+a counter event, because every counter event crosses to the core as a toggle on the express FIFO's
+link and must not move again within two receive cycles. Express frames never wait for the
+repacker.
+
+For example, a 200-octet frame cut after 124 octets at addFragSize 1 arrives as an SMD-S mPacket of
+128 octets (with its mCRC) and an SMD-C mPacket with the other 76 octets, FCS included. The repacker
+writes 15 full words from the first, keeps its last 4 frame octets and drops the mCRC. It then
+writes the 76 octets of the continuation behind those 4, so the frame's 200 octets leave in 25 full
+words, the last marked as the last with its status, and MM_ASSEMBLY_OK counts one.
+
+A start event is raised for the express stream at every SMD-E and for the preemptible stream at
+every SMD-S taken with P_ENABLE set, and every such start writes its first word. Assertions check
+that every first word written had its event, that the decision queue never overflows and that the
+preemptible FIFO's handshake holds. A receive reset clears the repacker with the FIFOs' links, so
+the frame under assembly is lost, and a continuation after the reset is an SMD error.
 
 Ingress and lookup
 ~~~~~~~~~~~~~~~~~~

@@ -1222,7 +1222,43 @@ final fragment with a good FCS                      the frame ends, assembly OK 
 A frame under assembly that is ended by an error keeps the octets already passed and ends with the
 error status, so the ingress drops it as a receive or FCS error. An express frame may arrive between
 the fragments of a preemptible frame and is received as usual. Clearing P_ENABLE ends a frame under
-assembly with a receive error.
+assembly with a receive error as soon as none of its fragments is being received.
+
+On GMII every octet up to the first 0xD5 is preamble, as in release 1.0, so an express frame is
+received exactly as before. The other SMDs count only after exactly seven 0x55 octets from the start
+of the burst, or exactly six for SMD-C, whose fragment count octet follows it. After exactly seven
+0x55 octets, an octet that is neither 0x55, 0xD5 nor a listed SMD is an unknown SMD. On XGMII the
+/S/ in lane 0 or 4 is followed by five 0x55 octets and then either 0x55 and the SMD, or SMD-C and
+the fragment count octet, and 0x55 followed by an octet that is no SMD is an unknown SMD. Any other
+start is ignored as in release 1.0. A fragment count octet that is none of the four values is a
+wrong fragment count.
+
+A fragment is non-final when it has at least four octets, its last four octets are a good mCRC and
+it has no receive error. A fragment with a receive error, or one cut because the receive FIFO was
+full, ends the frame with that status even if its mCRC is good. The length L of a reassembled frame
+counts its octets over all fragments without the mCRCs, and its status follows the precedence of
+release 1.0: receive error, runt (L under 64), oversize, FCS error (the last fragment ends with
+neither a good mCRC nor a good FCS), OK. An oversize frame is cut after 2,001 octets, and the rest
+of its fragments is taken in without being passed on.
+
+Each mPacket is judged with P_ENABLE as the receive domain saw it at the mPacket's SMD, so the
+start-of-frame event and the stream always agree. An unknown SMD, a verify or respond mPacket and an
+express frame between two fragments leave the frame under assembly as it is. A valid verify or
+respond mPacket has exactly 60 zero octets, then a good mCRC, and no receive error.
+
+The counters count as follows:
+
+======================  ===================================================================
+Counter                 Counts
+======================  ===================================================================
+MM_FRAG_RX              every SMD-Cn accepted into the frame under assembly
+MM_ASSEMBLY_OK          every frame whose last fragment ends with a good FCS after one or
+                        more continuations, unless it was cut as oversize
+MM_ASSEMBLY_ERROR       every frame ended by a new SMD-Sn, a wrong SMD-Cn or the clear of
+                        P_ENABLE, and every SMD-Sn or accepted SMD-Cn that ends with neither
+                        a good mCRC nor a good FCS, including a frame that was never cut
+MM_SMD_ERROR            every mPacket that the table above drops as an SMD error
+======================  ===================================================================
 
 The receive start-of-frame event is raised, with its stream, only for a start that goes into a
 stream: SMD-E and an accepted SMD-S. It comes at the same time after the SMD as release 1.0's event
