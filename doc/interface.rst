@@ -1155,10 +1155,15 @@ word leaves no gap. The count starts from 0 again whenever the port's transmit d
 reset, since both transmit FIFOs are then empty, and the port side expects 0 first after its own
 reset. No preemptible class is selected while the hold is set. A change of
 MM_CLASS_PREEMPT blocks the class at once, and the class moves to its new stream when every frame
-that was in its old stream at the change, of any class, has ended on the line (``tx_frame_end``) or
+that was in its old stream at the change, of any class, has ended on the line or
 was dropped before its metadata word. The core commits the frames of a port in one order, across both
 streams, and frames start on the line in that order. Preemption only cuts a preemptible frame that
 is already on the line: it never lets a later frame start ahead of an earlier one.
+
+The port side tells the core of every frame's end on the line, express or preemptible, by a pulse of
+one core cycle on the stream's bit of ``tx_frame_end``, once the frame's last octet (its FCS) has
+been handed to the MAC. A frame cut off by a transmit reset gives no pulse, and the core forgets the
+frames it was waiting for when the port's transmit domain has been reset.
 
 While preemption is active on a port, an express frame that is ready while a preemptible frame is on
 the line cuts it. The fragment ends at an allowed octet, with its mCRC, the express frames that are
