@@ -150,7 +150,10 @@ module mts_egress
     end else begin
       if (commit)
         older <= reader_busy[!commit_stream] ? mm_stream_e'(!commit_stream) : commit_stream;
-      if (meta_load[StreamExpress] || meta_load[StreamPreemptible]) next_seq <= next_seq + 1'b1;
+      // The port side counts from 0 again after a transmit reset, when both FIFOs are empty
+      if (!tx_link_up) next_seq <= '0;
+      else if (meta_load[StreamExpress] || meta_load[StreamPreemptible])
+        next_seq <= next_seq + 1'b1;
     end
   end
 

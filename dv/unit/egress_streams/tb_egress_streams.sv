@@ -529,6 +529,8 @@ module tb_egress_streams;
     expect_stream[1].delete();
     expect_seq[0].delete();
     expect_seq[1].delete();
+    // The commit order counts from 0 again after a transmit reset
+    commit_count = 0;
     tx_link_up = 1'b1;
     cycles(10);
     enqueue(make_frame(64), 3);
