@@ -55,6 +55,12 @@ module mts_csr
     input  logic [      CellW:0]          cells_used      [NUM_PORTS],
     input  logic [QueueCntW-1:0]          queue_level     [NUM_PORTS][NumTc],
 
+    // MAC merge sublayer of each port, and the voted hold of its gate engine
+    output mts_mac_pkg::mm_cfg_t    mm_cfg   [NUM_PORTS],
+    input  mts_mac_pkg::mm_status_t mm_status[NUM_PORTS],
+    input  mts_mac_pkg::mm_count_t  mm_count [NUM_PORTS],
+    input  logic                    gate_hold[NUM_PORTS],
+
     // PTP clock
     output logic [         63:0] cfg_increment,
     output logic                 set_valid,
@@ -156,6 +162,7 @@ module mts_csr
   logic access;
   logic hold;
   logic refuse;
+  logic mm_refuse;
   logic wr_en;
   logic rd_start;
   logic rd_combine;
@@ -189,7 +196,7 @@ module mts_csr
   assign rd_done = rd_phase == 2'(ApbReadWait);
   assign wr_en = access && write && !hold;
   assign pready = wr_en || rd_done;
-  assign pslverr = wr_en && refuse;
+  assign pslverr = wr_en && (refuse || mm_refuse);
 
   // ---------------------------------------------------------------------------------------------
   // Decode
@@ -346,6 +353,8 @@ module mts_csr
       .evt_tmr_clock       (evt_tmr_clock),
       .evt_tmr_gcl         (evt_tmr_gcl),
       .evt_tmr_gate        (evt_tmr_gate),
+      .mm_count            (mm_count),
+      .gate_hold           (gate_hold),
       .rd_done             (rd_done),
       .rd_addr             (addr),
       .port_count_data     (port_count_data),
@@ -584,6 +593,53 @@ module mts_csr
   end
 
   // ---------------------------------------------------------------------------------------------
+  // MAC merge configuration
+
+  localparam mts_mac_pkg::mm_cfg_t MmCfgReset = '{
+      p_enable: 1'b0,
+      verify_disable: 1'b0,
+      verify_time_ms: mts_mac_pkg::VerifyTimeW'(mts_mac_pkg::VerifyTimeResetMs),
+      add_frag_size: 2'd0
+  };
+
+  mts_mac_pkg::mm_cfg_t mm_config[NUM_PORTS];
+  logic [NumTc-1:0] class_preempt[NUM_PORTS];
+
+  // A verify time outside its range is refused as a whole word, so the port never sees zero
+  assign mm_refuse = port_hit && offset == RegMmVerifyTime
+      && (wdata < 32'(mts_mac_pkg::VerifyTimeMinMs) || wdata > 32'(mts_mac_pkg::VerifyTimeMaxMs));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < int'(NUM_PORTS); index++) begin
+        mm_config[index]     <= MmCfgReset;
+        class_preempt[index] <= '0;
+      end
+    end else if (wr_en && port_hit) begin
+      for (int index = 0; index < int'(NUM_PORTS); index++) begin
+        if (port == PortW'(index)) begin
+          unique case (offset)
+            RegMmCtrl: begin
+              mm_config[index].p_enable       <= wdata[0];
+              mm_config[index].verify_disable <= wdata[1];
+              mm_config[index].add_frag_size  <= wdata[5:4];
+            end
+            RegMmVerifyTime: begin
+              if (!mm_refuse) begin
+                mm_config[index].verify_time_ms <= wdata[mts_mac_pkg::VerifyTimeW-1:0];
+              end
+            end
+            RegMmClassPreempt: class_preempt[index] <= wdata[NumTc-1:0];
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  assign mm_cfg = mm_config;
+
+  // ---------------------------------------------------------------------------------------------
   // Read path
 
   // FLUSH_BUSY takes in the command pulse, because the cell manager shows the flush a cycle later
@@ -638,6 +694,9 @@ module mts_csr
       .tx_ready         (tx_ready),
       .cells_used       (cells_used),
       .queue_level      (queue_level),
+      .mm_config        (mm_config),
+      .class_preempt    (class_preempt),
+      .mm_status        (mm_status),
       .ts_pop           (ts_pop),
       .ts_sel_tx        (ts_sel_tx),
       .ts_sel_port      (ts_sel_port),

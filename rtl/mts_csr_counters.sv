@@ -43,6 +43,10 @@ module mts_csr_counters
     input logic               evt_tmr_gcl,
     input logic               evt_tmr_gate  [NUM_PORTS],
 
+    // MAC merge sublayer: counter pulses and the voted gate hold of each port
+    input mts_mac_pkg::mm_count_t mm_count [NUM_PORTS],
+    input logic                   gate_hold[NUM_PORTS],
+
     // Read port: group words from registers loaded one cycle after the address, side effect with
     // rd_done
     input  logic        rd_done,
@@ -271,6 +275,48 @@ module mts_csr_counters
   end
 
   // ---------------------------------------------------------------------------------------------
+  // MAC merge counters
+
+  // The hold counts its rises, found in the event stage beside the port's pulses
+  logic                       hold_prev[NUM_PORTS];
+  logic   [NumMmCounters-1:0] mm_event [NUM_PORTS];
+  count_t                     mm_counts[NUM_PORTS] [NumMmCounters];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < int'(NUM_PORTS); port++) begin
+        hold_prev[port] <= 1'b0;
+        mm_event[port]  <= '0;
+      end
+    end else begin
+      for (int port = 0; port < int'(NUM_PORTS); port++) begin
+        hold_prev[port] <= gate_hold[port];
+        mm_event[port][MmFragTx] <= mm_count[port].frag_tx;
+        mm_event[port][MmFragRx] <= mm_count[port].frag_rx;
+        mm_event[port][MmAssemblyOk] <= mm_count[port].assembly_ok;
+        mm_event[port][MmAssemblyError] <= mm_count[port].assembly_error;
+        mm_event[port][MmSmdError] <= mm_count[port].smd_error;
+        mm_event[port][MmHold] <= gate_hold[port] && !hold_prev[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < int'(NUM_PORTS); port++) begin
+        for (int index = 0; index < int'(NumMmCounters); index++) mm_counts[port][index] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < int'(NUM_PORTS); port++) begin
+        for (int index = 0; index < int'(NumMmCounters); index++) begin
+          mm_counts[port][index] <=
+              count_step(mm_counts[port][index], HalfW'(mm_event[port][index]));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Global counters
 
   count_t                   flush_count;
@@ -315,7 +361,7 @@ module mts_csr_counters
   // The addressed counter is registered with its pending carry, which is added behind the group
   // register. Added ahead of it, the carry made the increment follow the wide address select.
   logic   [PortW-1:0] sel_port;
-  logic   [      3:0] sel_word;
+  logic   [      4:0] sel_word;
   logic   [  TcW-1:0] sel_tc;
   logic               hit_port;
   logic               hit_queue;
@@ -327,10 +373,10 @@ module mts_csr_counters
   logic               sampled_carry_next;
 
   assign sel_port = rd_addr[10:8];
-  assign sel_word = rd_addr[5:2];
+  assign sel_word = rd_addr[6:2];
   assign sel_tc = rd_addr[4:2];
-  assign hit_port = rd_addr[15:11] == BaseCounters[15:11] && rd_addr[7:6] == 2'b00
-      && 32'(sel_port) < NUM_PORTS;
+  assign hit_port = rd_addr[15:11] == BaseCounters[15:11] && !rd_addr[7]
+      && 32'(sel_word) < PortCounterWords && 32'(sel_port) < NUM_PORTS;
   assign hit_queue = rd_addr[15:8] == BaseQueueDrops[15:8] && 32'(rd_addr[7:5]) < NUM_PORTS;
   assign hit_global = rd_addr[15:8] == BaseGlobal[15:8];
 
@@ -345,12 +391,13 @@ module mts_csr_counters
         sampled_carry_next = rx_bytes_carry[port] ||
             count_overflow(rx_bytes_lo[port].carry, rx_bytes_lo[port].high);
         for (int word = 0; word < int'(PortCounterWords); word++) begin
-          if (sel_word == 4'(word)) begin
+          if (sel_word == 5'(word)) begin
             if (word == int'(CntRxFrames)) port_word = rx_frames[port];
             else if (word == int'(CntRxBytesLo)) port_word = rx_bytes_lo[port];
             else if (word == int'(CntRxBytesHi)) port_word = {1'b0, rx_bytes_held[port]};
             else if (word == int'(CntTxFrames)) port_word = tx_frames[port];
             else if (word == int'(CntTmrGate)) port_word = tmr_gates[port];
+            else if (word >= int'(CntMmFirst)) port_word = mm_counts[port][word-int'(CntMmFirst)];
             else port_word = drops[port][word-int'(CntDropFirst)];
           end
         end
@@ -414,7 +461,7 @@ module mts_csr_counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < int'(NUM_PORTS); port++) rx_bytes_held[port] <= '0;
-    end else if (rd_done && hit_port && sel_word == 4'(CntRxBytesLo)) begin
+    end else if (rd_done && hit_port && sel_word == 5'(CntRxBytesLo)) begin
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
         if (sel_port == PortW'(port)) rx_bytes_held[port] <= capture_hi;
       end

@@ -110,6 +110,10 @@ package mts_csr_pkg;
   localparam logic [7:0] RegPortStatus = 8'h1C;
   localparam logic [7:0] RegPortQueueLimit = 8'h20;
   localparam logic [7:0] RegPortQueueLevel = 8'h40;
+  localparam logic [7:0] RegMmCtrl = 8'h60;
+  localparam logic [7:0] RegMmVerifyTime = 8'h64;
+  localparam logic [7:0] RegMmClassPreempt = 8'h68;
+  localparam logic [7:0] RegMmStatus = 8'h6C;
 
   // Gate control list registers, offsets within a port's 0x100
   localparam logic [7:0] RegGclCtrl = 8'h00;
@@ -133,13 +137,26 @@ package mts_csr_pkg;
   localparam logic [7:0] RegChangeTimeHi = 8'h48;
 
   // Port counters: word index within a port's 0x100
-  localparam int unsigned PortCounterWords = 16;
+  localparam int unsigned PortCounterWords = 22;
   localparam int unsigned CntRxFrames = 0;
   localparam int unsigned CntRxBytesLo = 1;
   localparam int unsigned CntRxBytesHi = 2;
   localparam int unsigned CntTxFrames = 3;
   localparam int unsigned CntDropFirst = 3;
   localparam int unsigned CntTmrGate = 15;
+
+  // MAC merge counters of a port, from word CntMmFirst on in this order
+  typedef enum int unsigned {
+    MmFragTx = 0,
+    MmFragRx = 1,
+    MmAssemblyOk = 2,
+    MmAssemblyError = 3,
+    MmSmdError = 4,
+    MmHold = 5
+  } mm_counter_e;
+
+  localparam int unsigned CntMmFirst = 16;
+  localparam int unsigned NumMmCounters = 6;
 
   // Protected RAMs, in the order of the ECC counters and INJ_ECC.RAM
   typedef enum logic [2:0] {

@@ -70,6 +70,11 @@ module mts_csr_read
     input logic [      CellW:0] cells_used  [NUM_PORTS],
     input logic [QueueCntW-1:0] queue_level [NUM_PORTS][NumTc],
 
+    // MAC merge registers and status
+    input mts_mac_pkg::mm_cfg_t                mm_config    [NUM_PORTS],
+    input logic                    [NumTc-1:0] class_preempt[NUM_PORTS],
+    input mts_mac_pkg::mm_status_t             mm_status    [NUM_PORTS],
+
     // Timestamp FIFOs
     output logic                      ts_pop,
     output logic                      ts_sel_tx,
@@ -180,6 +185,27 @@ module mts_csr_read
           RegPortGuard: port_word = 32'(guard[index]);
           RegPortStatus:
           port_word = {5'b0, cells_used[index], 14'b0, tx_ready[index], rx_ready[index]};
+          RegMmCtrl: begin
+            port_word = {
+              26'b0,
+              mm_config[index].add_frag_size,
+              2'b0,
+              mm_config[index].verify_disable,
+              mm_config[index].p_enable
+            };
+          end
+          RegMmVerifyTime: port_word = 32'(mm_config[index].verify_time_ms);
+          RegMmClassPreempt: port_word = 32'(class_preempt[index]);
+          RegMmStatus: begin
+            port_word = {
+              22'b0,
+              mm_status[index].frag_size,
+              3'b0,
+              mm_status[index].active,
+              1'b0,
+              mm_status[index].verify_state
+            };
+          end
           default: begin
             for (int tc = 0; tc < int'(NumTc); tc++) begin
               if (offset == RegPortQueueLimit + 8'(4 * tc)) port_word = 32'(queue_limit[index][tc]);

@@ -37,6 +37,11 @@ module mts_switch_core
     output logic                     tx_ret_valid[NUM_PORTS],
     output logic     [ResStampW-1:0] tx_ret_stamp[NUM_PORTS],
 
+    // MAC merge sublayers
+    output mts_mac_pkg::mm_cfg_t    mm_cfg   [NUM_PORTS],
+    input  mts_mac_pkg::mm_status_t mm_status[NUM_PORTS],
+    input  mts_mac_pkg::mm_count_t  mm_count [NUM_PORTS],
+
     // APB
     input  logic        psel,
     input  logic        penable,
@@ -690,6 +695,13 @@ module mts_switch_core
       .gate_state         (gate_state)
   );
 
+  // Voted hold of each port, tied off until the gate engines keep the entry operation
+  logic gate_hold[NUM_PORTS];
+
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++) gate_hold[port] = 1'b0;
+  end
+
   // Register block
   mts_csr #(
       .NUM_PORTS  (NUM_PORTS),
@@ -727,6 +739,10 @@ module mts_switch_core
       .tx_ready            (tx_link_up),
       .cells_used          (cells_used),
       .queue_level         (queue_level),
+      .mm_cfg              (mm_cfg),
+      .mm_status           (mm_status),
+      .mm_count            (mm_count),
+      .gate_hold           (gate_hold),
       .cfg_increment       (cfg_increment),
       .set_valid           (set_valid),
       .set_ns              (set_ns),

@@ -59,14 +59,11 @@ module mts_switch_top
   logic [ResStampW-1:0] tx_ret_stamp[NUM_PORTS];
   logic [NumTc-1:0] core_gate_state[NUM_PORTS];
 
-  // The core has no preemptible stream yet: every port runs with the MAC merge disabled
-  localparam mts_mac_pkg::mm_cfg_t MmCfgOff = '{
-      p_enable: 1'b0,
-      verify_disable: 1'b0,
-      verify_time_ms: mts_mac_pkg::VerifyTimeW'(mts_mac_pkg::VerifyTimeResetMs),
-      add_frag_size: 2'd0
-  };
+  mts_mac_pkg::mm_cfg_t mm_cfg[NUM_PORTS];
+  mts_mac_pkg::mm_status_t mm_status[NUM_PORTS];
+  mts_mac_pkg::mm_count_t mm_count[NUM_PORTS];
 
+  // The core has no preemptible stream yet, so the preemptible side of every port stays idle
   /* verilator lint_off UNUSEDSIGNAL */
   logic pre_rx_valid[NUM_PORTS];
   rx_word_t pre_rx_word[NUM_PORTS];
@@ -75,8 +72,6 @@ module mts_switch_top
   logic pre_tx_ready[NUM_PORTS];
   logic pre_tx_event[NUM_PORTS];
   logic [NumStreamsPerPort-1:0] tx_frame_end[NUM_PORTS];
-  mts_mac_pkg::mm_status_t mm_status[NUM_PORTS];
-  mts_mac_pkg::mm_count_t mm_count[NUM_PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port
@@ -110,7 +105,7 @@ module mts_switch_top
         .pre_tx_ret_valid  (1'b0),
         .pre_tx_ret_stamp  ('0),
         .tx_frame_end      (tx_frame_end[p]),
-        .mm_cfg            (MmCfgOff),
+        .mm_cfg            (mm_cfg[p]),
         .mm_hold           (1'b0),
         .mm_status         (mm_status[p]),
         .mm_count          (mm_count[p]),
@@ -150,6 +145,9 @@ module mts_switch_top
       .tx_event      (tx_event),
       .tx_ret_valid  (tx_ret_valid),
       .tx_ret_stamp  (tx_ret_stamp),
+      .mm_cfg        (mm_cfg),
+      .mm_status     (mm_status),
+      .mm_count      (mm_count),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
