@@ -1,5 +1,6 @@
 +incdir+../../../rtl
 ../../../rtl/mts_pkg.sv
+../../../rtl/mts_mac_pkg.sv
 ../../../rtl/mts_lookup_pkg.sv
 ../../../rtl/mts_gcl_pkg.sv
 ../../../rtl/mts_csr_pkg.sv

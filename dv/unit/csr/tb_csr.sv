@@ -140,6 +140,10 @@ module tb_csr;
   logic tx_ready[Ports];
   logic [CellW:0] cells_used[Ports];
   logic [QueueCntW-1:0] queue_level[Ports][NumTc];
+  mts_mac_pkg::mm_cfg_t mm_cfg[Ports];
+  mts_mac_pkg::mm_status_t mm_status[Ports];
+  mts_mac_pkg::mm_count_t mm_count[Ports];
+  logic gate_hold[Ports];
   logic [63:0] cfg_increment;
   logic set_valid;
   logic [TimeNsW-1:0] set_ns;
@@ -250,6 +254,10 @@ module tb_csr;
       .tx_ready            (tx_ready),
       .cells_used          (cells_used),
       .queue_level         (queue_level),
+      .mm_cfg              (mm_cfg),
+      .mm_status           (mm_status),
+      .mm_count            (mm_count),
+      .gate_hold           (gate_hold),
       .cfg_increment       (cfg_increment),
       .set_valid           (set_valid),
       .set_ns              (set_ns),
@@ -334,6 +342,9 @@ module tb_csr;
   logic [QueueCntW-1:0] small_levels[SmallPorts][NumTc];
   gcl_change_rsp_t small_refusal[SmallPorts];
   gcl_status_t small_status[SmallPorts];
+  mts_mac_pkg::mm_cfg_t small_mm_cfg[SmallPorts];
+  mts_mac_pkg::mm_status_t small_mm_status[SmallPorts];
+  mts_mac_pkg::mm_count_t small_mm_count[SmallPorts];
 
   always_comb begin
     for (int port = 0; port < SmallPorts; port++) begin
@@ -342,6 +353,12 @@ module tb_csr;
       small_refusal[port] = '0;
       small_status[port] = '0;
       small_status[port].gates = 8'hFF;
+      small_mm_status[port] = '{
+          verify_state: mts_mac_pkg::VerifyInitial,
+          active: 1'b0,
+          frag_size: 2'd0
+      };
+      small_mm_count[port] = '0;
       for (int tc = 0; tc < NumTc; tc++) small_levels[port][tc] = '0;
     end
   end
@@ -382,6 +399,10 @@ module tb_csr;
       .tx_ready            (small_zero_bit),
       .cells_used          (small_zero_cells),
       .queue_level         (small_levels),
+      .mm_cfg              (small_mm_cfg),
+      .mm_status           (small_mm_status),
+      .mm_count            (small_mm_count),
+      .gate_hold           (small_zero_bit),
       .cfg_increment       (),
       .set_valid           (),
       .set_ns              (),

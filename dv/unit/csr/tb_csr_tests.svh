@@ -8,7 +8,8 @@ typedef enum {
   AccRO,
   AccW1C,
   AccWO,
-  AccRC
+  AccRC,
+  AccRange
 } access_e;
 
 typedef struct {
@@ -53,11 +54,11 @@ logic [15:0] unlisted[$] = '{
     16'h400,
     16'h4FC,
     16'h700,
-    16'h1060,
+    16'h1078,
     16'h10FC,
     16'h204C,
     16'h20FC,
-    16'h3040,
+    16'h3058,
     16'h4100,
     16'h5000,
     16'h8000,
@@ -126,6 +127,10 @@ function automatic void build_table(int ports, logic [31:0] variant, logic [31:0
         add_reg(base + 16'(16'h20 + 4 * tc), AccRW, depth, 32'h7F);
         add_reg(base + 16'(16'h40 + 4 * tc), AccRO);
       end
+      add_reg(base + 16'h60, AccRW, 0, 32'h33);
+      add_reg(base + 16'h64, AccRange, 32'd10);
+      add_reg(base + 16'h68, AccRW, 0, 32'hFF);
+      add_reg(base + 16'h6C, AccRO, 32'h1);
     end
     begin
       logic [15:0] base = 16'(16'h2000 + 16'h100 * port);
@@ -140,7 +145,7 @@ function automatic void build_table(int ports, logic [31:0] variant, logic [31:0
       add_reg(base + 16'h24, AccRW, 0, 32'h3F);
       for (int offset = 'h30; offset <= 'h48; offset += 4) add_reg(base + 16'(offset), AccRO);
     end
-    for (int offset = 0; offset < 'h40; offset += 4) begin
+    for (int offset = 0; offset < 'h58; offset += 4) begin
       add_reg(16'(16'h3000 + 16'h100 * port + offset), AccRO);
     end
     for (int tc = 0; tc < 8; tc++) add_reg(16'(16'h4000 + 16'h20 * port + 4 * tc), AccRO);
@@ -166,6 +171,17 @@ task automatic sweep(csr_apb_driver driver);
       AccW1C: begin
         driver.write(entry.address, 32'hFFFF_FFFF);
         driver.expect_read(entry.address, entry.reset, "W1C after a clear");
+      end
+      // MM_VERIFY_TIME takes 1 to 128 and refuses every other written word
+      AccRange: begin
+        logic [31:0] value = 32'($urandom_range(1, 128));
+        driver.write(entry.address, value);
+        driver.expect_read(entry.address, value, "range read back");
+        driver.write(entry.address, 32'd0, 1);
+        driver.write(entry.address, 32'd129, 1);
+        driver.write(entry.address, pattern | 32'h100, 1);
+        driver.expect_read(entry.address, value, "range after refused writes");
+        driver.write(entry.address, entry.reset);
       end
       default: ;
     endcase
@@ -196,6 +212,7 @@ int flushed_events[$];
 int flushed_amounts[$];
 int flushed_lost;
 longint stage_bytes[Ports];
+logic model_hold[Ports];
 bit count_enable = 1;
 
 function automatic int port_counter(int port, int word);
@@ -206,6 +223,19 @@ function automatic void take_snapshot();
   snap_count = model_count;
   snap_bytes = model_bytes;
   snap_time  = time_count;
+endfunction
+
+// MAC merge counter events in spec order: fragments sent and received, assembly OK and error,
+// SMD errors, and rises of the hold
+function automatic bit mm_pulse(int port, int index);
+  unique case (index)
+    0: return mm_count[port].frag_tx;
+    1: return mm_count[port].frag_rx;
+    2: return mm_count[port].assembly_ok;
+    3: return mm_count[port].assembly_error;
+    4: return mm_count[port].smd_error;
+    default: return gate_hold[port] && !model_hold[port];
+  endcase
 endfunction
 
 function automatic longint model_value(int address);
@@ -224,6 +254,7 @@ always @(posedge clk) begin
       model_bytes[port] = 0;
       stage_bytes[port] = 0;
       bytes_held[port]  = 0;
+      model_hold[port]  = 1'b0;
     end
   end else if (count_enable) begin
     automatic int events[$];
@@ -290,6 +321,14 @@ always @(posedge clk) begin
         events.push_back(port_counter(port, 15));
         amounts.push_back(1);
       end
+      // MAC merge counters at +0x40 to +0x54, the hold by its rises
+      for (int index = 0; index < 6; index++) begin
+        if (mm_pulse(port, index)) begin
+          events.push_back(port_counter(port, 16 + index));
+          amounts.push_back(1);
+        end
+      end
+      model_hold[port] = gate_hold[port];
     end
     for (int ram = 0; ram < NumRams; ram++) begin
       if (evt_ecc_single[ram]) begin
@@ -368,6 +407,8 @@ task automatic clear_events();
     evt_tx_flush[port] <= 1'b0;
     evt_tmr_gate[port] <= 1'b0;
     evt_gcl_swap[port] <= 1'b0;
+    mm_count[port] <= '0;
+    gate_hold[port] <= 1'b0;
   end
 endtask
 
@@ -407,6 +448,9 @@ task automatic init_inputs();
     evt_tx_flush[port] = 1'b0;
     evt_tmr_gate[port] = 1'b0;
     evt_gcl_swap[port] = 1'b0;
+    mm_count[port] = '0;
+    gate_hold[port] = 1'b0;
+    mm_status[port] = '{verify_state: mts_mac_pkg::VerifyInitial, active: 1'b0, frag_size: 2'd0};
   end
 endtask
 
@@ -490,9 +534,12 @@ task automatic test_payload();
         16'(16'h1000 + 16'h100 * port),
         16'(16'h1008 + 16'h100 * port),
         16'(16'h1020 + 16'h100 * port),
+        16'(16'h1060 + 16'h100 * port),
+        16'(16'h1064 + 16'h100 * port),
         16'(16'h2000 + 16'h100 * port),
         16'(16'h2024 + 16'h100 * port),
         16'(16'h3000 + 16'h100 * port),
+        16'(16'h3054 + 16'h100 * port),
         16'(16'h4000 + 16'h20 * port),
         16'(16'h500 + 16'h40 * port)
     };
@@ -606,6 +653,117 @@ task automatic test_port_config();
   check(data === 0, "CMD reads zero");
 endtask
 
+// MAC merge registers: outputs to the port, refused verify times, status and counters
+task automatic test_mm();
+  logic [31:0] refused[$] = '{32'd0, 32'd129, 32'd255, 32'h100, 32'h8000_0005, 32'hFFFF_FFFF};
+
+  // Reset values on the outputs
+  for (int port = 0; port < Ports; port++) begin
+    check(
+        mm_cfg[port].p_enable === 1'b0 && mm_cfg[port].verify_disable === 1'b0
+          && mm_cfg[port].add_frag_size === 2'd0 && mm_cfg[port].verify_time_ms === 8'd10,
+        $sformatf("port %0d MAC merge configuration at reset", port));
+  end
+
+  // MM_CTRL
+  apb.write(16'h1260, 32'hFFFF_FFCD);
+  @(negedge clk);
+  check(
+      mm_cfg[2].p_enable === 1'b1 && mm_cfg[2].verify_disable === 1'b0
+        && mm_cfg[2].add_frag_size === 2'd0,
+      "MM_CTRL 0xFFFFFFCD outputs");
+  apb.expect_read(16'h1260, 32'h0000_0001, "MM_CTRL fields only");
+  apb.write(16'h1260, 32'h0000_0032);
+  @(negedge clk);
+  check(
+      mm_cfg[2].p_enable === 1'b0 && mm_cfg[2].verify_disable === 1'b1
+        && mm_cfg[2].add_frag_size === 2'd3,
+      "MM_CTRL 0x32 outputs");
+  apb.expect_read(16'h1260, 32'h0000_0032, "MM_CTRL read back");
+  check(mm_cfg[1].verify_disable === 1'b0 && mm_cfg[3].add_frag_size === 2'd0,
+        "MM_CTRL reached another port");
+  apb.write(16'h1260, 32'h0);
+
+  // MM_VERIFY_TIME takes 1 to 128 and keeps its value through a refused write
+  apb.write(16'h1764, 32'd1);
+  @(negedge clk);
+  check(mm_cfg[7].verify_time_ms === 8'd1, "verify time 1 not taken");
+  apb.write(16'h1764, 32'd128);
+  @(negedge clk);
+  check(mm_cfg[7].verify_time_ms === 8'd128, "verify time 128 not taken");
+  foreach (refused[index]) begin
+    apb.write(16'h1764, refused[index], 1);
+    @(negedge clk);
+    check(mm_cfg[7].verify_time_ms === 8'd128, $sformatf(
+          "refused verify time %08x changed the output", refused[index]));
+    apb.expect_read(16'h1764, 32'd128, "verify time after a refused write");
+  end
+  check(mm_cfg[6].verify_time_ms === 8'd10, "verify time reached another port");
+  apb.write(16'h1764, 32'd10);
+
+  // MM_CLASS_PREEMPT is stored and read back
+  apb.write(16'h1068, 32'hFFFF_FF5A);
+  apb.expect_read(16'h1068, 32'h5A, "MM_CLASS_PREEMPT read back");
+  apb.expect_read(16'h1168, 32'h0, "MM_CLASS_PREEMPT of another port");
+  apb.write(16'h1068, 32'h0);
+
+  // MM_STATUS shows the port's report
+  mm_status[5] = '{verify_state: mts_mac_pkg::VerifySucceeded, active: 1'b1, frag_size: 2'd2};
+  apb.expect_read(16'h156C, 32'h0000_0213, "MM_STATUS SUCCEEDED, active, a = 2");
+  mm_status[5] = '{verify_state: mts_mac_pkg::VerifyFailed, active: 1'b0, frag_size: 2'd3};
+  apb.expect_read(16'h156C, 32'h0000_0304, "MM_STATUS FAILED, a = 3");
+  mm_status[5] = '{verify_state: mts_mac_pkg::VerifyVerifying, active: 1'b0, frag_size: 2'd0};
+  apb.expect_read(16'h156C, 32'h0000_0002, "MM_STATUS VERIFYING");
+  mm_status[5] = '{verify_state: mts_mac_pkg::VerifyDisabled, active: 1'b1, frag_size: 2'd1};
+  apb.expect_read(16'h156C, 32'h0000_0110, "MM_STATUS DISABLED, active, a = 1");
+  apb.expect_read(16'h146C, 32'h0000_0001, "MM_STATUS of another port");
+  mm_status[5] = '{verify_state: mts_mac_pkg::VerifyInitial, active: 1'b0, frag_size: 2'd0};
+
+  // One pulse of every event counts one, in its own counter only
+  for (int port = 0; port < Ports; port++) begin
+    for (int index = 0; index < 5; index++) begin
+      longint previous[6];
+      for (int word = 0; word < 6; word++) begin
+        previous[word] = model_value(port_counter(port, 16 + word));
+      end
+      @(posedge clk);
+      unique case (index)
+        0: mm_count[port].frag_tx <= 1'b1;
+        1: mm_count[port].frag_rx <= 1'b1;
+        2: mm_count[port].assembly_ok <= 1'b1;
+        3: mm_count[port].assembly_error <= 1'b1;
+        default: mm_count[port].smd_error <= 1'b1;
+      endcase
+      @(posedge clk);
+      mm_count[port] <= '0;
+      repeat (3) @(posedge clk);
+      for (int word = 0; word < 6; word++) begin
+        apb.expect_read(
+            16'(port_counter(port, 16 + word)), 32'(previous[word] + (word == index ? 1 : 0)),
+            $sformatf("port %0d MAC merge counter %0d after a pulse of event %0d", port, word, index
+            ));
+      end
+    end
+  end
+
+  // MM_HOLD counts the rises of the hold, not the cycles it is set
+  for (int port = 0; port < Ports; port += 3) begin
+    longint previous = model_value(port_counter(port, 21));
+    @(posedge clk);
+    gate_hold[port] <= 1'b1;
+    repeat (6) @(posedge clk);
+    gate_hold[port] <= 1'b0;
+    @(posedge clk);
+    gate_hold[port] <= 1'b1;
+    @(posedge clk);
+    gate_hold[port] <= 1'b0;
+    repeat (3) @(posedge clk);
+    apb.expect_read(16'(port_counter(port, 21)), 32'(previous + 2), $sformatf(
+                    "port %0d MM_HOLD after two rises", port));
+    read_counter(port_counter(port, 21));
+  end
+endtask
+
 // Random events on every counter with reads in between
 task automatic test_counters(int cycles);
   bit done = 0;
@@ -627,6 +785,8 @@ task automatic test_counters(int cycles);
           evt_tx_uncorrectable[port] <= $urandom_range(0, 9) == 0;
           evt_tx_flush[port] <= $urandom_range(0, 19) == 0;
           evt_tmr_gate[port] <= $urandom_range(0, 9) == 0;
+          mm_count[port] <= 5'($urandom()) & 5'($urandom()) & 5'($urandom());
+          if ($urandom_range(0, 7) == 0) gate_hold[port] <= !gate_hold[port];
           for (int tc = 0; tc < NumTc; tc++) queue_level[port][tc] <= 7'($urandom_range(0, 64));
         end
         flush_clear <= $urandom_range(0, 49) == 0;
@@ -647,7 +807,7 @@ task automatic test_counters(int cycles);
       while (!done) begin
         int choice = $urandom_range(0, 9);
         int address;
-        if (choice < 6) address = port_counter($urandom_range(0, Ports - 1), $urandom_range(0, 15));
+        if (choice < 6) address = port_counter($urandom_range(0, Ports - 1), $urandom_range(0, 21));
         else if (choice < 8)
           address = 32'h4000 + 32'h20 * $urandom_range(0, 7) + 4 * $urandom_range(0, 7);
         else
@@ -672,7 +832,7 @@ task automatic test_counters(int cycles);
 
   // Every counter once more, now quiet
   for (int port = 0; port < Ports; port++) begin
-    for (int word = 0; word < 16; word++) read_counter(port_counter(port, word));
+    for (int word = 0; word < 22; word++) read_counter(port_counter(port, word));
     for (int tc = 0; tc < 8; tc++) read_counter(32'h4000 + 32'h20 * port + 4 * tc);
   end
   for (int offset = 'h30; offset <= 'h40; offset += 4) read_counter(offset);
@@ -1450,6 +1610,8 @@ task automatic test_reset_mid_traffic();
   logic [31:0] data;
   apb.write(16'h024, 32'h7FF);
   apb.write(16'h1000, 32'h1);
+  apb.write(16'h1060, 32'h33);
+  apb.write(16'h1064, 32'd77);
   apb.write(16'h210, 32'd1);
   fork
     begin : traffic
@@ -1486,6 +1648,8 @@ task automatic test_reset_mid_traffic();
   check(apb.waits == 2, "first read after reset");
   apb.expect_read(16'h024, 32'h0, "INT_MASK after reset");
   apb.expect_read(16'h1000, 32'h0, "PORT_CTRL after reset");
+  apb.expect_read(16'h1060, 32'h0, "MM_CTRL after reset");
+  apb.expect_read(16'h1064, 32'd10, "MM_VERIFY_TIME after reset");
   apb.expect_read(16'h080, 32'h0, "ECC counter after reset");
   check(!fdb_cmd_valid, "FDB command survived the reset");
   core_ready <= 1'b1;
@@ -1622,6 +1786,7 @@ initial begin
   sweep(apb);
   test_payload();
   test_port_config();
+  test_mm();
   test_counters(3000);
   test_counter_race();
   test_flush_counts();
