@@ -65,6 +65,17 @@ localparam logic [15:0] PortGuard = 16'h18;
 localparam logic [15:0] PortStatus = 16'h1C;
 localparam logic [15:0] PortQueueLimit = 16'h20;
 localparam logic [15:0] PortQueueLevel = 16'h40;
+localparam logic [15:0] PortMmControl = 16'h60;
+localparam logic [15:0] PortMmVerifyTime = 16'h64;
+localparam logic [15:0] PortMmClassPreempt = 16'h68;
+localparam logic [15:0] PortMmStatus = 16'h6C;
+localparam int MmPEnable = 0;
+localparam int MmVerifyDisable = 1;
+localparam int MmAddFragSize = 4;
+localparam int MmVerifyInitial = 1;
+localparam int MmVerifyTimeReset = 10;
+localparam int MmVerifyTimeMin = 1;
+localparam int MmVerifyTimeMax = 128;
 
 // Gate control lists, 0x100 a port
 localparam logic [15:0] RegGclBase = 16'h2000;
@@ -93,6 +104,8 @@ localparam logic [15:0] CounterRxBytesLow = 16'h04;
 localparam logic [15:0] CounterRxBytesHigh = 16'h08;
 localparam logic [15:0] CounterTxFrames = 16'h0C;
 localparam logic [15:0] CounterTmrGate = 16'h3C;
+localparam logic [15:0] CounterMmFirst = 16'h40;
+localparam logic [15:0] CounterMmLast = 16'h54;
 
 // Queue drop counters
 localparam logic [15:0] RegQueueDrops = 16'h4000;

@@ -431,6 +431,8 @@ module tb_top;
   `include "mts_tb_error_tests.svh"
   `include "mts_tb_bound_tests.svh"
 
+  `include "mts_tb_mm_tests.svh"
+
   // The checkers run in a process of their own, so a test's wait fork never waits for them
   bit built;
   initial begin
@@ -453,6 +455,7 @@ module tb_top;
     if (!found) run_cover_test(test_name, found);
     if (!found) run_error_test(test_name, found);
     if (!found) run_bound_test(test_name, found);
+    if (!found) run_mm_test(test_name, found);
     if (!found) run_test(test_name);
     finish();
   end
