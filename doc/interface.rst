@@ -116,7 +116,8 @@ running one.
 
 Addresses that are not listed, fields that are not listed and the registers of ports at or above
 ``NUM_PORTS`` read as zero and ignore writes, without an error. ``pslverr`` is raised only for the
-refused gate control list writes described under Scheduled traffic.
+refused gate control list writes described under Scheduled traffic and for a refused
+MM_VERIFY_TIME write.
 
 ======  =================  ====================================================
 Access  Read returns       Write
@@ -443,6 +444,10 @@ Offset    Register             Bits   Field          Access  Reset        Meanin
 +0x70     MM_HOLD_ADVANCE      31:0                  RO      derived      holdAdvance in ns
 +0x74     MM_RELEASE_ADVANCE   31:0                  RO      derived      releaseAdvance in ns
 ========  ===================  =====  =============  ======  ===========  ==================================
+
+MM_VERIFY_TIME takes a write only if the whole written word is 1 to 128. Any other word completes
+with ``pslverr`` and leaves the register as it was, so a write of 0x0000_010A is refused and not
+taken as 10.
 
 Gate control list registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
