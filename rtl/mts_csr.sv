@@ -639,6 +639,16 @@ module mts_csr
 
   assign mm_cfg = mm_config;
 
+`ifndef SYNTHESIS
+  for (genvar index = 0; index < NUM_PORTS; index++) begin : gen_verify_time_check
+    a_verify_time_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(mm_config[index].verify_time_ms) >= mts_mac_pkg::VerifyTimeMinMs
+        && 32'(mm_config[index].verify_time_ms) <= mts_mac_pkg::VerifyTimeMaxMs)
+    else $error("port %0d verify time out of range", index);
+  end
+`endif
+
   // ---------------------------------------------------------------------------------------------
   // Read path
 
