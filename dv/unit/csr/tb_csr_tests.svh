@@ -225,7 +225,7 @@ function automatic void take_snapshot();
   snap_time  = time_count;
 endfunction
 
-// MAC merge counter events in spec order: fragments sent and received, assembly OK and error,
+// MAC merge counter events in register order: fragments sent and received, assembly OK and error,
 // SMD errors, and rises of the hold
 function automatic bit mm_pulse(int port, int index);
   unique case (index)
