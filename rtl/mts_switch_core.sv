@@ -47,6 +47,10 @@ module mts_switch_core
     input  logic                    [NumStreamsPerPort-1:0] tx_frame_end    [NUM_PORTS],
     input  mts_mac_pkg::mm_status_t                         mm_status       [NUM_PORTS],
 
+    // MAC merge configuration and counts
+    output mts_mac_pkg::mm_cfg_t   mm_cfg  [NUM_PORTS],
+    input  mts_mac_pkg::mm_count_t mm_count[NUM_PORTS],
+
     // APB
     input  logic        psel,
     input  logic        penable,
@@ -189,14 +193,8 @@ module mts_switch_core
   logic pre_tx_info_valid[NUM_PORTS];
   tx_ptp_info_t pre_tx_info[NUM_PORTS];
 
-  // MM_CLASS_PREEMPT of the register block, every class express until it is connected
+  // MM_CLASS_PREEMPT of the register block
   logic [NumTc-1:0] class_preempt[NUM_PORTS];
-
-  always_comb begin
-    for (int port = 0; port < int'(NUM_PORTS); port++) begin
-      class_preempt[port] = '0;
-    end
-  end
 
   logic evt_tx_frame[NUM_PORTS];
   logic evt_tx_link_down[NUM_PORTS];
@@ -768,6 +766,11 @@ module mts_switch_core
       .tx_ready            (tx_link_up),
       .cells_used          (cells_used),
       .queue_level         (queue_level),
+      .mm_cfg              (mm_cfg),
+      .mm_class_preempt    (class_preempt),
+      .mm_status           (mm_status),
+      .mm_count            (mm_count),
+      .gate_hold           (gate_hold),
       .cfg_increment       (cfg_increment),
       .set_valid           (set_valid),
       .set_ns              (set_ns),

@@ -60,13 +60,9 @@ module mts_switch_top
   logic [NumTc-1:0] core_gate_state[NUM_PORTS];
   logic core_gate_hold[NUM_PORTS];
 
-  // The core has no preemptible stream yet: every port runs with the MAC merge disabled
-  localparam mts_mac_pkg::mm_cfg_t MmCfgOff = '{
-      p_enable: 1'b0,
-      verify_disable: 1'b0,
-      verify_time_ms: mts_mac_pkg::VerifyTimeW'(mts_mac_pkg::VerifyTimeResetMs),
-      add_frag_size: 2'd0
-  };
+  mts_mac_pkg::mm_cfg_t mm_cfg[NUM_PORTS];
+  mts_mac_pkg::mm_status_t mm_status[NUM_PORTS];
+  mts_mac_pkg::mm_count_t mm_count[NUM_PORTS];
 
   logic pre_tx_valid[NUM_PORTS];
   logic pre_tx_ready[NUM_PORTS];
@@ -75,14 +71,13 @@ module mts_switch_top
   logic pre_tx_ret_valid[NUM_PORTS];
   logic [ResStampW-1:0] pre_tx_ret_stamp[NUM_PORTS];
   logic [NumStreamsPerPort-1:0] tx_frame_end[NUM_PORTS];
-  mts_mac_pkg::mm_status_t mm_status[NUM_PORTS];
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // Preemptible receive stream, which the core does not take yet
   logic pre_rx_valid[NUM_PORTS];
   rx_word_t pre_rx_word[NUM_PORTS];
   logic pre_rx_event[NUM_PORTS];
   logic pre_rx_event_lane4[NUM_PORTS];
-  mts_mac_pkg::mm_count_t mm_count[NUM_PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port
@@ -116,7 +111,7 @@ module mts_switch_top
         .pre_tx_ret_valid  (pre_tx_ret_valid[p]),
         .pre_tx_ret_stamp  (pre_tx_ret_stamp[p]),
         .tx_frame_end      (tx_frame_end[p]),
-        .mm_cfg            (MmCfgOff),
+        .mm_cfg            (mm_cfg[p]),
         .mm_hold           (core_gate_hold[p]),
         .mm_status         (mm_status[p]),
         .mm_count          (mm_count[p]),
@@ -163,7 +158,9 @@ module mts_switch_top
       .pre_tx_ret_valid(pre_tx_ret_valid),
       .pre_tx_ret_stamp(pre_tx_ret_stamp),
       .tx_frame_end    (tx_frame_end),
+      .mm_cfg          (mm_cfg),
       .mm_status       (mm_status),
+      .mm_count        (mm_count),
       .psel            (psel),
       .penable         (penable),
       .pwrite          (pwrite),
