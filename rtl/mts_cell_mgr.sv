@@ -16,12 +16,13 @@ module mts_cell_mgr
     /* verilator lint_on SYNCASYNCNET */
 
     // Allocation per ingress port
-    input  logic             alloc_req       [NUM_PORTS],
-    input  logic             alloc_first     [NUM_PORTS],
-    output logic             alloc_ack       [NUM_PORTS],
-    output logic             alloc_ok        [NUM_PORTS],
-    output logic             alloc_deny_quota[NUM_PORTS],
-    output logic [CellW-1:0] alloc_cell      [NUM_PORTS],
+    input  logic                   alloc_req       [NUM_PORTS],
+    input  logic                   alloc_first     [NUM_PORTS],
+    input  mm_stream_e             alloc_stream    [NUM_PORTS],
+    output logic                   alloc_ack       [NUM_PORTS],
+    output logic                   alloc_ok        [NUM_PORTS],
+    output logic                   alloc_deny_quota[NUM_PORTS],
+    output logic       [CellW-1:0] alloc_cell      [NUM_PORTS],
 
     // Admission: frame info and reference count
     input  logic                    admit_valid,
@@ -165,6 +166,7 @@ module mts_cell_mgr
       .rst_n           (rst_n),
       .alloc_req       (alloc_req),
       .alloc_first     (alloc_first),
+      .alloc_stream    (alloc_stream),
       .alloc_ack       (alloc_ack),
       .alloc_ok        (alloc_ok),
       .alloc_deny_quota(alloc_deny_quota),
@@ -472,20 +474,22 @@ module mts_cell_mgr
 
   // Past values are kept at module level, because the simulator used for coverage takes the
   // past of a signal in a generate loop from its first instance.
-  logic             alloc_first_past[NUM_PORTS];
-  logic [CellW-1:0] fi_head_past    [NUM_PORTS];
-  logic [CellW-1:0] lk_cell_past    [NUM_PORTS];
-  logic [CellW-1:0] rel_head_past   [NUM_PORTS];
+  logic                   alloc_first_past [NUM_PORTS];
+  mm_stream_e             alloc_stream_past[NUM_PORTS];
+  logic       [CellW-1:0] fi_head_past     [NUM_PORTS];
+  logic       [CellW-1:0] lk_cell_past     [NUM_PORTS];
+  logic       [CellW-1:0] rel_head_past    [NUM_PORTS];
 
   always_ff @(posedge clk) begin
     alloc_first_past <= alloc_first;
+    alloc_stream_past <= alloc_stream;
     fi_head_past <= fi_head;
     lk_cell_past <= lk_cell;
     rel_head_past <= rel_head;
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port_check
-    assert property (@(posedge clk) disable iff (!rst_n) alloc_req[port] && !alloc_ack[port] |=> alloc_req[port] && alloc_first[port] === alloc_first_past[port])
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_req[port] && !alloc_ack[port] |=> alloc_req[port] && alloc_first[port] === alloc_first_past[port] && alloc_stream[port] === alloc_stream_past[port])
     else $error("allocation alloc_req[port] of port %0d dropped before its answer", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)

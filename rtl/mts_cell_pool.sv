@@ -14,12 +14,13 @@ module mts_cell_pool
     /* verilator lint_on SYNCASYNCNET */
 
     // Allocation per ingress port
-    input  logic             alloc_req       [NUM_PORTS],
-    input  logic             alloc_first     [NUM_PORTS],
-    output logic             alloc_ack       [NUM_PORTS],
-    output logic             alloc_ok        [NUM_PORTS],
-    output logic             alloc_deny_quota[NUM_PORTS],
-    output logic [CellW-1:0] alloc_cell      [NUM_PORTS],
+    input  logic                   alloc_req       [NUM_PORTS],
+    input  logic                   alloc_first     [NUM_PORTS],
+    input  mm_stream_e             alloc_stream    [NUM_PORTS],
+    output logic                   alloc_ack       [NUM_PORTS],
+    output logic                   alloc_ok        [NUM_PORTS],
+    output logic                   alloc_deny_quota[NUM_PORTS],
+    output logic       [CellW-1:0] alloc_cell      [NUM_PORTS],
 
     input  logic [CellW:0] cfg_quota [NUM_PORTS],
     output logic [CellW:0] cells_used[NUM_PORTS],
@@ -119,7 +120,9 @@ module mts_cell_pool
   logic returned;
   logic [PortW-1:0] returned_port;
   logic [CellCntW-1:0] returned_cells;
-  logic [CellW-1:0] last_cell[NUM_PORTS];
+  // Each stream of a port grows its own chain, since a frame of one stream can be under
+  // reception between the cells of a frame of the other
+  logic [CellW-1:0] last_cell[NUM_PORTS][NumStreamsPerPort];
   logic link_write_pending;
   logic [CellW-1:0] link_write_addr;
   logic [CellW-1:0] link_write_data;
@@ -285,7 +288,9 @@ module mts_cell_pool
       returned_cells <= '0;
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
         held[port] <= '0;
-        last_cell[port] <= '0;
+        for (int stream = 0; stream < int'(NumStreamsPerPort); stream++) begin
+          last_cell[port][stream] <= '0;
+        end
       end
     end else if (seq_last) begin
       list_head <= '0;
@@ -315,7 +320,7 @@ module mts_cell_pool
       if (alloc_grant) alloc_last <= alloc_port;
 
       link_write_pending <= alloc_give && !alloc_first[alloc_port];
-      link_write_addr <= last_cell[alloc_port];
+      link_write_addr <= last_cell[alloc_port][alloc_stream[alloc_port]];
       link_write_data <= pool[pool_top];
 
       returned <= splice_issue;
@@ -325,7 +330,8 @@ module mts_cell_pool
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
         if (alloc_give && alloc_port == PortIdxW'(port)) held[port] <= held_less[port] + 1'b1;
         else held[port] <= held_less[port];
-        if (alloc_give && alloc_port == PortIdxW'(port)) last_cell[port] <= pool[pool_top];
+        if (alloc_give && alloc_port == PortIdxW'(port))
+          last_cell[port][alloc_stream[port]] <= pool[pool_top];
       end
     end
   end

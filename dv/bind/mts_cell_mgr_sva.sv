@@ -6,29 +6,30 @@ module mts_cell_mgr_sva
 #(
     parameter int unsigned NUM_PORTS = 8
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             alloc_first  [NUM_PORTS],
-    input logic             alloc_ack    [NUM_PORTS],
-    input logic             alloc_ok     [NUM_PORTS],
-    input logic [CellW-1:0] alloc_cell   [NUM_PORTS],
-    input logic             admit_fire,
-    input logic [CellW-1:0] admit_head,
-    input logic [      3:0] admit_refcnt,
-    input logic             free_fire,
-    input logic [CellW-1:0] free_head,
-    input logic             rel_valid    [NUM_PORTS],
-    input logic             rel_ready    [NUM_PORTS],
-    input logic [CellW-1:0] rel_head     [NUM_PORTS],
-    input logic             flush_active,
-    input logic             seq_active,
-    input logic             seq_last,
-    input logic             count_wr_req,
-    input logic [CellW-1:0] count_wr_addr,
-    input logic [      3:0] count_written,
-    input logic             count_double,
-    input logic             zero,
-    input logic [CellW-1:0] zero_head
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   alloc_first  [NUM_PORTS],
+    input mm_stream_e             alloc_stream [NUM_PORTS],
+    input logic                   alloc_ack    [NUM_PORTS],
+    input logic                   alloc_ok     [NUM_PORTS],
+    input logic       [CellW-1:0] alloc_cell   [NUM_PORTS],
+    input logic                   admit_fire,
+    input logic       [CellW-1:0] admit_head,
+    input logic       [      3:0] admit_refcnt,
+    input logic                   free_fire,
+    input logic       [CellW-1:0] free_head,
+    input logic                   rel_valid    [NUM_PORTS],
+    input logic                   rel_ready    [NUM_PORTS],
+    input logic       [CellW-1:0] rel_head     [NUM_PORTS],
+    input logic                   flush_active,
+    input logic                   seq_active,
+    input logic                   seq_last,
+    input logic                   count_wr_req,
+    input logic       [CellW-1:0] count_wr_addr,
+    input logic       [      3:0] count_written,
+    input logic                   count_double,
+    input logic                   zero,
+    input logic       [CellW-1:0] zero_head
 );
 
   // Cycles from taking an admit or release to its count write
@@ -37,7 +38,7 @@ module mts_cell_mgr_sva
   // Frame that holds each cell, named by its head cell
   logic                 owned       [    NumCells];
   logic [    CellW-1:0] owner       [    NumCells];
-  logic [    CellW-1:0] port_head   [   NUM_PORTS];
+  logic [    CellW-1:0] port_head   [   NUM_PORTS] [NumStreamsPerPort];
   logic                 admitted    [    NumCells];
   logic [          3:0] copies_left [    NumCells];
   logic [NUM_PORTS-1:0] grant;
@@ -136,8 +137,9 @@ module mts_cell_mgr_sva
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
         if (grant[port]) begin
           owned[alloc_cell[port]] <= 1'b1;
-          owner[alloc_cell[port]] <= alloc_first[port] ? alloc_cell[port] : port_head[port];
-          if (alloc_first[port]) port_head[port] <= alloc_cell[port];
+          owner[alloc_cell[port]] <= alloc_first[port] ? alloc_cell[port] :
+              port_head[port][alloc_stream[port]];
+          if (alloc_first[port]) port_head[port][alloc_stream[port]] <= alloc_cell[port];
         end
         if (rel_valid[port] && rel_ready[port] && !flush_active)
           copies_left[rel_head[port]] <= copies_left[rel_head[port]] - 1'b1;
@@ -176,6 +178,7 @@ bind mts_cell_mgr mts_cell_mgr_sva #(
     .clk          (clk),
     .rst_n        (rst_n),
     .alloc_first  (alloc_first),
+    .alloc_stream (alloc_stream),
     .alloc_ack    (alloc_ack),
     .alloc_ok     (alloc_ok),
     .alloc_cell   (alloc_cell),

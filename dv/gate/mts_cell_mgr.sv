@@ -11,6 +11,7 @@ module mts_cell_mgr
 
     input  logic             alloc_req       [NUM_PORTS],
     input  logic             alloc_first     [NUM_PORTS],
+    input  mm_stream_e       alloc_stream    [NUM_PORTS],
     output logic             alloc_ack       [NUM_PORTS],
     output logic             alloc_ok        [NUM_PORTS],
     output logic             alloc_deny_quota[NUM_PORTS],
@@ -70,6 +71,7 @@ module mts_cell_mgr
   // the high bits, which is the order of a left-to-right stream.
   logic [NUM_PORTS-1:0] alloc_req_bits, alloc_first_bits, alloc_ack_bits, alloc_ok_bits;
   logic [NUM_PORTS-1:0] alloc_deny_quota_bits;
+  logic [NUM_PORTS-1:0] alloc_stream_bits;
   logic [NUM_PORTS*CellW-1:0] alloc_cell_bits;
   logic [NUM_PORTS-1:0] fi_req_bits, fi_ack_bits, fi_valid_bits;
   logic [NUM_PORTS*CellW-1:0] fi_head_bits;
@@ -83,6 +85,7 @@ module mts_cell_mgr
 
   assign alloc_req_bits = {>>{alloc_req}};
   assign alloc_first_bits = {>>{alloc_first}};
+  assign alloc_stream_bits = {>>{alloc_stream}};
   assign fi_req_bits = {>>{fi_req}};
   assign fi_head_bits = {>>{fi_head}};
   assign lk_req_bits = {>>{lk_req}};
@@ -111,6 +114,7 @@ module mts_cell_mgr
       .rst_n           (rst_n),
       .alloc_req       (alloc_req_bits),
       .alloc_first     (alloc_first_bits),
+      .alloc_stream    (alloc_stream_bits),
       .alloc_ack       (alloc_ack_bits),
       .alloc_ok        (alloc_ok_bits),
       .alloc_deny_quota(alloc_deny_quota_bits),

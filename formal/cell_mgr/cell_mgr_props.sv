@@ -30,6 +30,7 @@ module cell_mgr_props
   // Unit under proof, one port
   logic                    alloc_req       [1];
   logic                    alloc_first     [1];
+  mm_stream_e              alloc_stream    [1];
   logic                    alloc_ack       [1];
   logic                    alloc_ok        [1];
   logic                    alloc_deny_quota[1];
@@ -108,6 +109,7 @@ module cell_mgr_props
 
   assign alloc_req[0] = asking;
   assign alloc_first[0] = !open;
+  assign alloc_stream[0] = StreamExpress;
 
   assign admit_valid = ended && ended_admit && slot_open;
   assign free_valid = ended && !ended_admit;
@@ -131,6 +133,7 @@ module cell_mgr_props
       .rst_n           (rst_n),
       .alloc_req       (alloc_req),
       .alloc_first     (alloc_first),
+      .alloc_stream    (alloc_stream),
       .alloc_ack       (alloc_ack),
       .alloc_ok        (alloc_ok),
       .alloc_deny_quota(alloc_deny_quota),

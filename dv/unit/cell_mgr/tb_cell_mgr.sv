@@ -10,6 +10,9 @@ module tb_cell_mgr;
   always #1 clk = !clk;
 
   logic alloc_req[Ports], alloc_first[Ports], alloc_ack[Ports], alloc_ok[Ports];
+  mm_stream_e alloc_stream[Ports];
+  // Every frame here is an express frame
+  always_comb for (int port = 0; port < int'(Ports); port++) alloc_stream[port] = StreamExpress;
   logic alloc_deny_quota[Ports];
   logic [CellW-1:0] alloc_cell[Ports];
   logic admit_valid, admit_ready;
@@ -47,6 +50,7 @@ module tb_cell_mgr;
       .rst_n           (rst_n),
       .alloc_req       (alloc_req),
       .alloc_first     (alloc_first),
+      .alloc_stream    (alloc_stream),
       .alloc_ack       (alloc_ack),
       .alloc_ok        (alloc_ok),
       .alloc_deny_quota(alloc_deny_quota),
