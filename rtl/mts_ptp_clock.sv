@@ -6,7 +6,8 @@
 // resolved in three stages, then reaches every copy in the same cycle, and the increment is
 // delayed to match. Each port and direction has its own capture pipeline, and transmit stamps are
 // paired in order with the egress information to fill the transmit timestamp FIFOs. Each transmit
-// stream of a port has its own capture and pairing, and their stamps share the port's FIFO.
+// stream of a port has its own capture and pairing, and their stamps share the port's FIFO. The
+// receive event of each stream has its own capture as well.
 module mts_ptp_clock
   import mts_pkg::*;
   import mts_ptp_pkg::*;
@@ -41,6 +42,12 @@ module mts_ptp_clock
     input  logic        [31:0] cfg_rx_latency[NUM_PORTS],
     output logic               rx_ts_valid   [NUM_PORTS],
     output ts_capture_t        rx_ts         [NUM_PORTS],
+
+    // Receive events of the preemptible stream of each port
+    input  logic        pre_rx_event      [NUM_PORTS],
+    input  logic        pre_rx_event_lane4[NUM_PORTS],
+    output logic        pre_rx_ts_valid   [NUM_PORTS],
+    output ts_capture_t pre_rx_ts         [NUM_PORTS],
 
     // Transmit events and egress information
     input  logic                         tx_link_up    [NUM_PORTS],
@@ -294,6 +301,21 @@ module mts_ptp_clock
         .res_now      (res_now),
         .ts_valid     (rx_ts_valid[port]),
         .ts           (rx_ts[port])
+    );
+
+    // Receive stamp of the preemptible stream, with the same latencies
+    mts_ts_capture u_pre_rx_capture (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .enable       (1'b1),
+        .event_valid  (pre_rx_event[port]),
+        .event_lane4  (pre_rx_event_lane4[port]),
+        .latency      (rx_latency),
+        .latency_lane4(rx_latency_lane4),
+        .ptp_now      (ptp_now),
+        .res_now      (res_now),
+        .ts_valid     (pre_rx_ts_valid[port]),
+        .ts           (pre_rx_ts[port])
     );
 
     // Transmit stamps of both streams, each paired in order with its own egress information and

@@ -39,6 +39,10 @@ module tb_ptp_clock;
   logic         [     31:0] cfg_rx_latency  [NumPorts];
   logic                     rx_ts_valid     [NumPorts];
   ts_capture_t              rx_ts           [NumPorts];
+  logic                     pre_rx_event      [NumPorts];
+  logic                     pre_rx_event_lane4[NumPorts];
+  logic                     pre_rx_ts_valid   [NumPorts];
+  ts_capture_t              pre_rx_ts         [NumPorts];
   logic                     tx_link_up      [NumPorts];
   logic                     tx_event        [NumPorts];
   logic         [     31:0] cfg_tx_latency  [NumPorts];
@@ -103,6 +107,10 @@ module tb_ptp_clock;
       .cfg_rx_latency (cfg_rx_latency),
       .rx_ts_valid    (rx_ts_valid),
       .rx_ts          (rx_ts),
+      .pre_rx_event      (pre_rx_event),
+      .pre_rx_event_lane4(pre_rx_event_lane4),
+      .pre_rx_ts_valid   (pre_rx_ts_valid),
+      .pre_rx_ts         (pre_rx_ts),
       .tx_link_up     (tx_link_up),
       .tx_event       (tx_event),
       .cfg_tx_latency (cfg_tx_latency),
@@ -169,6 +177,7 @@ module tb_ptp_clock;
   logic         [95:0] ref_res;
   step_rec_t           history         [int];
   pending_t            rx_pending      [NumPorts] [       $];
+  pending_t            pre_rx_pending  [NumPorts] [       $];
   pending_t            tx_pending      [NumPorts] [       $];
   tx_ptp_info_t        pair_model      [NumPorts] [       $];
   record_t             fifo_model      [       2] [NumPorts] [$];
@@ -185,6 +194,7 @@ module tb_ptp_clock;
   int                  injections      [       2];
   int                  corrections     [       2];
   int                  rx_checked = 0;
+  int                  pre_rx_checked = 0;
   int                  tx_checked = 0;
   int                  fifo_pushes = 0;
   int                  fifo_pops = 0;
@@ -219,6 +229,7 @@ module tb_ptp_clock;
     expect_push = 1'b0;
     for (int port = 0; port < NumPorts; port++) begin
       rx_pending[port].delete();
+      pre_rx_pending[port].delete();
       tx_pending[port].delete();
       pair_model[port].delete();
       fifo_model[0][port].delete();
@@ -309,6 +320,26 @@ module tb_ptp_clock;
         rx_checked++;
       end else if (rx_ts_valid[port] !== 1'b0) begin
         fail($sformatf("cycle %0d port %0d unexpected rx stamp", cycle, port));
+      end
+    end
+
+    // Receive stamps of the preemptible stream, from the same clocks and latencies
+    for (int port = 0; port < NumPorts; port++) begin
+      if (pre_rx_pending[port].size() != 0 && pre_rx_pending[port][0].due == cycle) begin
+        if (pre_rx_ts_valid[port] !== 1'b1)
+          fail($sformatf("cycle %0d port %0d preemptible rx stamp missing", cycle, port));
+        else if (pre_rx_ts[port] !== pre_rx_pending[port][0].ts)
+          fail($sformatf(
+               "cycle %0d port %0d preemptible rx stamp %h expected %h",
+               cycle,
+               port,
+               pre_rx_ts[port],
+               pre_rx_pending[port][0].ts
+               ));
+        void'(pre_rx_pending[port].pop_front());
+        pre_rx_checked++;
+      end else if (pre_rx_ts_valid[port] !== 1'b0) begin
+        fail($sformatf("cycle %0d port %0d unexpected preemptible rx stamp", cycle, port));
       end
     end
 
@@ -421,6 +452,10 @@ module tb_ptp_clock;
         rx_pending[port].push_back(
             '{due: cycle + CaptureDelay, captured: cycle,
             ts: stamp(ref_now, ref_res, last_rx_latency[port], rx_event_lane4[port])});
+      if (pre_rx_event[port])
+        pre_rx_pending[port].push_back(
+            '{due: cycle + CaptureDelay, captured: cycle,
+            ts: stamp(ref_now, ref_res, last_rx_latency[port], pre_rx_event_lane4[port])});
       if (tx_event[port] && tx_link_up[port])
         tx_pending[port].push_back('{due: cycle + CaptureDelay, captured: cycle,
                                    ts: stamp(ref_now, ref_res, last_tx_latency[port], 1'b0)});
@@ -507,6 +542,7 @@ module tb_ptp_clock;
     inj_valid = 1'b0;
     for (int port = 0; port < NumPorts; port++) begin
       rx_event[port] = 1'b0;
+      pre_rx_event[port] = 1'b0;
       tx_event[port] = 1'b0;
       tx_info_valid[port] = 1'b0;
       rxts_valid[port] = 1'b0;
@@ -549,6 +585,8 @@ module tb_ptp_clock;
       end
       rx_event[port] = chance(p_rx_event);
       rx_event_lane4[port] = chance(500);
+      pre_rx_event[port] = chance(p_rx_event);
+      pre_rx_event_lane4[port] = chance(500);
       if (chance(p_info) && credits[port] < PairDepth - CaptureDelay - 1) begin
         tx_info_valid[port] = 1'b1;
         tx_info[port] = '{
@@ -650,6 +688,7 @@ module tb_ptp_clock;
       cfg_tx_latency[port] = '0;
       tx_link_up[port] = 1'b1;
       rx_event_lane4[port] = 1'b0;
+      pre_rx_event_lane4[port] = 1'b0;
       tx_info[port] = '0;
       rxts[port] = '0;
       rxts_res[port] = '0;
@@ -720,14 +759,15 @@ module tb_ptp_clock;
   end
 
   task automatic report_and_finish(bit full_run);
-    $display("cycles %0d, rx stamps %0d, tx stamps %0d, steps %0d", total_cycles, rx_checked,
-             tx_checked, steps);
+    $display("cycles %0d, rx stamps %0d and %0d preemptible, tx stamps %0d, steps %0d",
+             total_cycles, rx_checked, pre_rx_checked, tx_checked, steps);
     $display("FIFO pushes %0d, pops %0d, overflows %0d", fifo_pushes, fifo_pops, overflows);
     $display("injections %0d/%0d, corrections counted %0d/%0d", injections[0], injections[1],
              corrections[0], corrections[1]);
     if (injections[0] != corrections[0] || injections[1] != corrections[1])
       fail("correction count differs from injections");
-    if (full_run && (rx_checked < 1000 || tx_checked < 1000 || overflows < 10 || steps < 20))
+    if (full_run && (rx_checked < 1000 || pre_rx_checked < 1000 || tx_checked < 1000 ||
+                     overflows < 10 || steps < 20))
       fail("random traffic too thin");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
@@ -817,6 +857,8 @@ module tb_ptp_clock;
       for (int port = 0; port < NumPorts; port++) begin
         rx_event[port] = 1'b1;
         rx_event_lane4[port] = 1'((port + round) % 2);
+        pre_rx_event[port] = 1'b1;
+        pre_rx_event_lane4[port] = 1'((port + round + 1) % 2);
         tx_event[port] = 1'b1;
       end
       wait_cycles(4);
