@@ -12,13 +12,18 @@ module mts_core_port
     input logic clk,
     input logic rst_n,
 
-    // Receive FIFO and start-of-frame timestamps
+    // Receive FIFOs and start-of-frame timestamps of both streams
     input  logic        rx_valid,
     output logic        rx_ready,
     input  rx_word_t    rx_word,
+    input  logic        pre_rx_valid,
+    output logic        pre_rx_ready,
+    input  rx_word_t    pre_rx_word,
     input  logic        rx_link_up,
     input  logic        rx_ts_valid,
     input  ts_capture_t rx_ts,
+    input  logic        pre_rx_ts_valid,
+    input  ts_capture_t pre_rx_ts,
 
     // Port configuration
     input logic                      cfg_port_enable,
@@ -37,12 +42,13 @@ module mts_core_port
     input  lookup_rsp_t lk_rsp,
 
     // Cell allocation
-    output logic             alloc_req,
-    output logic             alloc_first,
-    input  logic             alloc_ack,
-    input  logic             alloc_ok,
-    input  logic             alloc_deny_quota,
-    input  logic [CellW-1:0] alloc_cell,
+    output logic                   alloc_req,
+    output logic                   alloc_first,
+    output mm_stream_e             alloc_stream,
+    input  logic                   alloc_ack,
+    input  logic                   alloc_ok,
+    input  logic                   alloc_deny_quota,
+    input  logic       [CellW-1:0] alloc_cell,
 
     // Buffer write and read slots
     output logic                  bw_req,
@@ -130,7 +136,7 @@ module mts_core_port
     assign pcp_map[pcp] = cfg_pcp_map[pcp];
   end
 
-  mts_ingress #(
+  mts_ingress_port #(
       .PORT      (PORT),
       .BUF_LANES (BUF_LANES),
       .CELL_WORDS(CELL_WORDS)
@@ -140,9 +146,14 @@ module mts_core_port
       .rx_valid        (rx_valid),
       .rx_ready        (rx_ready),
       .rx_word         (rx_word),
+      .pre_rx_valid    (pre_rx_valid),
+      .pre_rx_ready    (pre_rx_ready),
+      .pre_rx_word     (pre_rx_word),
       .rx_link_up      (rx_link_up),
       .ts_valid        (rx_ts_valid),
       .ts              (rx_ts),
+      .pre_ts_valid    (pre_rx_ts_valid),
+      .pre_ts          (pre_rx_ts),
       .cfg_enable      (cfg_port_enable),
       .cfg_default_tc  (cfg_default_tc),
       .cfg_default_vid (cfg_default_vid),
@@ -154,6 +165,7 @@ module mts_core_port
       .lk_rsp          (lk_rsp),
       .alloc_req       (alloc_req),
       .alloc_first     (alloc_first),
+      .alloc_stream    (alloc_stream),
       .alloc_ack       (alloc_ack),
       .alloc_ok        (alloc_ok),
       .alloc_deny_quota(alloc_deny_quota),

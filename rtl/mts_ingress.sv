@@ -62,6 +62,7 @@ module mts_ingress
     output logic       rec_valid,
     input  logic       rec_ready,
     output frame_rec_t rec,
+    output logic       frame_end,
 
     // Receive timestamp FIFO
     output logic                      rxts_valid,
@@ -553,6 +554,10 @@ module mts_ingress
     end
   end
 
+  // A frame that will have a record ends here: its last word is taken, or the link cut or the
+  // flush cut ends it
+  assign frame_end = (take && rx_word.last && mode_now != ModeDiscard) || (cut_now && cut_link) ||
+      flush_fin;
   assign rec_valid = fin_valid && fin_pending == '0 &&
       (!fin_lookup || (rsp_count != '0 && !rsp_owed));
   assign rsp_pop = (rec_valid && rec_ready && fin_lookup) || (rsp_owed && rsp_count != '0);

@@ -28,6 +28,13 @@ module mts_switch_core
     input  logic     rx_event      [NUM_PORTS],
     input  logic     rx_event_lane4[NUM_PORTS],
 
+    // Preemptible receive FIFO read sides, under the same link state
+    input  logic     pre_rx_valid      [NUM_PORTS],
+    output logic     pre_rx_ready      [NUM_PORTS],
+    input  rx_word_t pre_rx_word       [NUM_PORTS],
+    input  logic     pre_rx_event      [NUM_PORTS],
+    input  logic     pre_rx_event_lane4[NUM_PORTS],
+
     // Transmit FIFO write sides
     output logic                     tx_valid    [NUM_PORTS],
     input  logic                     tx_ready    [NUM_PORTS],
@@ -135,6 +142,7 @@ module mts_switch_core
 
   logic alloc_req[NUM_PORTS];
   logic alloc_first[NUM_PORTS];
+  mm_stream_e alloc_stream[NUM_PORTS];
   logic alloc_ack[NUM_PORTS];
   logic alloc_ok[NUM_PORTS];
   logic alloc_deny_quota[NUM_PORTS];
@@ -151,6 +159,8 @@ module mts_switch_core
 
   logic rx_ts_valid[NUM_PORTS];
   ts_capture_t rx_ts[NUM_PORTS];
+  logic pre_rx_ts_valid[NUM_PORTS];
+  ts_capture_t pre_rx_ts[NUM_PORTS];
   logic rxts_valid[NUM_PORTS];
   ts_entry_t rxts[NUM_PORTS];
   logic [ResStampW-1:0] rxts_res[NUM_PORTS];
@@ -291,9 +301,14 @@ module mts_switch_core
         .rx_valid            (rx_valid[p]),
         .rx_ready            (rx_ready[p]),
         .rx_word             (rx_word[p]),
+        .pre_rx_valid        (pre_rx_valid[p]),
+        .pre_rx_ready        (pre_rx_ready[p]),
+        .pre_rx_word         (pre_rx_word[p]),
         .rx_link_up          (rx_link_up[p]),
         .rx_ts_valid         (rx_ts_valid[p]),
         .rx_ts               (rx_ts[p]),
+        .pre_rx_ts_valid     (pre_rx_ts_valid[p]),
+        .pre_rx_ts           (pre_rx_ts[p]),
         .cfg_port_enable     (cfg_port_enable[p]),
         .cfg_default_tc      (cfg_default_tc[p]),
         .cfg_default_vid     (cfg_default_vid[p]),
@@ -308,6 +323,7 @@ module mts_switch_core
         .lk_rsp              (lk_rsp),
         .alloc_req           (alloc_req[p]),
         .alloc_first         (alloc_first[p]),
+        .alloc_stream        (alloc_stream[p]),
         .alloc_ack           (alloc_ack[p]),
         .alloc_ok            (alloc_ok[p]),
         .alloc_deny_quota    (alloc_deny_quota[p]),
@@ -389,54 +405,58 @@ module mts_switch_core
   mts_ptp_clock #(
       .NUM_PORTS(NUM_PORTS)
   ) u_ptp_clock (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_increment    (cfg_increment),
-      .set_valid        (set_valid),
-      .set_ns           (set_ns),
-      .set_frac         (set_frac),
-      .add_valid        (add_valid),
-      .add_ns           (add_ns),
-      .add_frac         (add_frac),
-      .now_ns           (now_ns),
-      .now_frac         (now_frac),
-      .res_ns           (res_ns),
-      .res_frac         (res_frac),
-      .time_step        (time_step),
-      .rx_event         (rx_event),
-      .rx_event_lane4   (rx_event_lane4),
-      .cfg_rx_latency   (cfg_rx_latency),
-      .rx_ts_valid      (rx_ts_valid),
-      .rx_ts            (rx_ts),
-      .tx_link_up       (tx_link_up),
-      .tx_event         (tx_event),
-      .cfg_tx_latency   (cfg_tx_latency),
-      .tx_ret_valid     (tx_ret_valid),
-      .tx_ret_stamp     (tx_ret_stamp),
-      .tx_info_valid    (tx_info_valid),
-      .tx_info          (tx_info),
-      .pre_tx_event     (pre_tx_event),
-      .pre_tx_ret_valid (pre_tx_ret_valid),
-      .pre_tx_ret_stamp (pre_tx_ret_stamp),
-      .pre_tx_info_valid(pre_tx_info_valid),
-      .pre_tx_info      (pre_tx_info),
-      .rxts_valid       (rxts_valid),
-      .rxts             (rxts),
-      .rxts_res         (rxts_res),
-      .ts_pop           (ts_pop),
-      .ts_sel_tx        (ts_sel_tx),
-      .ts_sel_port      (ts_sel_port),
-      .ts_head          (ts_head),
-      .ts_head_res      (ts_head_res),
-      .ts_count         (ts_count),
-      .ts_overflow_rx   (ts_overflow_rx),
-      .ts_overflow_tx   (ts_overflow_tx),
-      .evt_ts_push      (evt_ts_push),
-      .inj_valid        (tmr_inj_clock_valid),
-      .inj_clock        (tmr_inj_clock),
-      .inj_copy         (tmr_inj_copy),
-      .inj_bit          (tmr_inj_bit),
-      .evt_tmr_correct  (evt_tmr_clock)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_increment     (cfg_increment),
+      .set_valid         (set_valid),
+      .set_ns            (set_ns),
+      .set_frac          (set_frac),
+      .add_valid         (add_valid),
+      .add_ns            (add_ns),
+      .add_frac          (add_frac),
+      .now_ns            (now_ns),
+      .now_frac          (now_frac),
+      .res_ns            (res_ns),
+      .res_frac          (res_frac),
+      .time_step         (time_step),
+      .rx_event          (rx_event),
+      .rx_event_lane4    (rx_event_lane4),
+      .cfg_rx_latency    (cfg_rx_latency),
+      .rx_ts_valid       (rx_ts_valid),
+      .rx_ts             (rx_ts),
+      .pre_rx_event      (pre_rx_event),
+      .pre_rx_event_lane4(pre_rx_event_lane4),
+      .pre_rx_ts_valid   (pre_rx_ts_valid),
+      .pre_rx_ts         (pre_rx_ts),
+      .tx_link_up        (tx_link_up),
+      .tx_event          (tx_event),
+      .cfg_tx_latency    (cfg_tx_latency),
+      .tx_ret_valid      (tx_ret_valid),
+      .tx_ret_stamp      (tx_ret_stamp),
+      .tx_info_valid     (tx_info_valid),
+      .tx_info           (tx_info),
+      .pre_tx_event      (pre_tx_event),
+      .pre_tx_ret_valid  (pre_tx_ret_valid),
+      .pre_tx_ret_stamp  (pre_tx_ret_stamp),
+      .pre_tx_info_valid (pre_tx_info_valid),
+      .pre_tx_info       (pre_tx_info),
+      .rxts_valid        (rxts_valid),
+      .rxts              (rxts),
+      .rxts_res          (rxts_res),
+      .ts_pop            (ts_pop),
+      .ts_sel_tx         (ts_sel_tx),
+      .ts_sel_port       (ts_sel_port),
+      .ts_head           (ts_head),
+      .ts_head_res       (ts_head_res),
+      .ts_count          (ts_count),
+      .ts_overflow_rx    (ts_overflow_rx),
+      .ts_overflow_tx    (ts_overflow_tx),
+      .evt_ts_push       (evt_ts_push),
+      .inj_valid         (tmr_inj_clock_valid),
+      .inj_clock         (tmr_inj_clock),
+      .inj_copy          (tmr_inj_copy),
+      .inj_bit           (tmr_inj_bit),
+      .evt_tmr_correct   (evt_tmr_clock)
   );
 
   // Lookup
@@ -575,6 +595,7 @@ module mts_switch_core
       .rst_n(rst_n),
       .alloc_req(alloc_req),
       .alloc_first(alloc_first),
+      .alloc_stream(alloc_stream),
       .alloc_ack(alloc_ack),
       .alloc_ok(alloc_ok),
       .alloc_deny_quota(alloc_deny_quota),

@@ -76,11 +76,12 @@ module mts_switch_top
   logic [NumStreamsPerPort-1:0] tx_frame_end[NUM_PORTS];
   mts_mac_pkg::mm_status_t mm_status[NUM_PORTS];
 
-  /* verilator lint_off UNUSEDSIGNAL */
   logic pre_rx_valid[NUM_PORTS];
+  logic pre_rx_ready[NUM_PORTS];
   rx_word_t pre_rx_word[NUM_PORTS];
   logic pre_rx_event[NUM_PORTS];
   logic pre_rx_event_lane4[NUM_PORTS];
+  /* verilator lint_off UNUSEDSIGNAL */
   mts_mac_pkg::mm_count_t mm_count[NUM_PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -104,7 +105,7 @@ module mts_switch_top
         .tx_ret_valid      (tx_ret_valid[p]),
         .tx_ret_stamp      (tx_ret_stamp[p]),
         .pre_rx_valid      (pre_rx_valid[p]),
-        .pre_rx_ready      (1'b1),
+        .pre_rx_ready      (pre_rx_ready[p]),
         .pre_rx_word       (pre_rx_word[p]),
         .pre_rx_event      (pre_rx_event[p]),
         .pre_rx_event_lane4(pre_rx_event_lane4[p]),
@@ -140,39 +141,44 @@ module mts_switch_top
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .XGMII      (XGMII)
   ) u_core (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .rx_valid        (rx_valid),
-      .rx_ready        (rx_ready),
-      .rx_word         (rx_word),
-      .rx_link_up      (rx_link_up),
-      .rx_event        (rx_event),
-      .rx_event_lane4  (rx_event_lane4),
-      .tx_valid        (tx_valid),
-      .tx_ready        (tx_ready),
-      .tx_word         (tx_word),
-      .tx_link_up      (tx_link_up),
-      .tx_event        (tx_event),
-      .tx_ret_valid    (tx_ret_valid),
-      .tx_ret_stamp    (tx_ret_stamp),
-      .pre_tx_valid    (pre_tx_valid),
-      .pre_tx_ready    (pre_tx_ready),
-      .pre_tx_word     (pre_tx_word),
-      .pre_tx_event    (pre_tx_event),
-      .pre_tx_ret_valid(pre_tx_ret_valid),
-      .pre_tx_ret_stamp(pre_tx_ret_stamp),
-      .tx_frame_end    (tx_frame_end),
-      .mm_status       (mm_status),
-      .psel            (psel),
-      .penable         (penable),
-      .pwrite          (pwrite),
-      .paddr           (paddr),
-      .pwdata          (pwdata),
-      .prdata          (prdata),
-      .pready          (pready),
-      .pslverr         (pslverr),
-      .irq             (irq),
-      .gate_state      (core_gate_state)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .rx_valid          (rx_valid),
+      .rx_ready          (rx_ready),
+      .rx_word           (rx_word),
+      .rx_link_up        (rx_link_up),
+      .rx_event          (rx_event),
+      .rx_event_lane4    (rx_event_lane4),
+      .pre_rx_valid      (pre_rx_valid),
+      .pre_rx_ready      (pre_rx_ready),
+      .pre_rx_word       (pre_rx_word),
+      .pre_rx_event      (pre_rx_event),
+      .pre_rx_event_lane4(pre_rx_event_lane4),
+      .tx_valid          (tx_valid),
+      .tx_ready          (tx_ready),
+      .tx_word           (tx_word),
+      .tx_link_up        (tx_link_up),
+      .tx_event          (tx_event),
+      .tx_ret_valid      (tx_ret_valid),
+      .tx_ret_stamp      (tx_ret_stamp),
+      .pre_tx_valid      (pre_tx_valid),
+      .pre_tx_ready      (pre_tx_ready),
+      .pre_tx_word       (pre_tx_word),
+      .pre_tx_event      (pre_tx_event),
+      .pre_tx_ret_valid  (pre_tx_ret_valid),
+      .pre_tx_ret_stamp  (pre_tx_ret_stamp),
+      .tx_frame_end      (tx_frame_end),
+      .mm_status         (mm_status),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .gate_state        (core_gate_state)
   );
 
 endmodule

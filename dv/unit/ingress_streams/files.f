@@ -1,0 +1,6 @@
+../../../rtl/mts_pkg.sv
+../../../rtl/mts_mac_pkg.sv
+../../../rtl/mts_ingress_parser.sv
+../../../rtl/mts_ingress.sv
+../../../rtl/mts_ingress_port.sv
+tb_ingress_streams.sv
