@@ -66,7 +66,10 @@ as its shared units plus the ports. What is left in the core is the wiring betwe
 ==========================  ===================================  ================================================
 Module                      Instantiated by                      Contents
 ==========================  ===================================  ================================================
-``mts_core_port``           ``mts_switch_core``, once per port   the port's ``mts_ingress`` and ``mts_egress``
+``mts_core_port``           ``mts_switch_core``, once per port   the port's ``mts_ingress_port`` and
+                                                                 ``mts_egress``
+``mts_ingress_port``        ``mts_core_port``                    the express and preemptible ``mts_ingress``
+                                                                 contexts and their shared port requests
 ``mts_egress_share``        ``mts_egress``                       sharing of the read paths between the two
                                                                  readers of a port
 ``mts_tx_editor_reader``    ``mts_tx_editor``                    FIFO side: reader, FCS re-check, R-TAG edit and
@@ -184,6 +187,49 @@ Ingress and lookup
 are known, it sends a lookup request. ``mts_lookup`` takes one request per cycle, hashes {DA, VID}
 to one of 128 sets, reads the four ways in one RAM word and compares them at once, so there is no
 search loop. The result (port mask and stream handle) waits in the ingress until the frame ends.
+
+Two receive streams
+~~~~~~~~~~~~~~~~~~~
+
+Each port receives an express and a preemptible stream, each through its own receive FIFO with its
+own start-of-frame event. ``mts_ingress_port`` holds one ``mts_ingress`` per stream, so each stream
+has its own timestamp pairing queue, parser, gearbox and write staging, and a preemptible frame can
+simply stop in the middle while an express frame passes. Its words wait in its FIFO, and its parser
+and gearbox keep their state until the next fragment arrives. ``mts_ptp_clock`` captures each
+stream's event separately, with the lane-4 correction on either.
+
+Towards the rest of the core the port still looks like one requester, so the lookup, the cell
+manager, the buffer and the admission keep their arbiters and their timing. ``mts_ingress_port``
+shares the port's requests between the two contexts as follows.
+
+=====================  ========================================================================
+Request                Rule within the port
+=====================  ========================================================================
+lookup                 express first; a request once offered is held until it is taken. The
+                       lookup answers a port in order, so a small queue of the asking streams
+                       steers each answer back
+cell allocation        express first, held until answered; the request carries its stream
+buffer write slot      express first, held until written
+end-of-frame record    in the order in which the two contexts took the frames' ends, express
+                       first in a tie; a four-entry queue of streams holds that order
+receive stamp push     follows the record, so never two in one cycle
+=====================  ========================================================================
+
+The cell manager keeps the tail of the chain under construction per port and stream, because the
+cells of an express frame are allocated between two cells of a preemptible frame. The quota stays
+per port, so both streams draw on the same PORT_QUOTA.
+
+The port's load does not grow with the second stream, because both share one line. Every mPacket
+that ends a frame (an express frame, or a final fragment of 60 octets and the FCS behind its
+preamble and SMD) is at least as long as a minimum frame, so each port still ends at most one frame
+per 73 byte times (bus) or 80 byte times (payload), and the lookup, the admission and the FRER
+call see the rates that they were sized for. Within a port nothing starves. Each context asks for
+one lookup per frame, so a preemptible request waits for at most one express grant of its port
+and then the lookup's round robin. Both contexts together never write faster than the line, which
+is below the write slot's 1.7 times line rate, so the express priority leaves slots for the
+preemptible staging. The records leave in end order, so a frame waits only for the record that
+ended before it. The unit test ``ingress_streams`` runs both streams at line rate with the shared
+slot and measures the receive FIFO fill.
 
 Admission
 ~~~~~~~~~

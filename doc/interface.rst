@@ -801,6 +801,13 @@ Frames from one ingress port to one egress port and traffic class leave in the o
 ended. Frames from different ingress ports are ordered by the cycle in which the admission pipeline
 settled them, and by ascending ingress port within a cycle.
 
+The admission pipeline takes at most one frame of a port in a cycle. The frames of one port, in
+both of its streams (Frame preemption), are settled in the order in which the core took their ends
+from the receive FIFOs: the last word of the frame, or the cut of a receive reset or a flush. When
+the ends of an express and a preemptible frame are taken in the same cycle, the express frame is
+settled first, and the preemptible frame in a later cycle. So the order rules above hold in each
+stream, and an express frame that ends on the line before a preemptible one is settled before it.
+
 Transmission selection
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -914,7 +921,8 @@ give 1,496.5 ns, and 0x05D8_8000 is added. Because the residence clock is never 
 or offset add while a frame is queued does not change its correction.
 
 The timestamp FIFOs of each port hold four entries. A receive entry is pushed when an admitted frame
-carries a PTP event message, and a transmit entry when the transmit stamp of a copy that carries one
+carries a PTP event message, in the order in which the frames of the port are settled, whatever
+their stream, and a transmit entry when the transmit stamp of a copy that carries one
 is captured. The transmit FIFO takes the entries of both streams in capture order. A preemptible
 entry captured in the same cycle as an express one is pushed one cycle after it. The entry holds
 messageType, sequenceId, the PTP stamp and the residence stamp, so the correction of every copy can
@@ -1235,7 +1243,15 @@ assembly with a receive error.
 
 The receive start-of-frame event is raised, with its stream, only for a start that goes into a
 stream: SMD-E and an accepted SMD-S. It comes at the same time after the SMD as release 1.0's event
-after the SFD, so receive stamps are unchanged. A continuation raises no event.
+after the SFD, so receive stamps are unchanged. A continuation raises no event. Each stream's event
+is captured and paired with that stream's frames on its own, with PORT_RX_LATENCY and the lane-4
+correction as in release 1.0, and two events of one port in one cycle are both captured.
+
+In the core the two streams of a port share the port's write slot, PORT_QUOTA and CELLS_USED, and
+both count in the port's receive counters. A preemptible frame keeps its cells, its lookup result
+and its timestamp while express frames pass between its fragments. Its receive stamp is the time of
+its SMD-S, so an express frame received between its fragments has a later stamp but is settled
+first, and its receive timestamp FIFO entry is ahead of the preemptible frame's.
 
 Hold and release
 ~~~~~~~~~~~~~~~~
@@ -1298,7 +1314,9 @@ Resets
 ~~~~~~
 
 A transmit reset cuts the line in mid-fragment and drops the frames of both streams on the port
-side. A receive reset drops the frame under assembly and the frame being received. Verify restarts
+side. A receive reset drops the frame under assembly and the frame being received, and in the core
+the frames under reception in both streams, each counted in DROP_RX_ERROR with its cells freed. A
+flush drops the frames under reception in both streams, as in release 1.0. Verify restarts
 from INITIAL after a reset of either port domain, and the core counts preemption as not active until
 the port reports again. After a core reset MM_CTRL is at its reset value, so P_ENABLE is clear.
 
@@ -1536,6 +1554,11 @@ Two frames of one stream in adjacent cycles             They are recovered in ad
                                                         second sees the state left by the first.
 Two admissions in one cycle                             They are settled in ascending ingress port
                                                         order, for queues, recovery and counters.
+An express and a preemptible frame of one port whose    The express frame is settled first and the
+ends are taken in the same cycle                        preemptible one in a later cycle (Admission).
+Cell requests of both streams of one port               One per cycle, the express stream first. Both
+                                                        count against the port's PORT_QUOTA and
+                                                        CELLS_USED.
 Releases, frees and admits in one cycle                 The cell manager takes one per cycle: an admit
                                                         first, then the free of a dropped frame, then
                                                         the releases of the egress ports in round-robin
