@@ -2,6 +2,7 @@
 #include <stdio.h>
 #include <string.h>
 
+#include "mts_merge.h"
 #include "mts_model.h"
 
 /* DPI entry points used below */
@@ -644,6 +645,269 @@ static void test_descriptors(void) {
   CHECK(mts_counter(1, MTS_COUNT_DROP_BASE + MTS_DROP_FLUSH) == 1 && mts_free_cells() == MTS_CELLS);
 }
 
+/* MAC merge line format, from the tables of Frame preemption */
+static int encoded_packets;
+
+static void encode(int length, int kind, int frame_count, int first_frag, const int *cuts, int cut_count,
+                   int bad_fcs) {
+  mts_mm_enc_clear();
+  for (int i = 0; i < length - 4; i++) mts_mm_enc_byte((i * 7 + 3) & 0xff);
+  for (int i = 0; i < cut_count; i++) mts_mm_enc_cut(cuts[i]);
+  encoded_packets = mts_mm_enc_build(kind, frame_count, first_frag, bad_fcs);
+}
+
+static void feed_line(int line, int packet, int skip_preamble) {
+  for (int i = skip_preamble; i < mts_mm_enc_length(packet); i++) mts_mm_line_octet(line, mts_mm_enc_octet(packet, i));
+}
+
+static void feed_rx(int rx, int packet) {
+  for (int i = 0; i < mts_mm_enc_length(packet); i++) mts_mm_rx_octet(rx, mts_mm_enc_octet(packet, i));
+}
+
+static void test_merge_format(void) {
+  /* mCRC of the check string: 0xCBF43926 ^ 0xFFFF0000, least significant octet first */
+  CHECK(mts_mm_mcrc((const uint8_t *)"123456789", 9) == 0x340B3926u);
+
+  int index;
+  CHECK(mts_mm_smd(MTS_MM_START, 2) == 0x7F && mts_mm_smd(MTS_MM_CONTINUE, 3) == 0x2A);
+  CHECK(mts_mm_smd(MTS_MM_VERIFY, 0) == 0x07 && mts_mm_smd(MTS_MM_RESPOND, 0) == 0x19);
+  CHECK(mts_mm_frag_octet(1) == 0x4C && mts_mm_frag_octet(5) == 0x4C);
+  CHECK(mts_mm_decode_smd(0xB3, &index) == MTS_MM_START && index == 3);
+  CHECK(mts_mm_decode_smd(0x52, &index) == MTS_MM_CONTINUE && index == 1);
+  CHECK(mts_mm_decode_smd(0xD5, &index) == MTS_MM_EXPRESS);
+  CHECK(mts_mm_decode_smd(0x55, &index) == MTS_MM_UNKNOWN && mts_mm_decode_frag(0x61) == -1);
+
+  /* Sizes: 60 octets at a = 0, 252 at a = 3, nothing of 123 octets is cut at a = 0 */
+  CHECK(mts_mm_min_fragment(0) == 60 && mts_mm_min_fragment(3) == 252);
+  CHECK(mts_mm_cut_allowed(124, 0, 60, 0) && !mts_mm_cut_allowed(123, 0, 60, 0));
+  CHECK(!mts_mm_cut_allowed(124, 0, 59, 0) && !mts_mm_cut_allowed(124, 0, 61, 0));
+  CHECK(mts_mm_cut_allowed(1000, 0, 252, 3) && !mts_mm_cut_allowed(1000, 0, 251, 3));
+  CHECK(mts_mm_cut_allowed(1000, 300, 560, 1) && !mts_mm_cut_allowed(1000, 300, 420, 1));
+
+  /* Blocking bound in octet times */
+  CHECK(mts_mm_blocking_bound(0, 0) == 143 && mts_mm_blocking_bound(0, 3) == 335);
+  CHECK(mts_mm_blocking_bound(1, 0) == 144 && mts_mm_blocking_bound(1, 1) == 208);
+  CHECK(mts_mm_blocking_bound(1, 3) == 336);
+
+  /* A 200-octet frame cut after 60 and 130 octets */
+  int cuts[2] = {60, 130};
+  encode(200, MTS_MM_START, 2, 0, cuts, 2, 0);
+  CHECK(encoded_packets == 3);
+  CHECK(mts_mm_enc_length(0) == 72 && mts_mm_enc_length(1) == 82 && mts_mm_enc_length(2) == 78);
+  CHECK(mts_mm_enc_octet(0, 6) == 0x55 && mts_mm_enc_octet(0, 7) == 0x7F);
+  CHECK(mts_mm_enc_octet(1, 5) == 0x55 && mts_mm_enc_octet(1, 6) == 0x9E && mts_mm_enc_octet(1, 7) == 0xE6);
+  CHECK(mts_mm_enc_octet(2, 6) == 0x9E && mts_mm_enc_octet(2, 7) == 0x4C);
+  CHECK(mts_mm_enc_octet(0, 8) == 3 && mts_mm_enc_octet(1, 8) == ((60 * 7 + 3) & 0xff));
+
+  /* Verify mPacket: 7 preamble octets, SMD-V, 60 zeros and the mCRC */
+  encode(64, MTS_MM_VERIFY, 0, 0, NULL, 0, 0);
+  CHECK(encoded_packets == 1 && mts_mm_enc_length(0) == 72 && mts_mm_enc_octet(0, 7) == 0x07);
+  CHECK(mts_mm_enc_octet(0, 67) == 0x00);
+}
+
+static void test_merge_line(void) {
+  int line = mts_mm_line_open(0);
+  int stream, length, status, fragments;
+  long long start;
+  int cuts[2] = {60, 130};
+
+  /* Good cut frame, then an express frame, then frame count 1 */
+  encode(200, MTS_MM_START, 0, 0, cuts, 2, 0);
+  for (int i = 0; i < 3; i++) {
+    feed_line(line, i, 0);
+    CHECK(mts_mm_line_packet(line, 100 * i, i ? 12 : -1, 0) == 0);
+  }
+  CHECK(mts_mm_line_frames(line) == 1);
+  CHECK(mts_mm_line_frame_info(line, &stream, &length, &status, &fragments, &start) == 1);
+  CHECK(stream == MTS_MM_STREAM_PREEMPTIBLE && length == 200 && status == MTS_MM_OK && fragments == 3);
+  CHECK(mts_mm_line_frame_byte(line, 130) == ((130 * 7 + 3) & 0xff));
+  mts_mm_line_frame_pop(line);
+  encode(64, MTS_MM_EXPRESS, 0, 0, NULL, 0, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 400, 12, 0) == 0 && mts_mm_line_kind(line) == MTS_MM_EXPRESS);
+  mts_mm_line_frame_pop(line);
+  encode(100, MTS_MM_START, 1, 0, NULL, 0, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 500, 12, 0) == 0 && mts_mm_line_end(line) == MTS_MM_END_FCS);
+  mts_mm_line_frame_pop(line);
+
+  /* Frame count 3 where 2 is due, and a gap of 11 octets */
+  encode(100, MTS_MM_START, 3, 0, NULL, 0, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 600, 11, 0) == (MTS_MM_BAD_FRAME_COUNT | MTS_MM_SHORT_GAP));
+  mts_mm_line_frame_pop(line);
+
+  /* Cut one octet early, then one octet too late for the remainder */
+  int early[1] = {59};
+  encode(200, MTS_MM_START, 0, 0, early, 1, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 700, 12, 0) == MTS_MM_SHORT_FRAGMENT);
+  feed_line(line, 1, 0);
+  CHECK(mts_mm_line_packet(line, 800, 12, 0) == 0);
+  mts_mm_line_frame_pop(line);
+  int late[1] = {137};
+  encode(200, MTS_MM_START, 1, 0, late, 1, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 900, 12, 0) == 0 && mts_mm_line_assembling(line));
+  feed_line(line, 1, 0);
+  CHECK(mts_mm_line_packet(line, 1000, 12, 0) == MTS_MM_SHORT_REMAINDER);
+  mts_mm_line_frame_pop(line);
+
+  /* At a = 1 the first fragment needs 124 octets */
+  mts_mm_line_frag_size(line, 1);
+  int at_one[1] = {123};
+  encode(300, MTS_MM_START, 2, 0, at_one, 1, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 1100, 12, 0) == MTS_MM_SHORT_FRAGMENT);
+  feed_line(line, 1, 0);
+  CHECK(mts_mm_line_packet(line, 1200, 12, 0) == 0);
+  mts_mm_line_frame_pop(line);
+  mts_mm_line_frag_size(line, 0);
+
+  /* Wrong fragment count, a verify inside a frame, a bad mCRC and a continuation without start */
+  encode(200, MTS_MM_START, 3, 0, cuts, 2, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 1300, 12, 0) == 0);
+  encode(64, MTS_MM_VERIFY, 0, 0, NULL, 0, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 1400, 12, 0) == MTS_MM_INSIDE_FRAME);
+  encode(200, MTS_MM_START, 3, 1, cuts, 2, 0);
+  feed_line(line, 1, 0);
+  CHECK(mts_mm_line_packet(line, 1500, 12, 0) == MTS_MM_BAD_FRAG_COUNT);
+  encode(200, MTS_MM_START, 3, 0, cuts, 2, 0);
+  feed_line(line, 2, 0);
+  mts_mm_line_packet(line, 1600, 12, 0);
+  mts_mm_line_frame_pop(line);
+  encode(200, MTS_MM_START, 0, 0, cuts, 2, 0);
+  feed_line(line, 0, 0);
+  mts_mm_line_octet(line, 0);
+  CHECK(mts_mm_line_packet(line, 1700, 12, 0) == MTS_MM_BAD_CRC && !mts_mm_line_assembling(line));
+  mts_mm_line_frame_pop(line);
+  feed_line(line, 1, 0);
+  CHECK(mts_mm_line_packet(line, 1800, 12, 0) == MTS_MM_NO_START);
+
+  /* Short preamble, unknown SMD, and a frame count from 0 after a reset */
+  encode(100, MTS_MM_START, 1, 0, NULL, 0, 0);
+  feed_line(line, 0, 1);
+  CHECK(mts_mm_line_packet(line, 1900, 12, 0) == MTS_MM_BAD_PREAMBLE);
+  mts_mm_line_frame_pop(line);
+  for (int i = 0; i < 7; i++) mts_mm_line_octet(line, 0x55);
+  mts_mm_line_octet(line, 0x33);
+  CHECK(mts_mm_line_packet(line, 2000, 12, 0) == MTS_MM_BAD_SMD);
+  mts_mm_line_reset(line);
+  encode(100, MTS_MM_START, 0, 0, NULL, 0, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 2100, -1, 0) == 0);
+}
+
+static void test_merge_receive(void) {
+  int rx = mts_mm_rx_open();
+  int length, status;
+  int cuts[2] = {60, 130};
+
+  /* P_ENABLE clear: only SMD-E is received */
+  encode(100, MTS_MM_START, 0, 0, NULL, 0, 0);
+  feed_rx(rx, 0);
+  CHECK(mts_mm_rx_packet(rx, 0) == MTS_MM_START && mts_mm_rx_counter(rx, MTS_MM_SMD_ERROR) == 1);
+  CHECK(mts_mm_rx_frames(rx, 1) == 0 && mts_mm_rx_counter(rx, MTS_MM_EVENT_PREEMPTIBLE) == 0);
+  encode(100, MTS_MM_EXPRESS, 0, 0, NULL, 0, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_frames(rx, 0) == 1 && mts_mm_rx_frame_info(rx, 0, &length, &status) == 1);
+  CHECK(length == 100 && status == MTS_MM_OK);
+  mts_mm_rx_frame_pop(rx, 0);
+
+  /* Three fragments with an express frame between them */
+  mts_mm_rx_enable(rx, 1);
+  encode(200, MTS_MM_START, 1, 0, cuts, 2, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  feed_rx(rx, 1);
+  mts_mm_rx_packet(rx, 0);
+  encode(64, MTS_MM_EXPRESS, 0, 0, NULL, 0, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_frames(rx, 0) == 1 && mts_mm_rx_frames(rx, 1) == 0);
+  mts_mm_rx_frame_pop(rx, 0);
+  encode(200, MTS_MM_START, 1, 0, cuts, 2, 0);
+  feed_rx(rx, 2);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_frame_info(rx, 1, &length, &status) == 1 && length == 200 && status == MTS_MM_OK);
+  CHECK(mts_mm_rx_frame_byte(rx, 1, 150) == ((150 * 7 + 3) & 0xff));
+  mts_mm_rx_frame_pop(rx, 1);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_FRAG_RX) == 2 && mts_mm_rx_counter(rx, MTS_MM_ASSEMBLY_OK) == 1);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_EVENT_PREEMPTIBLE) == 1 && mts_mm_rx_counter(rx, MTS_MM_EVENT_EXPRESS) == 2);
+
+  /* Wrong fragment count: the frame ends with its 60 octets as a receive error */
+  encode(200, MTS_MM_START, 2, 0, cuts, 2, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  encode(200, MTS_MM_START, 2, 1, cuts, 2, 0);
+  feed_rx(rx, 1);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_frame_info(rx, 1, &length, &status) == 1 && length == 60 && status == MTS_MM_RECEIVE_ERROR);
+  mts_mm_rx_frame_pop(rx, 1);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_ASSEMBLY_ERROR) == 1 && mts_mm_rx_counter(rx, MTS_MM_FRAG_RX) == 2);
+
+  /* Continuation without start, wrong frame count, new start while assembling */
+  feed_rx(rx, 2);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_SMD_ERROR) == 2);
+  encode(200, MTS_MM_START, 3, 0, cuts, 2, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  encode(200, MTS_MM_START, 0, 0, cuts, 2, 0);
+  feed_rx(rx, 1);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_ASSEMBLY_ERROR) == 2 && mts_mm_rx_frames(rx, 1) == 1);
+  mts_mm_rx_frame_pop(rx, 1);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  encode(300, MTS_MM_START, 1, 0, NULL, 0, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_ASSEMBLY_ERROR) == 3 && mts_mm_rx_frames(rx, 1) == 2);
+  CHECK(mts_mm_rx_frame_info(rx, 1, &length, &status) == 1 && length == 60 && status == MTS_MM_RECEIVE_ERROR);
+  mts_mm_rx_frame_pop(rx, 1);
+  CHECK(mts_mm_rx_frame_info(rx, 1, &length, &status) == 1 && length == 300 && status == MTS_MM_OK);
+  mts_mm_rx_frame_pop(rx, 1);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_ASSEMBLY_OK) == 1);
+
+  /* Bad mCRC: an FCS error with the fragment's octets */
+  encode(200, MTS_MM_START, 2, 0, cuts, 2, 0);
+  for (int i = 0; i < mts_mm_enc_length(0); i++) mts_mm_rx_octet(rx, mts_mm_enc_octet(0, i) ^ (i == 70));
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_frame_info(rx, 1, &length, &status) == 1 && length == 64 && status == MTS_MM_FCS_ERROR);
+  mts_mm_rx_frame_pop(rx, 1);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_ASSEMBLY_ERROR) == 4);
+
+  /* Verify and respond, a broken verify and an unknown SMD */
+  encode(64, MTS_MM_VERIFY, 0, 0, NULL, 0, 0);
+  feed_rx(rx, 0);
+  CHECK(mts_mm_rx_packet(rx, 0) == MTS_MM_VERIFY && mts_mm_rx_counter(rx, MTS_MM_VERIFY_SEEN) == 1);
+  for (int i = 0; i < mts_mm_enc_length(0); i++) mts_mm_rx_octet(rx, mts_mm_enc_octet(0, i) | (i == 20));
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_VERIFY_SEEN) == 1 && mts_mm_rx_counter(rx, MTS_MM_SMD_ERROR) == 2);
+  encode(64, MTS_MM_RESPOND, 0, 0, NULL, 0, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_RESPOND_SEEN) == 1);
+  for (int i = 0; i < 7; i++) mts_mm_rx_octet(rx, 0x55);
+  mts_mm_rx_octet(rx, 0x3C);
+  CHECK(mts_mm_rx_packet(rx, 0) == MTS_MM_UNKNOWN && mts_mm_rx_counter(rx, MTS_MM_SMD_ERROR) == 3);
+
+  /* Clearing P_ENABLE ends the frame under assembly */
+  encode(200, MTS_MM_START, 1, 0, cuts, 2, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  mts_mm_rx_enable(rx, 0);
+  CHECK(mts_mm_rx_frame_info(rx, 1, &length, &status) == 1 && length == 60 && status == MTS_MM_RECEIVE_ERROR);
+  mts_mm_rx_frame_pop(rx, 1);
+  feed_rx(rx, 1);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_SMD_ERROR) == 4 && mts_mm_rx_frames(rx, 1) == 0);
+}
+
 int main(void) {
   start_model(MTS_VARIANT_BUS);
   test_crc();
@@ -657,6 +921,9 @@ int main(void) {
   test_gates();
   test_uncorrectable();
   test_descriptors();
+  test_merge_format();
+  test_merge_line();
+  test_merge_receive();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
