@@ -1,9 +1,10 @@
 // GMII transmit MAC
 //
-// We pull a frame's first word when the line has been idle for the minimum gap, send seven
-// preamble bytes and the SFD, then the frame bytes and a fresh FCS, pulling each later word in
-// the cycle its first byte goes out. A word marked abort, or a word missing when it is due, ends
-// the frame with the FCS inverted and tx_er on its last byte.
+// We pull an mPacket's first word when the line has been idle for the minimum gap, send eight
+// preamble and SMD bytes, then the frame bytes and a fresh FCS, pulling each later word in the
+// cycle its first byte goes out. A word marked abort, or a word missing when it is due, ends the
+// frame with the FCS inverted and tx_er on its last byte. A preemptible frame keeps its own CRC
+// across its fragments, and a fragment marked mcrc ends with the mCRC instead of the FCS.
 module mts_gmii_tx
   import mts_pkg::*;
   import mts_mac_pkg::*;
@@ -24,8 +25,6 @@ module mts_gmii_tx
 );
 
   localparam int unsigned GapBytes = 12;
-  localparam logic [7:0] Preamble = 8'h55;
-  localparam logic [7:0] Sfd = 8'hD5;
 
   typedef enum logic [2:0] {
     Idle,
@@ -42,9 +41,16 @@ module mts_gmii_tx
   logic   [ 3:0] bytes_left;
   logic          word_last;
   logic          word_abort;
+  logic          word_mcrc;
   logic          aborting;
   logic   [31:0] crc;
   logic   [31:0] fcs_shift;
+
+  // MAC merge: SMD octets, and the preemptible frame's CRC between its fragments
+  logic   [15:0] smd;
+  logic          preemptible;
+  logic          resuming;
+  logic   [31:0] pre_crc;
 
   // Next data byte, from the word held or from a new word due now
   logic          data_now;
@@ -55,6 +61,7 @@ module mts_gmii_tx
   logic   [ 3:0] data_left;
   logic          data_last;
   logic          data_abort;
+  logic          data_mcrc;
 
   assign data_now = (state == Preamble_ && count == 3'd7) || state == Data;
   assign word_due = state == Data && bytes_left == '0;
@@ -68,20 +75,26 @@ module mts_gmii_tx
       data_left  = {1'b0, mac_word.bytes_m1};
       data_last  = mac_word.last;
       data_abort = mac_word.aborted;
+      data_mcrc  = mac_word.mcrc;
     end else begin
       data_byte  = shift[7:0];
       data_left  = bytes_left - 4'd1;
       data_last  = word_last;
       data_abort = word_abort;
+      data_mcrc  = word_mcrc;
     end
   end
 
   logic [31:0] crc_next;
   logic [31:0] fcs_next;
+  logic [31:0] end_next;
+
+  // A non-final fragment ends with the mCRC
+  assign end_next = data_mcrc ? fcs_next ^ McrcMask : fcs_next;
 
   mts_crc32 u_crc (
       .crc_in    (crc),
-      .start     (state == Preamble_),
+      .start     (state == Preamble_ && !resuming),
       .data      ({56'd0, data_byte}),
       .count     (4'd1),
       .crc_out   (crc_next),
@@ -102,9 +115,14 @@ module mts_gmii_tx
       bytes_left <= '0;
       word_last <= 1'b0;
       word_abort <= 1'b0;
+      word_mcrc <= 1'b0;
       aborting <= 1'b0;
       crc <= '0;
       fcs_shift <= '0;
+      smd <= '0;
+      preemptible <= 1'b0;
+      resuming <= 1'b0;
+      pre_crc <= '0;
       gmii_txd <= '0;
       gmii_tx_en <= 1'b0;
       gmii_tx_er <= 1'b0;
@@ -123,15 +141,21 @@ module mts_gmii_tx
             bytes_left <= {1'b0, mac_word.bytes_m1} + 4'd1;
             word_last <= mac_word.last;
             word_abort <= mac_word.aborted;
+            word_mcrc <= mac_word.mcrc;
+            smd <= smd_octets(mac_word.kind, mac_word.frame_count, mac_word.frag_count);
+            preemptible <= mac_word.kind == MpStart || mac_word.kind == MpContinue;
+            // A continuation carries on from the preemptible frame's CRC
+            resuming <= mac_word.kind == MpContinue;
+            if (mac_word.kind == MpContinue) crc <= pre_crc;
             gmii_tx_en <= 1'b1;
-            gmii_txd <= Preamble;
+            gmii_txd   <= PreambleOctet;
           end
         end
 
         Preamble_, Data: begin
           if (!data_now) begin
             count <= count + 3'd1;
-            gmii_txd <= count == 3'd6 ? Sfd : Preamble;
+            gmii_txd <= count == 3'd6 ? smd[15:8] : count == 3'd5 ? smd[7:0] : PreambleOctet;
           end else if (underrun) begin
             // The inverted FCS is the CRC register itself
             state <= Fcs;
@@ -147,6 +171,7 @@ module mts_gmii_tx
               shift <= mac_word.data >> 8;
               word_last <= mac_word.last;
               word_abort <= mac_word.aborted;
+              word_mcrc <= mac_word.mcrc;
             end else begin
               shift <= shift >> 8;
             end
@@ -155,7 +180,8 @@ module mts_gmii_tx
             if (data_last && data_left == '0) begin
               state <= Fcs;
               count <= '0;
-              fcs_shift <= aborting || data_abort ? ~fcs_next : fcs_next;
+              fcs_shift <= aborting || data_abort ? ~end_next : end_next;
+              if (preemptible) pre_crc <= crc_next;
             end
           end
         end

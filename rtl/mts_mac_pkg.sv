@@ -1,17 +1,8 @@
-// Transmit MAC word, the fixed latencies of the port-side units and the receive stamp depth
+// Transmit MAC word, MAC merge types, the fixed latencies of the port-side units and the receive stamp depth
 package mts_mac_pkg;
 
   // The port latencies are named here for the time base and the documents; not every build reads them.
   /* verilator lint_off UNUSEDPARAM */
-
-  // Edited frame word, editor to transmit MAC; the MAC appends the FCS
-  typedef struct packed {
-    logic first;
-    logic last;
-    logic aborted;
-    logic [2:0] bytes_m1;
-    logic [63:0] data;
-  } mac_word_t;
 
   // Port clock cycles from the SFD on the receive pins to the start-of-frame event. XGMII counts
   // from the cycle carrying /S/, and a lane-4 start has its SFD 3.2 ns later than a lane-0 start.
@@ -45,6 +36,20 @@ package mts_mac_pkg;
     MpUnknown = 3'd7
   } mpacket_e;
 
+  // Edited frame word, merge sublayer to transmit MAC; the MAC appends the FCS or the mCRC. The
+  // mPacket kind and the counts are read from the first word, mcrc from the last.
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic aborted;
+    logic [2:0] bytes_m1;
+    logic [63:0] data;
+    mpacket_e kind;
+    logic [1:0] frame_count;
+    logic [1:0] frag_count;
+    logic mcrc;
+  } mac_word_t;
+
   localparam logic [7:0] PreambleOctet = 8'h55;
   localparam logic [7:0] SmdExpress = 8'hD5;
   localparam logic [7:0] SmdVerify = 8'h07;
@@ -53,6 +58,22 @@ package mts_mac_pkg;
   localparam logic [3:0][7:0] SmdStart = {8'hB3, 8'h7F, 8'h4C, 8'hE6};
   localparam logic [3:0][7:0] SmdContinue = {8'h2A, 8'h9E, 8'h52, 8'h61};
   localparam logic [3:0][7:0] FragCount = {8'hB3, 8'h7F, 8'h4C, 8'hE6};
+
+  // The mCRC is the FCS of the octets so far with its last two octets on the line inverted
+  localparam logic [31:0] McrcMask = 32'hFFFF_0000;
+
+  // Seventh and eighth octets of an mPacket's preamble, low byte first: a preamble octet and the
+  // SMD, or SMD-C and the fragment count for a continuation
+  function automatic logic [15:0] smd_octets(input mpacket_e kind, input logic [1:0] frame_count,
+                                             input logic [1:0] frag_count);
+    unique case (kind)
+      MpStart: return {SmdStart[frame_count], PreambleOctet};
+      MpContinue: return {FragCount[frag_count], SmdContinue[frame_count]};
+      MpVerify: return {SmdVerify, PreambleOctet};
+      MpRespond: return {SmdRespond, PreambleOctet};
+      default: return {SmdExpress, PreambleOctet};
+    endcase
+  endfunction
 
   // Frame octets in a non-final fragment are at least 64 (1 + addFragSize) - 4, and a cut leaves
   // at least 60 frame octets and the FCS behind it. Verify and respond mPackets carry 60 zeros.

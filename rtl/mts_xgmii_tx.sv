@@ -4,7 +4,9 @@
 // word is pulled one cycle after the one before, so a word is held for one cycle while the CRC
 // takes it in. The FCS follows the last data byte and /T/ follows the FCS. The next start waits
 // for at least 12 idle bytes counted from /T/, rounded up to lane 0, with no deficit idle count.
-// An aborted frame carries an inverted FCS and /E/ in place of /T/.
+// An aborted frame carries an inverted FCS and /E/ in place of /T/. The preamble word carries the
+// SMD of the mPacket, a preemptible frame keeps its own CRC across its fragments, and a fragment
+// marked mcrc ends with the mCRC instead of the FCS.
 module mts_xgmii_tx
   import mts_pkg::*;
   import mts_mac_pkg::*;
@@ -27,9 +29,6 @@ module mts_xgmii_tx
   localparam logic [7:0] Terminate = 8'hFD;
   localparam logic [7:0] Error = 8'hFE;
   localparam logic [7:0] IdleChar = 8'h07;
-  localparam logic [7:0] Preamble = 8'h55;
-  localparam logic [7:0] Sfd = 8'hD5;
-  localparam logic [63:0] PreambleWord = {Sfd, {6{Preamble}}, Start};
 
   typedef enum logic [2:0] {
     Idle,
@@ -39,7 +38,10 @@ module mts_xgmii_tx
   } state_e;
 
   state_e           state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The mPacket kind and counts are taken from the pulled first word, not from its held copy
   mac_word_t        held;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             held_valid;
   logic             aborting;
   logic      [31:0] crc;
@@ -47,18 +49,28 @@ module mts_xgmii_tx
   logic      [31:0] tail_fcs;
   logic      [ 1:0] gap_cycles;
   logic             tail_abort;
+  logic             preemptible;
+  logic      [31:0] pre_crc;
 
   assign mac_ready = state == Idle || (state == Data && held_valid && !held.last);
 
   logic [31:0] crc_next;
   logic [31:0] fcs_next;
   logic [ 3:0] pull_count;
+  logic        resume;
+  logic [63:0] preamble_word;
 
   assign pull_count = {1'b0, mac_word.bytes_m1} + 4'd1;
 
+  // A continuation carries on from the preemptible frame's CRC
+  assign resume = state == Idle && mac_word.kind == MpContinue;
+  assign preamble_word = {
+    smd_octets(mac_word.kind, mac_word.frame_count, mac_word.frag_count), {5{PreambleOctet}}, Start
+  };
+
   mts_crc32 u_crc (
-      .crc_in    (crc),
-      .start     (state == Idle),
+      .crc_in    (resume ? pre_crc : crc),
+      .start     (state == Idle && !resume),
       .data      (mac_word.data),
       .count     (pull_count),
       .crc_out   (crc_next),
@@ -69,7 +81,7 @@ module mts_xgmii_tx
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign fcs_next = aborting || held.aborted ? crc : ~crc;
+  assign fcs_next = (aborting || held.aborted ? crc : ~crc) ^ (held.mcrc ? McrcMask : '0);
 
   // Cycle carrying the last data bytes, the FCS as far as it fits and /T/ if it fits
   logic [63:0] last_d;
@@ -137,6 +149,8 @@ module mts_xgmii_tx
       tail_fcs <= '0;
       gap_cycles <= '0;
       tail_abort <= 1'b0;
+      preemptible <= 1'b0;
+      pre_crc <= '0;
       xgmii_txd <= {8{IdleChar}};
       xgmii_txc <= '1;
     end else begin
@@ -156,7 +170,8 @@ module mts_xgmii_tx
             state <= Data;
             held_valid <= 1'b1;
             aborting <= 1'b0;
-            xgmii_txd <= PreambleWord;
+            preemptible <= mac_word.kind == MpStart || mac_word.kind == MpContinue;
+            xgmii_txd <= preamble_word;
             xgmii_txc <= 8'h01;
           end
         end
@@ -177,6 +192,7 @@ module mts_xgmii_tx
             xgmii_txd  <= last_d;
             xgmii_txc  <= last_c;
             held_valid <= 1'b0;
+            if (preemptible) pre_crc <= crc;
             if (terminate_lane <= 4'd7) begin
               state <= Gap;
               gap_cycles <= gap_after(terminate_lane);

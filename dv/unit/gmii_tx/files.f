@@ -1,3 +1,4 @@
++incdir+.
 ../../../rtl/mts_pkg.sv
 ../../../rtl/mts_mac_pkg.sv
 ../../../rtl/mts_crc32.sv

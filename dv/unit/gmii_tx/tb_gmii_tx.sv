@@ -1,4 +1,4 @@
-// GMII transmit MAC: preamble, FCS, gap, pull cadence and aborts
+// GMII transmit MAC: preamble, FCS, gap, pull cadence, aborts and mPackets
 module tb_gmii_tx;
   import mts_pkg::*;
   import mts_mac_pkg::*;
@@ -44,6 +44,8 @@ module tb_gmii_tx;
   int underrun_frame = -1;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "tb_mpackets.svh"
 
   // Source: one frame after the other, words ready whenever the MAC pulls
   task automatic add_frame(input int length, input bit abort);
@@ -104,13 +106,26 @@ module tb_gmii_tx;
       line_er_early |= line_er;
       line_er = gmii_tx_er;
     end else if (line.size() != 0) begin
-      if (!monitor_off) check_line();
+      if (!monitor_off && mm_mode) check_gap_mpacket();
+      else if (!monitor_off) check_line();
       last_end = cycle;
       line = {};
       line_er = 0;
       line_er_early = 0;
     end
   end
+
+  task automatic check_gap_mpacket();
+    if (start_cycle - last_end <= 12) begin
+      $error("mPacket %0d: gap of %0d bytes", mp_checked, start_cycle - last_end - 1);
+      errors++;
+    end
+    if (line_er) begin
+      $error("mPacket %0d: tx_er", mp_checked);
+      errors++;
+    end
+    check_mpacket(line, 0);
+  endtask
 
   task automatic check_line();
     int id = checked++;
@@ -227,11 +242,21 @@ module tb_gmii_tx;
     run_source();
     repeat (100) @(negedge clk);
 
+    // MAC merge: SMDs, fragment counts, mCRC and the preemptible CRC across express frames
+    mm_mode = 1;
+    add_mm_traffic(150);
+    run_mm_source();
+    repeat (100) @(negedge clk);
+    if (mp_checked != mp_queued) begin
+      $error("%0d mPackets queued, %0d seen on the line", mp_queued, mp_checked);
+      errors++;
+    end
+
     if (checked != queued) begin
       $error("%0d frames queued, %0d seen on the line", queued, checked);
       errors++;
     end
-    $display("%0d frames, %0d errors", queued, errors);
+    $display("%0d frames, %0d mPackets, %0d errors", queued, mp_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
     $finish;
@@ -239,7 +264,7 @@ module tb_gmii_tx;
 
   // Watchdog
   initial begin
-    repeat (500_000) @(posedge clk);
+    repeat (1_000_000) @(posedge clk);
     $fatal(1, "watchdog expired");
   end
 

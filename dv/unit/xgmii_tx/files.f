@@ -1,3 +1,4 @@
++incdir+../gmii_tx
 ../../../rtl/mts_pkg.sv
 ../../../rtl/mts_mac_pkg.sv
 ../../../rtl/mts_crc32.sv

@@ -1,4 +1,4 @@
-// XGMII transmit MAC: start, FCS, terminate in every lane, gap, pull cadence and aborts
+// XGMII transmit MAC: start, FCS, terminate in every lane, gap, pull cadence, aborts and mPackets
 module tb_xgmii_tx;
   import mts_pkg::*;
   import mts_mac_pkg::*;
@@ -42,6 +42,8 @@ module tb_xgmii_tx;
   int underrun_frame = -1;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  `include "tb_mpackets.svh"
 
   // Source: one frame after the other, words ready whenever the MAC pulls
   task automatic add_frame(input int length, input bit abort);
@@ -127,7 +129,8 @@ module tb_xgmii_tx;
         idle_bytes = 1;
         line_er    = value == 8'hFE;
         end_lanes[i]++;
-        if (!monitor_off) check_line();
+        if (!monitor_off && mm_mode) check_mpacket(line, 1);
+        else if (!monitor_off) check_line();
       end else if (control) begin
         $error("control %h in lane %0d inside a frame", value, i);
         errors++;
@@ -251,6 +254,16 @@ module tb_xgmii_tx;
     run_source();
     repeat (100) @(negedge clk);
 
+    // MAC merge: SMDs, fragment counts, mCRC and the preemptible CRC across express frames
+    mm_mode = 1;
+    add_mm_traffic(150);
+    run_mm_source();
+    repeat (100) @(negedge clk);
+    if (mp_checked != mp_queued) begin
+      $error("%0d mPackets queued, %0d seen on the line", mp_queued, mp_checked);
+      errors++;
+    end
+
     for (int i = 0; i < 8; i++) begin
       if (end_lanes[i] == 0) begin
         $error("no frame terminated in lane %0d", i);
@@ -261,7 +274,7 @@ module tb_xgmii_tx;
       $error("%0d frames queued, %0d seen on the line", queued, checked);
       errors++;
     end
-    $display("%0d frames, %0d errors", queued, errors);
+    $display("%0d frames, %0d mPackets, %0d errors", queued, mp_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
     $finish;
@@ -269,7 +282,7 @@ module tb_xgmii_tx;
 
   // Watchdog
   initial begin
-    repeat (500_000) @(posedge clk);
+    repeat (1_000_000) @(posedge clk);
     $fatal(1, "watchdog expired");
   end
 
