@@ -1,8 +1,9 @@
-// Port side of one switch port: MACs, transmit editor and the crossings to the core.
+// Port side of one switch port: MACs, transmit editors, MAC merge and the crossings to the core.
 //
 // The receive MAC feeds the core through a CDC FIFO that also carries the start-of-frame event.
-// The core feeds the editor through a second CDC FIFO. The editor's commit event crosses to the
-// core and the egress residence stamp crosses back, both under the transmit FIFO's link state,
+// The core feeds one editor per stream through its own CDC FIFO, and the merge sublayer
+// (mts_mm_tx) grants the editors' starts and owns the transmit MAC. Each editor's commit event
+// crosses to the core and its egress residence stamp crosses back, under its FIFO's link state,
 // so a reset on either side drops events together with their frames.
 module mts_port
   import mts_pkg::*;
@@ -10,7 +11,10 @@ module mts_port
 #(
     parameter bit XGMII = 1'b0,
     parameter int unsigned RX_FIFO_DEPTH = 8,
-    parameter int unsigned TX_FIFO_DEPTH = 16
+    parameter int unsigned TX_FIFO_DEPTH = 16,
+    // The preemptible FIFO also holds the words that cover the longest express run on the read
+    // slot, see the release level below
+    parameter int unsigned PRE_TX_FIFO_DEPTH = 2 * TX_FIFO_DEPTH
 ) (
     // Core side
     input logic clk,
@@ -65,25 +69,38 @@ module mts_port
     output logic [ 7:0] phy_txc
 );
 
-  // MAC merge sublayer not yet in the port: the preemptible stream stays empty and idle
+  // Receive half of the MAC merge sublayer not yet in the port: its stream stays empty
   assign pre_rx_valid = 1'b0;
   assign pre_rx_word = '0;
   assign pre_rx_event = 1'b0;
   assign pre_rx_event_lane4 = 1'b0;
-  assign pre_tx_ready = 1'b0;
-  assign pre_tx_event = 1'b0;
-  assign tx_frame_end = '0;
-  assign mm_status = '{verify_state: VerifyInitial, active: 1'b0, frag_size: 2'd0};
-  assign mm_count = '0;
+  assign mm_count.frag_rx = 1'b0;
+  assign mm_count.assembly_ok = 1'b0;
+  assign mm_count.assembly_error = 1'b0;
+  assign mm_count.smd_error = 1'b0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_mm;
-  assign unused_mm = ^{pre_rx_ready, pre_tx_valid, pre_tx_word, pre_tx_ret_valid, pre_tx_ret_stamp,
-                       mm_cfg, mm_hold};
+  assign unused_mm = pre_rx_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Valid verify and respond mPackets seen by the receive half, in the transmit domain. Tied off
+  // until the receive half drives them.
+  logic tx_verify_seen;
+  logic tx_respond_seen;
+
+  assign tx_verify_seen  = 1'b0;
+  assign tx_respond_seen = 1'b0;
 
   localparam int unsigned RxLevelW = $clog2(RX_FIFO_DEPTH) + 1;
   localparam int unsigned TxLevelW = $clog2(TX_FIFO_DEPTH) + 1;
+  localparam int unsigned PreLevelW = $clog2(PRE_TX_FIFO_DEPTH) + 1;
+
+  // Release levels in transmit FIFO words. The preemptible editor adds TX_FIFO_DEPTH words, the
+  // longest run the express reader can take from the read slot before its own FIFO is full, so the
+  // preemptible path never runs dry while express words are read.
+  localparam int unsigned ReleaseWords = XGMII ? 8 : 4;
+  localparam int unsigned PreReleaseWords = ReleaseWords + TX_FIFO_DEPTH;
 
   // Port domain resets
   logic rx_rst_sync_n;
@@ -257,14 +274,180 @@ module mts_port
       .dst_data   (edit_stamp)
   );
 
-  // Transmit editor and MAC
-  logic      mac_tx_valid;
-  logic      mac_tx_ready;
-  mac_word_t mac_tx_word;
+  // Preemptible transmit crossing
+  logic                     pre_fifo_valid;
+  logic                     pre_fifo_ready;
+  tx_word_t                 pre_fifo_word;
+  logic     [PreLevelW-1:0] pre_fifo_level;
+  logic                     pre_link_up;
+  logic                     pre_core_link_up;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // As on the express FIFO, commits and stamps cross separately
+  logic     [PreLevelW-1:0] pre_wr_level;
+  logic                     pre_fifo_event;
+  logic                     pre_fifo_event_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mts_cdc_fifo #(
+      .WIDTH     ($bits(tx_word_t)),
+      .DEPTH     (PRE_TX_FIFO_DEPTH),
+      .NUM_EVENTS(1),
+      .EVENT_W   (1)
+  ) u_pre_tx_fifo (
+      .wr_clk       (clk),
+      .wr_rst_n     (rst_n),
+      .wr_valid     (pre_tx_valid),
+      .wr_ready     (pre_tx_ready),
+      .wr_data      (pre_tx_word),
+      .wr_level     (pre_wr_level),
+      .wr_event     (1'b0),
+      .wr_event_data(1'b0),
+      .wr_link_up   (pre_core_link_up),
+      .rd_clk       (tx_clk),
+      .rd_rst_n     (tx_rst_sync_n),
+      .rd_valid     (pre_fifo_valid),
+      .rd_ready     (pre_fifo_ready),
+      .rd_data      (pre_fifo_word),
+      .rd_level     (pre_fifo_level),
+      .rd_event     (pre_fifo_event),
+      .rd_event_data(pre_fifo_event_data),
+      .rd_link_up   (pre_link_up)
+  );
+
+  logic                 pre_commit;
+  logic                 pre_stamp_valid;
+  logic [ResStampW-1:0] pre_stamp;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 pre_commit_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mts_cdc_event #(
+      .WIDTH(1)
+  ) u_pre_commit_event (
+      .src_clk    (tx_clk),
+      .src_rst_n  (tx_rst_sync_n),
+      .src_link_up(pre_link_up),
+      .src_event  (pre_commit),
+      .src_data   (1'b0),
+      .dst_clk    (clk),
+      .dst_rst_n  (rst_n),
+      .dst_link_up(pre_core_link_up),
+      .dst_event  (pre_tx_event),
+      .dst_data   (pre_commit_data)
+  );
+
+  mts_cdc_event #(
+      .WIDTH(ResStampW)
+  ) u_pre_stamp_return (
+      .src_clk    (clk),
+      .src_rst_n  (rst_n),
+      .src_link_up(pre_core_link_up),
+      .src_event  (pre_tx_ret_valid),
+      .src_data   (pre_tx_ret_stamp),
+      .dst_clk    (tx_clk),
+      .dst_rst_n  (tx_rst_sync_n),
+      .dst_link_up(pre_link_up),
+      .dst_event  (pre_stamp_valid),
+      .dst_data   (pre_stamp)
+  );
+
+  // MAC merge configuration into the transmit domain. We send the held value on every change and
+  // again every ResendCycles core cycles, so a value sent while the other side was still in reset
+  // is replaced soon after its link comes up. The spacing also lets the slower side take each one.
+  localparam int unsigned ResendCycles = 64;
+  localparam int unsigned ResendW = $clog2(ResendCycles);
+
+  mm_cfg_t               cfg_sent;
+  logic    [ResendW-1:0] cfg_timer;
+  logic                  cfg_send;
+  logic                  cfg_arrived;
+  mm_cfg_t               cfg_arrived_value;
+  mm_cfg_t               tx_cfg;
+
+  assign cfg_send = tx_link_up && (cfg_timer == '0
+      || (mm_cfg != cfg_sent && cfg_timer <= ResendW'(ResendCycles / 2)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_sent  <= '0;
+      cfg_timer <= '0;
+    end else if (!tx_link_up) begin
+      cfg_timer <= '0;
+    end else if (cfg_send) begin
+      cfg_sent  <= mm_cfg;
+      cfg_timer <= '1;
+    end else if (cfg_timer != '0) begin
+      cfg_timer <= cfg_timer - 1'b1;
+    end
+  end
+
+  mts_cdc_event #(
+      .WIDTH($bits(mm_cfg_t))
+  ) u_cfg_crossing (
+      .src_clk    (clk),
+      .src_rst_n  (rst_n),
+      .src_link_up(tx_link_up),
+      .src_event  (cfg_send),
+      .src_data   (mm_cfg),
+      .dst_clk    (tx_clk),
+      .dst_rst_n  (tx_rst_sync_n),
+      .dst_link_up(edit_link_up),
+      .dst_event  (cfg_arrived),
+      .dst_data   (cfg_arrived_value)
+  );
+
+  always_ff @(posedge tx_clk or negedge tx_rst_sync_n) begin
+    if (!tx_rst_sync_n) tx_cfg <= '0;
+    else if (!edit_link_up) tx_cfg <= '0;
+    else if (cfg_arrived) tx_cfg <= cfg_arrived_value;
+  end
+
+  logic tx_hold;
+
+  mts_sync #(
+      .STAGES(2),
+      .WIDTH (1)
+  ) u_hold_sync (
+      .clk  (tx_clk),
+      .rst_n(tx_rst_sync_n),
+      .d    (mm_hold),
+      .q    (tx_hold)
+  );
+
+  // Editors, merge sublayer and MAC
+  logic                       exp_request;
+  logic      [CommitSeqW-1:0] exp_request_seq;
+  logic      [      LenW-1:0] exp_request_wire;
+  logic                       exp_idle;
+  logic                       exp_grant;
+  logic                       exp_valid;
+  logic                       exp_ready;
+  mac_word_t                  exp_word;
+
+  logic                       pre_request;
+  logic      [CommitSeqW-1:0] pre_request_seq;
+  logic      [      LenW-1:0] pre_request_wire;
+  logic      [      LenW-1:0] pre_request_bytes;
+  logic                       pre_idle;
+  logic                       pre_grant;
+  logic                       pre_valid;
+  logic                       pre_pull;
+  mac_word_t                  pre_word;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The express path never needs a frame's octet count
+  logic      [      LenW-1:0] exp_request_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                       mac_tx_valid;
+  logic                       mac_tx_ready;
+  mac_word_t                  mac_tx_word;
 
   mts_tx_editor #(
       .XGMII        (XGMII),
-      .RELEASE_WORDS(XGMII ? 8 : 4),
+      .RELEASE_WORDS(ReleaseWords),
       .LEVEL_W      (TxLevelW)
   ) u_editor (
       .tx_clk            (tx_clk),
@@ -274,12 +457,185 @@ module mts_port
       .fifo_ready        (edit_fifo_ready),
       .fifo_word         (edit_fifo_word),
       .fifo_level        (edit_fifo_level),
+      .start_request     (exp_request),
+      .start_seq         (exp_request_seq),
+      .start_wire        (exp_request_wire),
+      .start_bytes       (exp_request_bytes),
+      .idle              (exp_idle),
+      .start_grant       (exp_grant),
       .commit_event      (edit_commit),
       .egress_stamp_valid(edit_stamp_valid),
       .egress_stamp      (edit_stamp),
-      .mac_valid         (mac_tx_valid),
-      .mac_ready         (mac_tx_ready),
-      .mac_word          (mac_tx_word)
+      .mac_valid         (exp_valid),
+      .mac_ready         (exp_ready),
+      .mac_word          (exp_word)
+  );
+
+  mts_tx_editor #(
+      .XGMII        (XGMII),
+      .RELEASE_WORDS(PreReleaseWords),
+      .LEVEL_W      (PreLevelW),
+      .PAUSABLE     (1'b1)
+  ) u_pre_editor (
+      .tx_clk            (tx_clk),
+      .tx_rst_n          (tx_rst_sync_n),
+      .link_up           (pre_link_up),
+      .fifo_valid        (pre_fifo_valid),
+      .fifo_ready        (pre_fifo_ready),
+      .fifo_word         (pre_fifo_word),
+      .fifo_level        (pre_fifo_level),
+      .start_request     (pre_request),
+      .start_seq         (pre_request_seq),
+      .start_wire        (pre_request_wire),
+      .start_bytes       (pre_request_bytes),
+      .idle              (pre_idle),
+      .start_grant       (pre_grant),
+      .commit_event      (pre_commit),
+      .egress_stamp_valid(pre_stamp_valid),
+      .egress_stamp      (pre_stamp),
+      .mac_valid         (pre_valid),
+      .mac_ready         (pre_pull),
+      .mac_word          (pre_word)
+  );
+
+  // The express path is never held: the merge sublayer grants only when the MAC will take it
+  assign exp_ready = mac_tx_ready;
+
+  mm_status_t                         tx_status;
+  logic       [NumStreamsPerPort-1:0] tx_end;
+  logic                               tx_frag;
+
+  mts_mm_tx #(
+      .XGMII(XGMII)
+  ) u_mm_tx (
+      .tx_clk           (tx_clk),
+      .tx_rst_n         (tx_rst_sync_n),
+      .link_up          (edit_link_up && pre_link_up),
+      .cfg              (tx_cfg),
+      .hold             (tx_hold),
+      .verify_seen      (tx_verify_seen),
+      .respond_seen     (tx_respond_seen),
+      .exp_request      (exp_request),
+      .exp_request_seq  (exp_request_seq),
+      .exp_request_wire (exp_request_wire),
+      .exp_idle         (exp_idle),
+      .exp_grant        (exp_grant),
+      .exp_valid        (exp_valid),
+      .exp_word         (exp_word),
+      .pre_request      (pre_request),
+      .pre_request_seq  (pre_request_seq),
+      .pre_request_wire (pre_request_wire),
+      .pre_request_bytes(pre_request_bytes),
+      .pre_idle         (pre_idle),
+      .pre_grant        (pre_grant),
+      .pre_valid        (pre_valid),
+      .pre_word         (pre_word),
+      .pre_pull         (pre_pull),
+      .mac_valid        (mac_tx_valid),
+      .mac_ready        (mac_tx_ready),
+      .mac_word         (mac_tx_word),
+      .status           (tx_status),
+      .frame_end        (tx_end),
+      .frag_tx          (tx_frag)
+  );
+
+  // Status, frame ends and the fragment count to the core, as events under the link handshake.
+  // The status is sent on a change and again every ResendCycles transmit cycles, so the core sees
+  // it after its own link comes up too, and a gap of two cycles lets the core take each one.
+  mm_status_t               status_sent;
+  logic       [ResendW-1:0] status_timer;
+  logic                     status_send;
+  logic                     status_arrived;
+  mm_status_t               status_arrived_value;
+
+  assign status_send = edit_link_up && status_timer <= ResendW'(ResendCycles - 3)
+      && (tx_status != status_sent || status_timer == '0);
+
+  always_ff @(posedge tx_clk or negedge tx_rst_sync_n) begin
+    if (!tx_rst_sync_n) begin
+      status_sent  <= '{verify_state: VerifyInitial, active: 1'b0, frag_size: 2'd0};
+      status_timer <= '0;
+    end else if (!edit_link_up) begin
+      status_timer <= '0;
+    end else if (status_send) begin
+      status_sent  <= tx_status;
+      status_timer <= '1;
+    end else if (status_timer != '0) begin
+      status_timer <= status_timer - 1'b1;
+    end
+  end
+
+  mts_cdc_event #(
+      .WIDTH($bits(mm_status_t))
+  ) u_status_crossing (
+      .src_clk    (tx_clk),
+      .src_rst_n  (tx_rst_sync_n),
+      .src_link_up(edit_link_up),
+      .src_event  (status_send),
+      .src_data   (tx_status),
+      .dst_clk    (clk),
+      .dst_rst_n  (rst_n),
+      .dst_link_up(tx_link_up),
+      .dst_event  (status_arrived),
+      .dst_data   (status_arrived_value)
+  );
+
+  // Preemption counts as not active while the transmit side is down
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mm_status <= '{verify_state: VerifyInitial, active: 1'b0, frag_size: 2'd0};
+    else if (!tx_link_up)
+      mm_status <= '{verify_state: VerifyInitial, active: 1'b0, frag_size: 2'd0};
+    else if (status_arrived) mm_status <= status_arrived_value;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The frame-end and fragment events carry no payload
+  logic [NumStreamsPerPort:0] end_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mts_cdc_event #(
+      .WIDTH(1)
+  ) u_end_crossing (
+      .src_clk    (tx_clk),
+      .src_rst_n  (tx_rst_sync_n),
+      .src_link_up(edit_link_up),
+      .src_event  (tx_end[0]),
+      .src_data   (1'b0),
+      .dst_clk    (clk),
+      .dst_rst_n  (rst_n),
+      .dst_link_up(tx_link_up),
+      .dst_event  (tx_frame_end[0]),
+      .dst_data   (end_data[0])
+  );
+
+  mts_cdc_event #(
+      .WIDTH(1)
+  ) u_pre_end_crossing (
+      .src_clk    (tx_clk),
+      .src_rst_n  (tx_rst_sync_n),
+      .src_link_up(pre_link_up),
+      .src_event  (tx_end[1]),
+      .src_data   (1'b0),
+      .dst_clk    (clk),
+      .dst_rst_n  (rst_n),
+      .dst_link_up(pre_core_link_up),
+      .dst_event  (tx_frame_end[1]),
+      .dst_data   (end_data[1])
+  );
+
+  mts_cdc_event #(
+      .WIDTH(1)
+  ) u_frag_crossing (
+      .src_clk    (tx_clk),
+      .src_rst_n  (tx_rst_sync_n),
+      .src_link_up(pre_link_up),
+      .src_event  (tx_frag),
+      .src_data   (1'b0),
+      .dst_clk    (clk),
+      .dst_rst_n  (rst_n),
+      .dst_link_up(pre_core_link_up),
+      .dst_event  (mm_count.frag_tx),
+      .dst_data   (end_data[2])
   );
 
   if (XGMII) begin : gen_xgmii_tx

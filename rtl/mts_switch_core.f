@@ -46,6 +46,7 @@ mts_hsiao_enc.sv
 mts_ingress.sv
 mts_ingress_parser.sv
 mts_lookup.sv
+mts_mm_tx.sv
 mts_port.sv
 mts_ptp_clock.sv
 mts_queue_heads.sv

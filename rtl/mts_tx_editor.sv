@@ -5,7 +5,9 @@
 // path of PATH_CYCLES cycles once enough of it is buffered that the path can never run dry, and
 // words enter that path at exactly the pace at which the MAC pulls them. While a word crosses the
 // path the egress stamp comes back, and the correctionField sum, the UDP checksum clear and the
-// abort of a frame that failed its re-check are applied as it leaves.
+// abort of a frame that failed its re-check are applied as it leaves. A frame waits for the merge
+// sublayer's grant before its commit. In the preemptible instance (PAUSABLE) the path is a queue
+// that the merge sublayer pulls, so it can pause while the frame is cut.
 module mts_tx_editor
   import mts_pkg::*;
   import mts_mac_pkg::*;
@@ -20,7 +22,9 @@ module mts_tx_editor
     parameter int unsigned STAMP_ROUND_TRIP = StampRoundTripMax,
     // Transmit FIFO words needed at commit, see the release rule below
     parameter int unsigned RELEASE_WORDS    = 8,
-    parameter int unsigned LEVEL_W          = 6
+    parameter int unsigned LEVEL_W          = 6,
+    // 1: the path pauses while the MAC pulls no word (preemptible stream)
+    parameter bit          PAUSABLE         = 1'b0
 ) (
     input logic tx_clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -34,6 +38,14 @@ module mts_tx_editor
     output logic                   fifo_ready,
     input  tx_word_t               fifo_word,
     input  logic     [LEVEL_W-1:0] fifo_level,
+
+    // Start request of the head frame, granted by the merge sublayer
+    output logic                  start_request,
+    output logic [CommitSeqW-1:0] start_seq,
+    output logic [      LenW-1:0] start_wire,
+    output logic [      LenW-1:0] start_bytes,
+    output logic                  idle,
+    input  logic                  start_grant,
 
     output logic commit_event,
 
@@ -142,6 +154,7 @@ module mts_tx_editor
   logic enough_buffered;
   logic [LEVEL_W:0] in_hand;
   logic enough_stored;
+  logic path_room;
 
   assign enough_buffered = edit_count >= ($clog2(
       EditDepth
@@ -151,13 +164,18 @@ module mts_tx_editor
       : in_hand >= (LEVEL_W + 1)'(EditLead + RELEASE_WORDS);
 
   // The reader is still on the head frame only when it is the one frame announced
-  assign commit = link_up && info_count != '0 && !feeding && gap_timer == '0
+  assign start_request = link_up && info_count != '0 && !feeding && gap_timer == '0
       && edit_count != '0 && edit_head.first && !feed_drop && enough_buffered
       && ctx_used < 3'(CtxCount - 1) && 2'(commit_seq - sum_seq) != 2'd3
       && (info_count == 2'd2 || !reading_data || enough_stored);
+  assign start_seq = info_head.commit_seq;
+  assign start_wire = info_head.wire_cycles;
+  assign start_bytes = info_head.bytes;
+  assign idle = !fifo_valid && info_count == '0;
+  assign commit = start_request && start_grant;
   assign info_pop = commit;
 
-  assign feed_now = commit || (feeding && feed_timer == '0);
+  assign feed_now = commit || (feeding && feed_timer == '0 && path_room);
   assign feed_underrun = feed_now && edit_count == '0;
   assign edit_pop = edit_count != '0 && (feed_now || feed_drop);
 
@@ -191,7 +209,7 @@ module mts_tx_editor
         feeding <= info_head.words != WordW'(1) && !edit_head.last;
         feed_index <= WordW'(1);
         feed_timer <= 4'(FeedFirst + FeedStep - 1);
-      end else if (feeding && feed_timer == '0) begin
+      end else if (feed_now) begin
         feed_index <= feed_index + 1'b1;
         feed_timer <= 4'(FeedStep - 1);
         if (feed_index == feed_words - 1'b1 || feed_underrun || edit_head.last) feeding <= 1'b0;
@@ -303,7 +321,12 @@ module mts_tx_editor
   logic out_udp;
   logic [1:0] out_frame;
 
-  assign out_pop = marker[PATH_CYCLES-1];
+  logic [SlotW:0] path_count;
+  logic path_ready;
+
+  assign path_ready = PAUSABLE ? path_count != '0 : marker[PATH_CYCLES-1];
+  assign out_pop = PAUSABLE ? path_ready && mac_ready : path_ready;
+  assign path_room = !PAUSABLE || path_count != (SlotW + 1)'(PathSlots) || out_pop;
   assign out_word = path_slot[path_read];
   assign out_frame = out_word.seq;
   assign out_corr_high = ctx_ptp[out_frame] && out_word.index == ctx_corr_word[out_frame];
@@ -330,6 +353,7 @@ module mts_tx_editor
       marker <= '0;
       path_write <= '0;
       path_read <= '0;
+      path_count <= '0;
       out_frame_late <= 1'b0;
     end else if (!link_up) begin
       ctx_ptp <= '0;
@@ -344,6 +368,7 @@ module mts_tx_editor
       marker <= '0;
       path_write <= '0;
       path_read <= '0;
+      path_count <= '0;
       out_frame_late <= 1'b0;
     end else begin
       // Contexts
@@ -373,6 +398,7 @@ module mts_tx_editor
       marker <= {marker[PATH_CYCLES-2:0], feed_valid};
       if (feed_valid) path_write <= path_write + 1'b1;
       if (out_pop) path_read <= path_read + 1'b1;
+      path_count <= path_count + (SlotW + 1)'(feed_valid) - (SlotW + 1)'(out_pop);
 
       if (out_pop) begin
         if (out_word.word.last) begin
@@ -432,14 +458,9 @@ module mts_tx_editor
         && (out_word.underrun || out_frame_late || out_late || result_count == '0 || result_head);
   end
 
-  assign mac_valid = out_pop;
+  assign mac_valid = path_ready;
 
 `ifndef SYNTHESIS
-  // The MAC takes every word in the cycle it leaves the path
-  property p_mac_takes;
-    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) mac_valid |-> mac_ready;
-  endproperty
-
   property p_fifo_held;
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
       fifo_valid && !fifo_ready |=> fifo_valid && $stable(
@@ -469,11 +490,28 @@ module mts_tx_editor
 
   property p_path_room;
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
-      feed_valid |-> path_write + 1'b1 != path_read || !out_pop;
+      feed_valid |-> PAUSABLE ? path_count != (SlotW + 1)'(PathSlots) || out_pop
+          : path_write + 1'b1 != path_read || !out_pop;
   endproperty
 
-  a_mac_takes :
-  assert property (p_mac_takes);
+  // A commit only on a grant
+  property p_commit_granted;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) commit |-> start_grant && start_request;
+  endproperty
+
+  a_commit_granted :
+  assert property (p_commit_granted);
+
+  // The MAC takes every word of a fixed path in the cycle it leaves
+  if (!PAUSABLE) begin : gen_fixed_path_check
+    property p_mac_takes;
+      @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) mac_valid |-> mac_ready;
+    endproperty
+
+    a_mac_takes :
+    assert property (p_mac_takes);
+  end
+
   a_fifo_held :
   assert property (p_fifo_held);
   a_no_underrun :

@@ -248,6 +248,8 @@ module mts_tx_editor_reader
   always_comb begin
     logic [LenW-1:0] udp_offset;
     info_in = '0;
+    info_in.commit_seq = meta_in.commit_seq;
+    info_in.bytes = meta_out_bytes;
     info_in.words = WordW'((meta_out_bytes + 11'd7) >> 3);
     if (XGMII) info_in.wire_cycles = LenW'(((meta_padded + 11'd12 + 11'd7) >> 3) + 11'd1);
     else info_in.wire_cycles = meta_padded + LenW'(WireOverheadBytes);

@@ -45,6 +45,9 @@ module tb_tx_editor_env #(
     always #4 clk = ~clk;
   end
 
+  // Every request is granted at once, as on a port without preemptible traffic
+  logic start_request;
+
   mts_tx_editor #(
       .XGMII        (XGMII),
       .RELEASE_WORDS(XGMII ? 8 : 4),
@@ -57,6 +60,12 @@ module tb_tx_editor_env #(
       .fifo_ready        (fifo_ready),
       .fifo_word         (fifo_word),
       .fifo_level        (fifo_level),
+      .start_request     (start_request),
+      .start_seq         (),
+      .start_wire        (),
+      .start_bytes       (),
+      .idle              (),
+      .start_grant       (start_request),
       .commit_event      (commit_event),
       .egress_stamp_valid(egress_stamp_valid),
       .egress_stamp      (egress_stamp),
