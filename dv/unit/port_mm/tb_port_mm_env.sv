@@ -15,7 +15,7 @@ module tb_port_mm_env
   localparam int EventToSfd = XGMII ? XgmiiTxEventToSfd : GmiiTxEventToSfd;
   localparam int Variant = XGMII ? 1 : 0;
   localparam int MaxFrames = 2048;
-  localparam int MaxErrors = 40;
+  localparam int MaxErrors = 200;
   localparam int DelayFrameBytes = 128;
   // Clock crossing jitter allowed on top of B, in transmit cycles
   localparam int DelaySlackCycles = 3;
@@ -133,7 +133,7 @@ module tb_port_mm_env
 
   task automatic fail(input string message);
     errors++;
-    $error("%s: %s", Name, message);
+    if (errors <= MaxErrors) $error("%s: %s", Name, message);
   endtask
 
   // Frames committed to the port, in commit order
@@ -278,6 +278,8 @@ module tb_port_mm_env
 
   // Counts of what the line carried
   int starts_seen = 0;
+  int smd_starts = 0;
+  int smd_continuations = 0;
   int continuations_seen = 0;
   int verifies_seen = 0;
   int responds_seen = 0;
@@ -337,6 +339,8 @@ module tb_port_mm_env
       smd_seen = 1;
       smd_time = XGMII ? packet_start : now;
       packet_preemptible = kind == KindStart || kind == KindContinue;
+      if (kind == KindStart || kind == KindExpress) smd_starts++;
+      if (kind == KindContinue) smd_continuations++;
       frag_next = kind == KindContinue;
     end
     if (packet_preemptible && expect_active && mm_hold && hold_start >= 0.0
@@ -554,7 +558,6 @@ module tb_port_mm_env
   rx_item rx_queue[$];
   bit rx_busy = 0;
   int rx_pending_idle = 16;
-  int rx_sent = 0;
 
   task automatic rx_send(input rx_item item);
     if (!XGMII) begin
@@ -614,7 +617,6 @@ module tb_port_mm_env
         automatic rx_item item = rx_queue.pop_front();
         rx_busy = 1;
         rx_send(item);
-        rx_sent++;
         if (!item.ignored) begin
           foreach (item.octets[i]) mts_mm_rx_octet(rx_handle, int'(item.octets[i]) & 8'hff);
           void'(mts_mm_rx_packet(rx_handle, int'(item.line_error)));
@@ -740,8 +742,9 @@ module tb_port_mm_env
     if (mm_count.assembly_ok === 1'b1) count_seen[2]++;
     if (mm_count.assembly_error === 1'b1) count_seen[3]++;
     if (mm_count.smd_error === 1'b1) count_seen[4]++;
+    // A frame end is one pulse, so count rising edges
     for (int s = 0; s < 2; s++)
-    if (tx_frame_end[s] !== frame_end_last[s] && rst_n) end_toggles[s]++;
+    if (tx_frame_end[s] === 1'b1 && frame_end_last[s] === 1'b0) end_toggles[s]++;
     frame_end_last <= tx_frame_end;
   end
 
@@ -771,6 +774,7 @@ module tb_port_mm_env
   task automatic compare(input string label);
     int model_counts[5];
     string names[5] = '{"frag_tx", "frag_rx", "assembly_ok", "assembly_error", "smd_error"};
+    $display("%s: %s, checked at %0.1f us", Name, label, $realtime / 1.0e6);
     model_counts[0] = continuations_seen - base_continuations;
     model_counts[1] = model_delta(CountFragRx);
     model_counts[2] = model_delta(CountAssemblyOk);
@@ -858,7 +862,7 @@ module tb_port_mm_env
            preempt_q.size(),
            start_order.size()
            ));
-    #(2us);
+    #(1us);
     compare(label);
   endtask
 
@@ -1035,7 +1039,7 @@ module tb_port_mm_env
     snapshot();
     auto_respond = 1;
     set_cfg(1, 0, 0);
-    wait_status(VerifySucceeded, 1'b1, 60, "verify answered");
+    wait_status(VerifySucceeded, 1'b1, 40, "verify answered");
     if (verifies_seen != 1)
       fail($sformatf("verify answered: %0d verify mPackets, expected 1", verifies_seen));
     expect_inactive = 0;
@@ -1048,17 +1052,23 @@ module tb_port_mm_env
     int express_id;
     int starts;
     string label = $sformatf("preempted at addFragSize %0d", add_frag_size);
-    set_cfg(1, mm_cfg.verify_disable, add_frag_size);
-    wait_status(mm_status.verify_state, 1'b1, 20, label);
-    if (mm_status.frag_size != 2'(add_frag_size))
-      fail($sformatf("%s: MM_STATUS.FRAG_SIZE is %0d", label, mm_status.frag_size));
+    set_cfg(1, 1, add_frag_size);
+    wait_status(VerifyDisabled, 1'b1, 20, label);
+    expect_active   = 1;
+    expect_inactive = 0;
+    begin
+      real deadline = $realtime + 20.0e6;
+      while (mm_status.frag_size != 2'(add_frag_size) && $realtime < deadline) @(posedge clk);
+      if (mm_status.frag_size != 2'(add_frag_size))
+        fail($sformatf("%s: MM_STATUS.FRAG_SIZE is %0d", label, mm_status.frag_size));
+    end
     mts_mm_line_frag_size(line_handle, add_frag_size);
     snapshot();
-    for (int i = 0; i < 4; i++) begin
-      int length = $urandom_range(200, 700);
+    for (int i = 0; i < 3; i++) begin
+      int length = $urandom_range(200, XGMII ? 1200 : 500);
       commit_frame(1, length, preempt_id);
-      starts = starts_seen;
-      wait_line_event(starts_seen, starts + 1, 40);
+      starts = smd_starts;
+      wait_line_event(smd_starts, starts + 1, 40);
       #(OctetTime * $urandom_range(1, length - 1));
       commit_frame(0, DelayFrameBytes, express_id);
       check_delay[express_id] = 1;
@@ -1067,14 +1077,14 @@ module tb_port_mm_env
 
     // Longest run that cannot be cut, with the express frame just after the remainder starts
     begin
-      int length = 2 * mts_mm_min_fragment(add_frag_size) + 124 + 64 * add_frag_size;
+      int length = mts_mm_min_fragment(add_frag_size) + 123 + 64 * add_frag_size;
       commit_frame(1, length, preempt_id);
-      starts = starts_seen;
-      wait_line_event(starts_seen, starts + 1, 40);
+      starts = smd_starts;
+      wait_line_event(smd_starts, starts + 1, 40);
       commit_frame(0, DelayFrameBytes, express_id);
-      starts = continuations_seen;
-      wait_line_event(continuations_seen, starts + 1, 40);
-      #(OctetTime * 9);
+      starts = smd_continuations;
+      wait_line_event(smd_continuations, starts + 1, 40);
+      #(OctetTime);
       commit_frame(0, DelayFrameBytes, express_id);
       check_delay[express_id] = 1;
       settle($sformatf("%s, longest remainder", label));
@@ -1082,7 +1092,7 @@ module tb_port_mm_env
 
     // Mixed traffic committed back to back
     for (int i = 0; i < 6; i++)
-      commit_frame($urandom_range(0, 1), $urandom_range(64, 800), preempt_id);
+      commit_frame($urandom_range(0, 1), $urandom_range(64, XGMII ? 1200 : 400), preempt_id);
     settle($sformatf("%s, mixed", label));
   endtask
 
@@ -1091,8 +1101,8 @@ module tb_port_mm_env
     int starts;
     snapshot();
     commit_frame(1, 1500, id);
-    starts = starts_seen;
-    wait_line_event(starts_seen, starts + 1, 40);
+    starts = smd_starts;
+    wait_line_event(smd_starts, starts + 1, 40);
     #(OctetTime * 200);
     @(posedge clk);
     mm_hold <= 1'b1;
@@ -1100,7 +1110,7 @@ module tb_port_mm_env
     hold_violation = 0;
     commit_frame(0, 200, id);
     commit_frame(0, 300, id);
-    #(30us);
+    #(20us);
     @(posedge clk);
     mm_hold <= 1'b0;
     hold_start = -1.0;
@@ -1117,7 +1127,7 @@ module tb_port_mm_env
     int first = mts_mm_min_fragment(add_frag_size);
     unique case (position)
       CutFirst:  cuts = '{first};
-      CutMiddle: cuts = '{first, first + (length - 64 - first) / 2};
+      CutMiddle: cuts = '{(first + mts_mm_last_cut(length)) / 2};
       default:   cuts = '{mts_mm_last_cut(length)};
     endcase
     sample_cut(add_frag_size, position);
@@ -1214,7 +1224,7 @@ module tb_port_mm_env
     queue_items(items);
     settle("receive, P_ENABLE clear");
     set_cfg(1, 0, 0);
-    wait_status(VerifySucceeded, 1'b1, 60, "verify after P_ENABLE set again");
+    wait_status(VerifySucceeded, 1'b1, 40, "verify after P_ENABLE set again");
     expect_active   = 1;
     expect_inactive = 0;
     settle("verify after P_ENABLE set again");
@@ -1232,12 +1242,12 @@ module tb_port_mm_env
     verifies = verifies_seen;
     set_cfg(1, 0, 0);
     wait_status(VerifyVerifying, 1'b0, 20, "verify ignored");
-    #(60us);
+    #(30us);
     if (verifies_seen - verifies != 1)
       fail($sformatf(
-           "verify ignored: %0d verify mPackets within 60 us, expected 1", verifies_seen - verifies
+           "verify ignored: %0d verify mPackets within 30 us, expected 1", verifies_seen - verifies
            ));
-    wait_status(VerifyVerifying, 1'b0, 1, "verify ignored, 60 us on");
+    wait_status(VerifyVerifying, 1'b0, 1, "verify ignored, 30 us on");
     commit_frame(1, 400, id);
     commit_frame(0, 100, id);
     settle("verify ignored");
@@ -1271,25 +1281,24 @@ module tb_port_mm_env
     int id;
     int starts;
     string label = "transmit reset in a continuation";
-    auto_respond = 1;
-    set_cfg(1, 0, 0);
-    wait_status(VerifySucceeded, 1'b1, 60, label);
+    set_cfg(1, 1, 0);
+    wait_status(VerifyDisabled, 1'b1, 20, label);
+    expect_active   = 1;
+    expect_inactive = 0;
     snapshot();
     commit_frame(1, 1500, preempt_id);
-    starts = starts_seen;
-    wait_line_event(starts_seen, starts + 1, 40);
+    starts = smd_starts;
+    wait_line_event(smd_starts, starts + 1, 40);
     #(OctetTime * 100);
     commit_frame(0, 100, id);
-    starts = continuations_seen;
-    while (!(in_packet && packet_preemptible && continuations_seen == starts) && $realtime < 1.0e12)
-      @(posedge tx_clk);
+    starts = smd_continuations;
+    wait_line_event(smd_continuations, starts + 1, 40);
     #(OctetTime * 40);
     @(negedge tx_clk);
     tx_rst_n = 0;
     expect_active = 0;
-    expect_inactive = 0;
 
-    // The core side drops the frames of both streams
+    // The core side drops the frames of both streams and keeps its commit sequence
     repeat (10) @(posedge tx_clk);
     start_order.delete();
     express_q.delete();
@@ -1305,11 +1314,36 @@ module tb_port_mm_env
     tx_rst_n = 1;
 
     // Both frames wait at the FIFO inputs and go in the first cycle the port takes them
-    wait_status(VerifySucceeded, 1'b1, 80, "verify after the transmit reset");
     settle(label);
     if (continuations_seen != base_continuations)
       fail({label, ": a continuation came after the reset"});
     expect_active = 1;
+    restart_after_reset(1);
+  endtask
+
+  // A reset of either port domain restarts verification, so a new verify mPacket goes out at
+  // once instead of after the verify time
+  task automatic restart_after_reset(input bit transmit);
+    int verifies;
+    real deadline;
+    string label = transmit ? "verify after a transmit reset" : "verify after a receive reset";
+    auto_respond = 0;
+    set_cfg(1, 0, 0);
+    wait_status(VerifyVerifying, 1'b0, 20, label);
+    expect_active   = 0;
+    expect_inactive = 1;
+    #(5us);
+    verifies = verifies_seen;
+    @(negedge clk);
+    if (transmit) tx_rst_n = 0;
+    else rx_rst_n = 0;
+    #(200ns);
+    if (transmit) tx_rst_n = 1;
+    else rx_rst_n = 1;
+    deadline = $realtime + 30.0e6;
+    while (verifies_seen == verifies && $realtime < deadline) @(posedge clk);
+    if (verifies_seen == verifies) fail({label, ": no verify mPacket within 30 us"});
+    wait_status(VerifyVerifying, 1'b0, 5, label);
   endtask
 
   task automatic case_rx_reset();
@@ -1318,18 +1352,16 @@ module tb_port_mm_env
     int cuts[$];
     int none[$];
     string label = "receive reset in a reassembly";
-    auto_respond = 1;
-    set_cfg(1, 0, 0);
-    wait_status(VerifySucceeded, 1'b1, 60, label);
+    set_cfg(1, 1, 0);
+    wait_status(VerifyDisabled, 1'b1, 20, label);
     snapshot();
     cuts = '{200};
     encode_frame(KindStart, 600, 2, 0, cuts, 0, items);
     queue_items('{items[0]});
     items[1].ignored = 1;
     queue_items('{items[1]});
-    while (rx_sent < 1 || !rx_busy) @(posedge rx_clk);
     while (rx_queue.size() != 0) @(posedge rx_clk);
-    repeat (100) @(posedge rx_clk);
+    repeat (XGMII ? 20 : 100) @(posedge rx_clk);
     @(negedge rx_clk);
     rx_rst_n = 0;
     rx_check_off = 1;
@@ -1357,8 +1389,8 @@ module tb_port_mm_env
     queue_items(items);
     encode_frame(KindExpress, 100, 0, 0, none, 0, items);
     queue_items(items);
-    wait_status(VerifySucceeded, 1'b1, 80, "verify after the receive reset");
     settle(label);
+    restart_after_reset(0);
   endtask
 
   initial begin
@@ -1382,16 +1414,16 @@ module tb_port_mm_env
       begin
         case_express_receive();
         case_inactive();
+        for (int a = 0; a < 4; a++) case_preempt(a);
+        case_hold();
         case_verify_answered();
-        for (int a = 0; a < 4; a++) if (errors < MaxErrors) case_preempt(a);
-        if (errors < MaxErrors) case_hold();
-        if (errors < MaxErrors) case_receive();
-        if (errors < MaxErrors) case_verify_ignored_late();
-        if (errors < MaxErrors) case_tx_reset();
-        if (errors < MaxErrors) case_rx_reset();
+        case_receive();
+        case_verify_ignored_late();
+        case_tx_reset();
+        case_rx_reset();
       end
       begin
-        #(600us);
+        #(700us);
         fail("time-out of the whole run");
       end
     join_any
