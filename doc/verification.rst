@@ -1193,6 +1193,56 @@ the data, which fills the timestamp pairing queue, and an ingress with a 4-entry
 its queue assertion. The payload tests
 were not yet run in ``make coverage``.
 
+Frame preemption at the port
+----------------------------
+
+The MAC merge sublayer is checked at ``mts_port`` by dv/unit/port_mm, which runs a bus and a
+payload port side by side. The testbench plays the core on both transmit FIFOs and a link partner
+on the receive pins, and it judges both directions with the MAC merge part of the reference model
+(dv/model/mts_merge.c), which is written from the Frame preemption section of the interface
+specification and checks CRCs with zlib.
+
+On the transmit side the line monitor hands the octets of every mPacket to the model's line check,
+which reassembles the frames per stream and reports the preamble length, the SMD, the frame count
+(from 0 after a transmit reset), the fragment count, the mCRC or FCS, the size of every non-final
+fragment at the addFragSize in force, the 60 octets plus FCS left after every cut, the 12-octet
+gap, the verify and respond bodies, and any verify or respond inside a frame. Reassembled frames
+must equal the committed frames in commit order, and they are written to tx_bus.pcap and
+tx_payload.pcap in the test's output folder. A probe bound into every ``mts_tx_editor`` pairs each
+commit event with the frame's commit sequence, and the SFD or SMD-S must come exactly
+``TX_EVENT_TO_SFD`` transmit cycles later. An express frame committed while a preemptible frame is
+on the line may start no later than ``B`` after the time it takes on an idle line, which the
+testbench measures first with preemption off. We allow three transmit cycles on top of ``B`` for
+the clock crossings. While the hold is set and preemption is active, no preemptible octet may leave
+later than the synchronizer, the commit latency and ``B`` after the hold.
+
+On the receive side the model applies the Receive table to the same mPackets that the link
+partner sends, with P_ENABLE as the port sees it, and predicts the frames of each stream with
+their status, the start events of each stream, the ``mm_count`` pulses and the respond mPackets
+that the port owes for valid verify mPackets.
+
+=============================  ===============================================================
+Case                           Stimulus
+=============================  ===============================================================
+preemption off                 frames of both streams in one commit order, all sent as express
+preempted traffic              an express frame at a random octet of a preemptible frame, and
+                               one octet after the start of the longest remainder that cannot
+                               be cut, at every addFragSize, then mixed traffic
+hold and release               a hold set inside a 1,500-octet preemptible frame for 20 us
+verify                         answered, ignored for 30 us, a respond after P_ENABLE was
+                               cleared, and verification disabled
+receive                        cuts at the first, a middle and the last allowed octet at every
+                               addFragSize with express frames between fragments, five
+                               fragments, and every reassembly error followed by a good frame
+transmit reset                 in a continuation, with frames offered during the reset
+receive reset                  in a continuation, with a frame in the first cycle after it
+=============================  ===============================================================
+
+The covergroups of the testbench count every SMD and every fragment count in both directions,
+every verify state, every reassembly error kind and the three cut position classes at each
+addFragSize. The verify time is at least 1 ms, so a run of a few hundred microseconds sees only
+the first verify mPacket of each attempt. The retries and the FAILED state are not reached.
+
 Tests of review findings
 ------------------------
 

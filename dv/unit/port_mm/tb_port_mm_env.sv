@@ -1431,6 +1431,8 @@ module tb_port_mm_env
     $display("%s: %0d line and %0d received frames, %0d delays, worst %0.1f ns over %0.1f ns",
              Name, frames_checked, rx_frames_checked, delay_checks, worst_excess / 1000.0,
              baseline_delay / 1000.0);
+    $display("%s: %0d continuations, %0d verify and %0d respond mPackets sent", Name,
+             continuations_seen, verifies_seen, responds_seen);
     done = 1;
   end
 
