@@ -274,12 +274,15 @@ module tb_port_mm_env
   real hold_start = -1.0;
   real baseline_delay = -1.0;
   real worst_excess = 0.0;
+  real case_worst = 0.0;
   int delay_checks = 0;
 
   // Counts of what the line carried
   int starts_seen = 0;
   int smd_starts = 0;
   int smd_continuations = 0;
+  int first_cut = -1;
+  real continuation_time = 0.0;
   int continuations_seen = 0;
   int verifies_seen = 0;
   int responds_seen = 0;
@@ -340,7 +343,10 @@ module tb_port_mm_env
       smd_time = XGMII ? packet_start : now;
       packet_preemptible = kind == KindStart || kind == KindContinue;
       if (kind == KindStart || kind == KindExpress) smd_starts++;
-      if (kind == KindContinue) smd_continuations++;
+      if (kind == KindContinue) begin
+        smd_continuations++;
+        continuation_time = smd_time;
+      end
       frag_next = kind == KindContinue;
     end
     if (packet_preemptible && expect_active && mm_hold && hold_start >= 0.0
@@ -399,6 +405,8 @@ module tb_port_mm_env
       KindRespond: responds_seen++;
       default: ;
     endcase
+    if (kind == KindStart && mts_mm_line_end(line_handle) == EndMcrc)
+      first_cut = mts_mm_line_data(line_handle);
     if (kind == KindStart && mts_mm_line_end(line_handle) == EndMcrc)
       sample_cut(int'(mm_status.frag_size), mts_mm_line_data(line_handle) == mts_mm_min_fragment(
                  int'(mm_status.frag_size)) ? CutFirst : CutMiddle);
@@ -459,6 +467,7 @@ module tb_port_mm_env
       )) * OctetTime + DelaySlackCycles * LinePeriod;
       delay_checks++;
       if (excess > worst_excess) worst_excess = excess;
+      if (excess > case_worst) case_worst = excess;
       if (excess > bound)
         fail($sformatf(
              "express frame %0d waited %0.1f ns behind preemptible traffic, B allows %0.1f ns",
@@ -774,7 +783,9 @@ module tb_port_mm_env
   task automatic compare(input string label);
     int model_counts[5];
     string names[5] = '{"frag_tx", "frag_rx", "assembly_ok", "assembly_error", "smd_error"};
-    $display("%s: %s, checked at %0.1f us", Name, label, $realtime / 1.0e6);
+    $display("%s: %s, checked at %0.1f us, longest express wait %0.1f ns", Name, label,
+             $realtime / 1.0e6, case_worst / 1000.0);
+    case_worst = 0.0;
     model_counts[0] = continuations_seen - base_continuations;
     model_counts[1] = model_delta(CountFragRx);
     model_counts[2] = model_delta(CountAssemblyOk);
@@ -848,7 +859,7 @@ module tb_port_mm_env
   endtask
 
   // Waits, each with its own limit, so a missing feature fails the case instead of hanging it
-  task automatic settle(input string label, input int limit_us = 100);
+  task automatic settle(input string label, input int limit_us = 60);
     real deadline = $realtime + limit_us * 1.0e6;
     while ((express_q.size() != 0 || preempt_q.size() != 0 || start_order.size() != 0 || in_packet
             || assembly_id >= 0 || rx_busy || rx_queue.size() != 0) && $realtime < deadline)
@@ -1064,7 +1075,7 @@ module tb_port_mm_env
     end
     mts_mm_line_frag_size(line_handle, add_frag_size);
     snapshot();
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < (XGMII ? 3 : 2); i++) begin
       int length = $urandom_range(200, XGMII ? 1200 : 500);
       commit_frame(1, length, preempt_id);
       starts = smd_starts;
@@ -1075,19 +1086,37 @@ module tb_port_mm_env
       settle(label);
     end
 
-    // Longest run that cannot be cut, with the express frame just after the remainder starts
+    // Longest run that cannot be cut. A first pass measures where the port cuts a frame for an
+    // express frame committed right behind it and when the remainder starts. The later passes
+    // size the frame so that the remainder is exactly 123 + 64a octets and commit a second
+    // express frame that requests the line just after the remainder starts.
     begin
-      int length = mts_mm_min_fragment(add_frag_size) + 123 + 64 * add_frag_size;
-      commit_frame(1, length, preempt_id);
-      starts = smd_starts;
-      wait_line_event(smd_starts, starts + 1, 40);
-      commit_frame(0, DelayFrameBytes, express_id);
-      starts = smd_continuations;
-      wait_line_event(smd_continuations, starts + 1, 40);
-      #(OctetTime);
-      commit_frame(0, DelayFrameBytes, express_id);
-      check_delay[express_id] = 1;
-      settle($sformatf("%s, longest remainder", label));
+      int  run = 123 + 64 * add_frag_size;
+      int  cut = -1;
+      real remainder_at = -1.0;
+      for (int pass = 0; pass < 3; pass++) begin
+        real committed;
+        int  length = pass == 0 || cut < 0 ? 2 * run + 64 : cut + run;
+        commit_frame(1, length, preempt_id);
+        committed = $realtime;
+        commit_frame(0, DelayFrameBytes, express_id);
+        if (pass == 0) begin
+          starts = smd_continuations;
+          wait_line_event(smd_continuations, starts + 1, 40);
+          cut = first_cut;
+          remainder_at = continuation_time - committed;
+        end else if (remainder_at >= 0.0) begin
+          // The express frame requests the line EventToSfd cycles ahead of its SFD, so it must
+          // be committed that much earlier than the remainder's first preamble octet
+          real request_lead = baseline_delay - EventToSfd * LinePeriod;
+          real preamble_start = remainder_at - (XGMII ? 0.0 : 6 * OctetTime);
+          real wait_time = preamble_start - request_lead + OctetTime + (pass - 1) * LinePeriod;
+          if (wait_time > 0.0) #(wait_time);
+          commit_frame(0, DelayFrameBytes, express_id);
+          check_delay[express_id] = 1;
+        end
+        settle($sformatf("%s, longest remainder", label));
+      end
     end
 
     // Mixed traffic committed back to back
