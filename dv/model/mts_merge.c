@@ -397,7 +397,10 @@ static void rx_end(struct receiver *rx, int status) {
 
 void mts_mm_rx_enable(int handle, int p_enable) {
   struct receiver *rx = &receivers[handle];
-  if (!p_enable && rx->assembling) rx_end(rx, MTS_MM_RECEIVE_ERROR);
+  if (!p_enable && rx->assembling) {
+    rx->counter[MTS_MM_ASSEMBLY_ERROR]++;
+    rx_end(rx, MTS_MM_RECEIVE_ERROR);
+  }
   rx->p_enable = p_enable;
 }
 
@@ -418,7 +421,7 @@ static void rx_fragment(struct receiver *rx, const struct parsed *packet, int li
     memcpy(rx->frame + rx->length, packet->body, (size_t)packet->body_length);
   rx->length += packet->body_length;
   if (end == MTS_MM_END_FCS) {
-    if (rx->fragments > 1) rx->counter[MTS_MM_ASSEMBLY_OK]++;
+    if (rx->fragments > 1 && rx->length <= 2000) rx->counter[MTS_MM_ASSEMBLY_OK]++;
   } else if (!line_error) {
     rx->counter[MTS_MM_ASSEMBLY_ERROR]++;
   }

@@ -902,10 +902,23 @@ static void test_merge_receive(void) {
   mts_mm_rx_packet(rx, 0);
   mts_mm_rx_enable(rx, 0);
   CHECK(mts_mm_rx_frame_info(rx, 1, &length, &status) == 1 && length == 60 && status == MTS_MM_RECEIVE_ERROR);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_ASSEMBLY_ERROR) == 5);
   mts_mm_rx_frame_pop(rx, 1);
   feed_rx(rx, 1);
   mts_mm_rx_packet(rx, 0);
   CHECK(mts_mm_rx_counter(rx, MTS_MM_SMD_ERROR) == 4 && mts_mm_rx_frames(rx, 1) == 0);
+
+  /* An oversize frame of two fragments is cut after 2,001 octets and is no assembly OK */
+  mts_mm_rx_enable(rx, 1);
+  int long_cut[1] = {1000};
+  encode(2100, MTS_MM_START, 0, 0, long_cut, 1, 0);
+  feed_rx(rx, 0);
+  mts_mm_rx_packet(rx, 0);
+  feed_rx(rx, 1);
+  mts_mm_rx_packet(rx, 0);
+  CHECK(mts_mm_rx_frame_info(rx, 1, &length, &status) == 1 && length == 2001 && status == MTS_MM_OVERSIZE);
+  mts_mm_rx_frame_pop(rx, 1);
+  CHECK(mts_mm_rx_counter(rx, MTS_MM_ASSEMBLY_OK) == 1 && mts_mm_rx_counter(rx, MTS_MM_FRAG_RX) == 3);
 }
 
 int main(void) {

@@ -625,11 +625,13 @@ module tb_port_mm_env
       if (rx_queue.size() != 0) begin
         automatic rx_item item = rx_queue.pop_front();
         rx_busy = 1;
-        rx_send(item);
+        // The model takes the mPacket before it goes out, because the port may end a frame
+        // under assembly at the SMD of a continuation, long before that continuation ends
         if (!item.ignored) begin
           foreach (item.octets[i]) mts_mm_rx_octet(rx_handle, int'(item.octets[i]) & 8'hff);
           void'(mts_mm_rx_packet(rx_handle, int'(item.line_error)));
         end
+        rx_send(item);
         rx_busy = rx_queue.size() != 0;
       end
     end
@@ -1173,6 +1175,7 @@ module tb_port_mm_env
     int cuts[$];
     int none[$];
     int count = 0;
+    set_cfg(1, mm_cfg.verify_disable, 0);
     snapshot();
 
     // Preempted frames at every addFragSize and cut position, with express frames between
@@ -1422,6 +1425,13 @@ module tb_port_mm_env
     restart_after_reset(0);
   endtask
 
+  // +case=NAME runs one case alone, for debugging
+  function automatic bit runs(input string name);
+    string only;
+    if (!$value$plusargs("case=%s", only)) return 1;
+    return only == name;
+  endfunction
+
   initial begin
     string out_dir;
     done = 0;
@@ -1441,15 +1451,15 @@ module tb_port_mm_env
 
     fork
       begin
-        case_express_receive();
-        case_inactive();
-        for (int a = 0; a < 4; a++) case_preempt(a);
-        case_hold();
-        case_verify_answered();
-        case_receive();
-        case_verify_ignored_late();
-        case_tx_reset();
-        case_rx_reset();
+        if (runs("express_receive")) case_express_receive();
+        if (runs("inactive")) case_inactive();
+        if (runs("preempt")) for (int a = 0; a < 4; a++) case_preempt(a);
+        if (runs("hold")) case_hold();
+        if (runs("verify_answered")) case_verify_answered();
+        if (runs("receive")) case_receive();
+        if (runs("verify_ignored_late")) case_verify_ignored_late();
+        if (runs("tx_reset")) case_tx_reset();
+        if (runs("rx_reset")) case_rx_reset();
       end
       begin
         #(700us);
