@@ -343,6 +343,7 @@ module tb_port_mm_env
       smd_time = XGMII ? packet_start : now;
       packet_preemptible = kind == KindStart || kind == KindContinue;
       if (kind == KindStart || kind == KindExpress) smd_starts++;
+      if (kind == KindStart) mts_mm_line_frag_size(line_handle, int'(mm_status.frag_size));
       if (kind == KindContinue) begin
         smd_continuations++;
         continuation_time = smd_time;
@@ -852,12 +853,25 @@ module tb_port_mm_env
     if (start_order.size() != 0) begin
       fail($sformatf("%s: %0d committed frames never started on the line", label, start_order.size()
            ));
-      start_order.delete();
+      flush_transmit();
     end
+  endtask
+
+  // After a failed case, a transmit reset takes back the frames that are still offered, because
+  // the FIFO handshake lets a write be withdrawn only while its link is down
+  task automatic flush_transmit();
+    @(negedge tx_clk);
+    tx_rst_n = 0;
+    repeat (10) @(posedge tx_clk);
+    start_order.delete();
     express_q.delete();
     preempt_q.delete();
     express_id_q.delete();
     preempt_id_q.delete();
+    commit_clear(Variant);
+    @(negedge tx_clk);
+    tx_rst_n = 1;
+    #(2us);
   endtask
 
   // Waits, each with its own limit, so a missing feature fails the case instead of hanging it
@@ -1075,7 +1089,6 @@ module tb_port_mm_env
       if (mm_status.frag_size != 2'(add_frag_size))
         fail($sformatf("%s: MM_STATUS.FRAG_SIZE is %0d", label, mm_status.frag_size));
     end
-    mts_mm_line_frag_size(line_handle, add_frag_size);
     snapshot();
     for (int i = 0; i < (XGMII ? 3 : 2); i++) begin
       int length = $urandom_range(200, XGMII ? 1200 : 500);
