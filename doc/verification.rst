@@ -1238,6 +1238,9 @@ transmit reset                 in a continuation, with frames offered during the
 receive reset                  in a continuation, with a frame in the first cycle after it
 =============================  ===============================================================
 
+A single case can be run alone with the plusarg ``+case=NAME`` (express_receive, inactive,
+preempt, hold, verify_answered, receive, verify_ignored_late, tx_reset or rx_reset).
+
 The covergroups of the testbench count every SMD and every fragment count in both directions,
 every verify state, every reassembly error kind and the three cut position classes at each
 addFragSize. The verify time is at least 1 ms, so a run of a few hundred microseconds sees only
