@@ -187,7 +187,7 @@ module mts_gmii_rx
   logic mcrc_end;
 
   assign mcrc_end  = frame_end && !oversize_end && mcrc_ok && byte_count >= LenW'(McrcBytes);
-  assign frame_crc = last_octets ^ McrcMask;
+  assign frame_crc = last_octets ^ McrcRestoreMask;
 
   // An oversize end with a full word packed needs two writes, so the full word goes first and
   // the cut byte follows as a one-byte last word once the FIFO takes it.

@@ -49,6 +49,7 @@ mts_ingress_parser.sv
 mts_ingress_port.sv
 mts_lookup.sv
 mts_mm_rx.sv
+mts_mm_tx.sv
 mts_port.sv
 mts_ptp_clock.sv
 mts_queue_heads.sv

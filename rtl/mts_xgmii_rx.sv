@@ -410,7 +410,7 @@ module mts_xgmii_rx
             byte_count <= total_bytes;
             crc <= crc_next;
             last_octets <= last_octets_next;
-            if (keep_context) pre_crc <= last_octets_next ^ McrcMask;
+            if (keep_context) pre_crc <= last_octets_next ^ McrcRestoreMask;
             if (error_lane) error_seen <= 1'b1;
             acc <= combined_count >= 4'd8 ? combined[127:64] : combined[63:0];
             acc_count <= combined_count[2:0];
@@ -446,7 +446,7 @@ module mts_xgmii_rx
           continuing <= start_side.kind == MpContinue;
           // A continuation right behind the fragment that ends in this cycle takes its new CRC
           if (start_side.kind == MpContinue) begin
-            crc <= keep_context ? last_octets_next ^ McrcMask : pre_crc;
+            crc <= keep_context ? last_octets_next ^ McrcRestoreMask : pre_crc;
           end
           lane4_first <= start4;
           acc <= '0;
