@@ -4,9 +4,9 @@
 // frames go straight to the express FIFO, fragments of the preemptible frame go through a byte
 // repacker into the preemptible FIFO, and verify and respond mPackets go to a check. The repacker
 // holds back the last four octets of every fragment until its end tells whether they are an mCRC
-// (dropped, the frame goes on) or the FCS (kept, the frame ends). Each mPacket is judged with the
-// pEnable that was in force at its start event, so an event is raised exactly for the starts
-// that are written into a FIFO.
+// (dropped, the frame goes on) or the FCS (kept, the frame ends). An ended frame moves to a
+// closing buffer that drains ahead of the next frame, so the next mPacket never waits for it.
+// Each mPacket is judged with the pEnable that was in force at its start event.
 module mts_mm_rx
   import mts_pkg::*;
   import mts_mac_pkg::*;
@@ -62,6 +62,7 @@ module mts_mm_rx
   localparam logic [FillW-1:0] InsertLimit = FillW'(16);
   localparam logic [FillW-1:0] HeldBytes = FillW'(McrcBytes);
   localparam logic [LenW-1:0] CutBytes = LenW'(MaxRxFrameBytes + 1);
+  localparam logic [LenW-1:0] MaxBytes = LenW'(MaxRxFrameBytes);
   localparam logic [LenW-1:0] MinBytes = LenW'(MinFrameBytes);
 
   // Verify and respond: 60 zero octets and the mCRC fill exactly eight words
@@ -76,46 +77,54 @@ module mts_mm_rx
     ActDrop
   } action_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     PreIdle,
-    PreOpen,
-    PreCloseFragment,
-    PreCloseFrame
+    PreOpen
   } pre_state_e;
 
   // Start events by stream
   assign express_event = mac_event && mac_event_kind == MpExpress;
   assign pre_event = mac_event && mac_event_kind == MpStart && p_enable;
 
-  // pEnable at each start event, oldest first
+  // pEnable at each start event, oldest first, and which of them are fragments of the frame
   logic [DecisionDepth-1:0] decision;
+  logic [DecisionDepth-1:0] decision_fragment;
   logic [    DecisionW-1:0] decision_count;
   logic                     head_enabled;
   logic                     head_take;
+  logic                     fragment_pending;
 
   assign head_enabled = decision[0];
+  assign fragment_pending = |decision_fragment;
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       decision <= '0;
+      decision_fragment <= '0;
       decision_count <= '0;
     end else if (!link_up) begin
       decision <= '0;
+      decision_fragment <= '0;
       decision_count <= '0;
     end else begin
       logic [DecisionDepth-1:0] next;
+      logic [DecisionDepth-1:0] next_fragment;
       logic [    DecisionW-1:0] count;
-      next  = decision;
+      next = decision;
+      next_fragment = decision_fragment;
       count = decision_count;
       if (head_take) begin
-        next  = next >> 1;
+        next = next >> 1;
+        next_fragment = next_fragment >> 1;
         count = count - 1'b1;
       end
       if (mac_event) begin
         next[count[DecisionW-2:0]] = p_enable;
+        next_fragment[count[DecisionW-2:0]] = p_enable && mac_event_kind == MpContinue;
         count = count + 1'b1;
       end
       decision <= next;
+      decision_fragment <= next_fragment;
       decision_count <= count;
     end
   end
@@ -127,12 +136,18 @@ module mts_mm_rx
   logic        [           1:0] frag_next;
   logic                         continued;
   logic                         cut;
-  logic        [      LenW-1:0] written;
-  logic                         frame_first;
-  mac_status_e                  close_status;
-
   logic        [8*BufBytes-1:0] buffer;
   logic        [     FillW-1:0] fill;
+
+  // Frame that has ended and still leaves the repacker, ahead of the frame under assembly
+  logic                         close_busy;
+  logic        [8*BufBytes-1:0] close_buffer;
+  logic        [     FillW-1:0] close_fill;
+  mac_status_e                  close_status;
+
+  // Output side, counted over the frame whose words leave
+  logic        [      LenW-1:0] written;
+  logic                         frame_first;
 
   // Reassembly rules at the first word of an mPacket
   logic                         in_mpacket;
@@ -143,10 +158,49 @@ module mts_mm_rx
   logic                         head_smd_error;
   logic                         head_counts_ok;
   action_e                      head_action;
+  logic                         kill_now;
   logic                         idle_kill;
-  logic                         count_pulse;
+  logic                         kill;
 
-  assign count_pulse = frag_rx || assembly_ok || assembly_error || smd_error;
+  // Word routing
+  action_e                      route;
+  logic                         starting;
+  logic                         word_valid;
+  logic                         word_take;
+  logic                         pre_take;
+  logic                         pre_room;
+  logic                         pre_emit;
+  logic                         word_last;
+  logic                         fragment_end;
+  logic                         frame_end;
+  logic                         end_errors;
+  logic                         end_ready;
+  logic                         close_done;
+  logic                         close_free;
+  logic                         frame_cut;
+  logic                         main_emit;
+  logic                         main_cut_now;
+
+  assign word_last = mac_word.word.last;
+  assign fragment_end = mac_word.side.mcrc_ok && mac_word.word.status != MacRxError &&
+      mac_word.word.status != MacAborted;
+  assign frame_end = word_last && !fragment_end;
+
+  // A fragment that ends with neither a good mCRC nor a good FCS is an assembly error. The MAC
+  // checks no octet after an oversize cut, so such an mPacket is judged by its first octets only.
+  assign end_errors = !mac_word.side.fcs_ok && !mac_word.side.mcrc_ok &&
+      mac_word.word.status != MacOversize;
+
+  // A frame end can turn the word that the repacker offers into the frame's last word, so it also
+  // waits while the FIFO holds that offer back, to keep the offered word stable.
+  logic offer_held;
+
+  assign offer_held = !close_busy && pre_valid && !pre_ready;
+
+  // Every frame end hands the frame to the closing buffer and raises a counter event, so it waits
+  // until the closing buffer is free and the counters are two cycles apart.
+  assign close_free = !close_busy || close_done;
+  assign end_ready = close_free && !assembly_error && !assembly_ok && !offer_held;
 
   assign head_valid = link_up && mac_valid && !in_mpacket;
   assign head_counts_ok = mac_word.side.frame_count == frame_count && mac_word.side.frag_count_ok &&
@@ -162,17 +216,26 @@ module mts_mm_rx
       MpStart: begin
         if (!head_enabled) begin
           head_smd_error = 1'b1;
-        end else if (assembling) begin
-          head_wait = 1'b1;
-          head_kill = 1'b1;
         end else begin
           head_action = ActPreStart;
+          // The old frame goes to the closing buffer as the new one takes its first word, except
+          // behind a one-word frame, which needs the closing buffer itself and so waits a turn
+          if (assembling) begin
+            head_kill = 1'b1;
+            head_wait = !end_ready || frame_end;
+          end
         end
       end
       MpContinue: begin
-        if (!head_enabled || !assembling) head_smd_error = 1'b1;
-        else if (head_counts_ok) head_action = ActPreContinue;
-        else head_kill = 1'b1;
+        if (!head_enabled || !assembling) begin
+          head_smd_error = 1'b1;
+        end else if (head_counts_ok) begin
+          head_action = ActPreContinue;
+          head_wait   = frag_rx;
+        end else begin
+          head_kill = 1'b1;
+          head_wait = !end_ready;
+        end
       end
       MpVerify, MpRespond: begin
         if (head_enabled) head_action = ActCheck;
@@ -181,35 +244,28 @@ module mts_mm_rx
       default:   head_smd_error = 1'b1;
     endcase
 
-    // Every mPacket other than an express frame waits for the repacker to be between fragments.
-    // It also waits a cycle after a counter event, because each counter crosses to the core as a
-    // toggle that must not move again within two receive cycles.
-    if (head_action != ActExpress && (pre_state != PreIdle || idle_kill || count_pulse)) begin
-      head_wait = 1'b1;
-      head_kill = 1'b0;
-      head_smd_error = 1'b0;
-    end
+    if (head_smd_error && smd_error) head_wait = 1'b1;
   end
 
-  // Clearing pEnable ends the frame under assembly between fragments
-  assign idle_kill = link_up && pre_state == PreIdle && assembling && !p_enable && !count_pulse;
+  assign kill_now = head_valid && head_kill && end_ready;
 
-  // Word routing
-  action_e route;
-  logic    word_valid;
-  logic    word_take;
-  logic    pre_take;
-  logic    pre_room;
-  logic    pre_emit;
+  // Clearing pEnable ends the frame under assembly once none of its fragments is on its way,
+  // which is the case between fragments with no continuation taken with pEnable pending
+  assign idle_kill = link_up && assembling && !p_enable && pre_state == PreIdle &&
+      !fragment_pending && !head_valid && end_ready;
+
+  assign kill = kill_now || idle_kill;
 
   assign route = in_mpacket ? action : head_action;
+  assign starting = !in_mpacket && head_action == ActPreStart;
   assign word_valid = link_up && mac_valid && (in_mpacket || !head_wait);
   assign head_take = head_valid && !head_wait && mac_ready;
+  assign frame_cut = (cut || main_cut_now) && !starting;
 
   always_comb begin
     unique case (route)
       ActExpress: mac_ready = express_ready;
-      ActPreStart, ActPreContinue: mac_ready = cut || pre_room;
+      ActPreStart, ActPreContinue: mac_ready = (frame_cut || pre_room) && (!frame_end || end_ready);
       default: mac_ready = 1'b1;
     endcase
     if (!word_valid) mac_ready = 1'b0;
@@ -221,28 +277,23 @@ module mts_mm_rx
   assign express_valid = word_valid && route == ActExpress;
   assign express_word = mac_word.word;
 
-  // Repacker output
+  // Repacker output, the closing buffer first
   logic [ LenW-1:0] cut_room;
   logic             emit_full;
   logic             emit_last;
   logic [FillW-1:0] last_fill;
 
   assign cut_room  = CutBytes - written;
-  assign last_fill = fill > WordBytes ? WordBytes : fill;
+  assign last_fill = close_fill > WordBytes ? WordBytes : close_fill;
 
   always_comb begin
     emit_full = 1'b0;
     emit_last = 1'b0;
-    if (!cut) begin
-      unique case (pre_state)
-        PreOpen: emit_full = fill >= OpenEmitFill;
-        PreCloseFragment: emit_full = fill >= WordBytes;
-        PreCloseFrame: begin
-          emit_full = fill > WordBytes;
-          emit_last = fill <= WordBytes;
-        end
-        default: ;
-      endcase
+    if (close_busy) begin
+      emit_full = close_fill > WordBytes;
+      emit_last = close_fill <= WordBytes;
+    end else if (!cut) begin
+      emit_full = pre_state == PreOpen ? fill >= OpenEmitFill : fill >= WordBytes;
     end
   end
 
@@ -255,8 +306,9 @@ module mts_mm_rx
   assign last_bytes = cut_now || LenW'(last_fill) > cut_room ? cut_room : LenW'(last_fill);
 
   always_comb begin
-    if (close_status == MacRxError || close_status == MacAborted) last_status = close_status;
-    else if (cut_now || written + LenW'(last_fill) > CutBytes - 1'b1) last_status = MacOversize;
+    if (!close_busy) last_status = MacOversize;
+    else if (close_status == MacRxError || close_status == MacAborted) last_status = close_status;
+    else if (cut_now || written + LenW'(last_fill) > MaxBytes) last_status = MacOversize;
     else if (written + LenW'(last_fill) < MinBytes) last_status = MacRunt;
     else last_status = close_status;
   end
@@ -264,7 +316,7 @@ module mts_mm_rx
   always_comb begin
     pre_word = '0;
     pre_word.first = frame_first;
-    pre_word.data = buffer[63:0];
+    pre_word.data = close_busy ? close_buffer[63:0] : buffer[63:0];
     pre_word.bytes_m1 = 3'd7;
     pre_word.status = MacOk;
     if (emit_last || cut_now) begin
@@ -276,23 +328,24 @@ module mts_mm_rx
   end
 
   assign pre_valid = link_up && (emit_full || emit_last);
-  assign pre_emit  = pre_valid && pre_ready;
+  assign pre_emit = pre_valid && pre_ready;
+  assign close_done = close_busy && pre_emit && (emit_last || cut_now);
+  assign main_emit = !close_busy && pre_emit;
+  assign main_cut_now = main_emit && cut_now;
 
   // Repacker input
   logic [     FillW-1:0] base_fill;
+  logic [     FillW-1:0] insert_fill;
   logic [     FillW-1:0] word_bytes;
   logic [     FillW-1:0] new_fill;
   logic [8*BufBytes-1:0] base;
   logic [8*BufBytes-1:0] inserted;
-  logic                  word_last;
-  logic                  fragment_end;
+  logic [      LenW-1:0] frame_bytes;
 
-  assign base_fill = pre_emit && emit_full ? fill - WordBytes : fill;
-  assign base = pre_emit && emit_full ? buffer >> 64 : buffer;
-  assign pre_room = pre_state == PreOpen || pre_state == PreIdle ? base_fill <= InsertLimit : 1'b0;
-  assign word_last = mac_word.word.last;
-  assign fragment_end = mac_word.side.mcrc_ok && mac_word.word.status != MacRxError &&
-      mac_word.word.status != MacAborted;
+  assign base_fill = main_emit ? fill - WordBytes : fill;
+  assign base = main_emit ? buffer >> 64 : buffer;
+  assign insert_fill = starting ? '0 : base_fill;
+  assign pre_room = starting || base_fill <= InsertLimit;
 
   always_comb begin
     word_bytes = WordBytes;
@@ -300,7 +353,7 @@ module mts_mm_rx
       if (mac_word.word.empty || mac_word.word.status == MacAborted) word_bytes = '0;
       else word_bytes = FillW'(mac_word.word.bytes_m1) + 1'b1;
     end
-    new_fill = base_fill + word_bytes;
+    new_fill = insert_fill + word_bytes;
     if (word_last && fragment_end) new_fill = new_fill - HeldBytes;
   end
 
@@ -310,9 +363,18 @@ module mts_mm_rx
     for (int i = 0; i < 8; i++) begin
       if (FillW'(i) < word_bytes) word_data[8*i+:8] = mac_word.word.data[8*i+:8];
     end
-    inserted = base | (word_data << (8 * base_fill));
+    inserted = (starting ? '0 : base) | (word_data << (8 * insert_fill));
     for (int i = 0; i < BufBytes; i++) begin
       if (FillW'(i) >= new_fill) inserted[8*i+:8] = 8'h00;
+    end
+  end
+
+  // Octets of the frame under assembly at its end. Its words only leave while the closing
+  // buffer is empty, so none have left if it is busy.
+  always_comb begin
+    frame_bytes = LenW'(new_fill);
+    if (!close_busy && !starting) begin
+      frame_bytes = frame_bytes + written + (main_emit ? LenW'(WordBytes) : '0);
     end
   end
 
@@ -343,11 +405,14 @@ module mts_mm_rx
       frag_next <= '0;
       continued <= 1'b0;
       cut <= 1'b0;
-      written <= '0;
-      frame_first <= 1'b0;
-      close_status <= MacOk;
       buffer <= '0;
       fill <= '0;
+      close_busy <= 1'b0;
+      close_buffer <= '0;
+      close_fill <= '0;
+      close_status <= MacOk;
+      written <= '0;
+      frame_first <= 1'b1;
       check_words <= '0;
       check_nonzero <= 1'b0;
       verify_seen <= 1'b0;
@@ -371,25 +436,66 @@ module mts_mm_rx
         cut <= 1'b0;
         fill <= '0;
         buffer <= '0;
+        close_busy <= 1'b0;
+        close_fill <= '0;
+        close_buffer <= '0;
+        written <= '0;
+        frame_first <= 1'b1;
       end else begin
-        // First word of an mPacket
-        if (head_valid && head_kill) begin
-          pre_state <= PreCloseFrame;
-          close_status <= MacRxError;
-          assembly_error <= 1'b1;
+        // Words leaving
+        if (pre_emit) begin
+          if (emit_last || cut_now) begin
+            written <= '0;
+            frame_first <= 1'b1;
+          end else begin
+            written <= written + LenW'(WordBytes);
+            frame_first <= 1'b0;
+          end
         end
+        if (close_done) begin
+          close_busy <= 1'b0;
+        end else if (close_busy && pre_emit) begin
+          close_buffer <= close_buffer >> 64;
+          close_fill   <= close_fill - WordBytes;
+        end
+        if (main_emit) begin
+          buffer <= base;
+          fill   <= base_fill;
+        end
+
+        // An oversize cut drops what is held, and the frame's further octets with it
+        if (main_cut_now) begin
+          buffer <= '0;
+          fill <= '0;
+          cut <= 1'b1;
+        end
+
+        // Frame ended by a new start, a wrong continuation or the clear of pEnable
+        if (kill) begin
+          if (!cut && !main_cut_now) begin
+            close_busy   <= 1'b1;
+            close_buffer <= base;
+            close_fill   <= base_fill;
+            close_status <= MacRxError;
+          end
+          assembly_error <= 1'b1;
+          assembling <= 1'b0;
+          pre_state <= PreIdle;
+          cut <= 1'b0;
+          buffer <= '0;
+          fill <= '0;
+        end
+
+        // First word of an mPacket
         if (head_take) begin
           action <= head_action;
           in_mpacket <= !word_last;
           smd_error <= head_smd_error;
           if (head_action == ActPreStart) begin
-            assembling <= 1'b1;
+            assembling  <= 1'b1;
             frame_count <= mac_word.side.frame_count;
-            frag_next <= '0;
-            continued <= 1'b0;
-            cut <= 1'b0;
-            written <= '0;
-            frame_first <= 1'b1;
+            frag_next   <= '0;
+            continued   <= 1'b0;
           end
           if (head_action == ActPreContinue) begin
             frag_next <= frag_next + 1'b1;
@@ -398,12 +504,6 @@ module mts_mm_rx
           end
         end else if (word_take && word_last) begin
           in_mpacket <= 1'b0;
-        end
-
-        if (idle_kill) begin
-          pre_state <= PreCloseFrame;
-          close_status <= MacRxError;
-          assembly_error <= 1'b1;
         end
 
         // Verify and respond
@@ -416,61 +516,32 @@ module mts_mm_rx
           end
         end
 
-        // Repacker
-        if (pre_emit) begin
-          frame_first <= 1'b0;
-          written <= written + (emit_last || cut_now ? last_bytes : LenW'(WordBytes));
-          if (cut_now) cut <= 1'b1;
-        end
-
+        // Repacker input
         if (pre_take) begin
-          if (!cut) begin
+          if (!frame_cut) begin
             buffer <= inserted;
             fill   <= new_fill;
           end
-          pre_state <= PreOpen;
-          if (word_last) begin
-            if (fragment_end) begin
-              pre_state <= PreCloseFragment;
-            end else begin
-              pre_state <= PreCloseFrame;
+          pre_state <= word_last ? PreIdle : PreOpen;
+          if (frame_end) begin
+            if (!frame_cut) begin
+              close_busy   <= 1'b1;
+              close_buffer <= inserted;
+              close_fill   <= new_fill;
               if (mac_word.word.status == MacRxError || mac_word.word.status == MacAborted ||
                   mac_word.word.status == MacOversize) begin
                 close_status <= mac_word.word.status;
               end else begin
                 close_status <= mac_word.side.fcs_ok ? MacOk : MacFcsError;
               end
-              assembly_ok <= mac_word.side.fcs_ok && continued && !cut;
-              assembly_error <= !mac_word.side.fcs_ok;
             end
-          end
-        end else if (pre_emit) begin
-          buffer <= base;
-          fill   <= base_fill;
-        end
-
-        unique case (pre_state)
-          PreCloseFragment: if (!pre_valid) pre_state <= PreIdle;
-          PreCloseFrame: begin
-            if ((pre_emit && emit_last) || cut) begin
-              pre_state <= PreIdle;
-              assembling <= 1'b0;
-              cut <= 1'b0;
-              fill <= '0;
-              buffer <= '0;
-            end
-          end
-          default: ;
-        endcase
-
-        // An oversize cut drops what is held, and the frame's further octets with it
-        if (pre_emit && cut_now) begin
-          fill   <= '0;
-          buffer <= '0;
-          if (pre_state == PreCloseFrame) begin
-            pre_state <= PreIdle;
+            assembly_ok <= mac_word.side.fcs_ok && continued && !starting && !frame_cut &&
+                frame_bytes <= MaxBytes;
+            assembly_error <= end_errors;
             assembling <= 1'b0;
             cut <= 1'b0;
+            buffer <= '0;
+            fill <= '0;
           end
         end
       end
@@ -533,13 +604,27 @@ module mts_mm_rx
     @(posedge rx_clk) disable iff (!rx_rst_n) fill <= FillW'(BufBytes);
   endproperty
 
+  property p_close_fill_bound;
+    @(posedge rx_clk) disable iff (!rx_rst_n) close_fill <= FillW'(BufBytes);
+  endproperty
+
+  // One frame end a cycle, and a new frame always starts into an empty repacker
+  property p_one_end;
+    @(posedge rx_clk) disable iff (!rx_rst_n || !link_up) !(kill && pre_take && frame_end);
+  endproperty
+
+  property p_start_empty;
+    @(posedge rx_clk) disable iff (!rx_rst_n || !link_up)
+      head_take && head_action == ActPreStart && !kill |-> !assembling && fill == '0 && !cut;
+  endproperty
+
   property p_written_bound;
     @(posedge rx_clk) disable iff (!rx_rst_n) written <= CutBytes;
   endproperty
 
   property p_frames_whole;
     @(posedge rx_clk) disable iff (!rx_rst_n || !link_up)
-      pre_emit |-> pre_word.first == (written == '0 && frame_first);
+      pre_emit |-> pre_word.first == (written == '0);
   endproperty
 
   property p_one_stream;
@@ -548,7 +633,7 @@ module mts_mm_rx
 
   // Counter events at least two cycles apart for their toggles
   property p_counts_apart;
-    @(posedge rx_clk) disable iff (!rx_rst_n) count_pulse |=> !(frag_rx && $past(
+    @(posedge rx_clk) disable iff (!rx_rst_n) !(frag_rx && $past(
         frag_rx
     )) && !(assembly_ok && $past(
         assembly_ok
@@ -575,6 +660,12 @@ module mts_mm_rx
   assert property (p_pre_held);
   a_fill_bound :
   assert property (p_fill_bound);
+  a_close_fill_bound :
+  assert property (p_close_fill_bound);
+  a_one_end :
+  assert property (p_one_end);
+  a_start_empty :
+  assert property (p_start_empty);
   a_written_bound :
   assert property (p_written_bound);
   a_frames_whole :
