@@ -117,6 +117,7 @@ module tb_mm_rx;
 
   function automatic void model(input mpacket packet, input bit enabled);
     bit error_end;
+    bit oversize;
     unique case (packet.kind)
       MpExpress: begin
         frame result;
@@ -185,6 +186,7 @@ module tb_mm_rx;
       repeat (McrcBytes) void'(assembled.pop_back());
       return;
     end
+    oversize = assembled.size() > MaxRxFrameBytes || packet.status == MacOversize;
     if (error_end) begin
       end_frame(packet.status);
     end else if (assembled.size() > MaxRxFrameBytes) begin
@@ -196,8 +198,11 @@ module tb_mm_rx;
     end else begin
       end_frame(packet.fcs_ok ? MacOk : MacFcsError);
     end
-    if (packet.fcs_ok && continued) expected_counts.assembly_ok++;
-    if (!packet.fcs_ok) expected_counts.assembly_error++;
+    // A receive error with a good mCRC is no assembly error, and an oversize cut is judged by the
+    // octets before it
+    if (packet.fcs_ok && continued && !oversize) expected_counts.assembly_ok++;
+    if (!packet.fcs_ok && !packet.mcrc_ok && packet.status != MacOversize)
+      expected_counts.assembly_error++;
   endfunction
 
   // Drivers: start events run ahead of the words by up to MaxEventsAhead mPackets, as behind the
@@ -548,6 +553,10 @@ module tb_mm_rx;
       queue_frame(300, '{100}, 1);
       void'(to_send.pop_back());
       queue_frame(200, '{}, 2);
+      // The same with the shortest initial fragment, as the payload MAC delivers it
+      queue_frame(200, '{60}, 3);
+      void'(to_send.pop_back());
+      queue_frame(300, '{}, 0);
       // Continuation with the wrong frame count, then the wrong fragment count, then an unknown
       // fragment count octet
       queue_frame(300, '{100}, 1);

@@ -1,6 +1,7 @@
 // Receive MACs of both variants into the MAC merge receive side, driven from the line
 module mm_rx_line #(
-    // 0 minimum gap, 1 oversize, 2 receive error with a good mCRC, 3 P_ENABLE cleared
+    // 0 minimum gap, 1 oversize, 2 receive error with a good mCRC, 3 P_ENABLE cleared, 4 new start
+    // while assembling
     parameter int SCENARIO = 0
 );
   import mts_pkg::*;
@@ -123,6 +124,7 @@ module mm_rx_line #(
     int assembly_ok;
     int assembly_error;
     int smd_error;
+    int verify;
   } counts_t;
 
   rx_frame pre_seen[2][$];
@@ -145,11 +147,12 @@ module mm_rx_line #(
         if (assembly_ok[c]) seen[c].assembly_ok++;
         if (assembly_error[c]) seen[c].assembly_error++;
         if (smd_error[c]) seen[c].smd_error++;
+        if (verify_seen[c]) seen[c].verify++;
 
         if (pre_valid[c]) begin
           if (!pre_word[c].empty)
             for (int i = 0; i <= int'(pre_word[c].bytes_m1); i++)
-              pre_octets.push_back(byte'(pre_word[c].data[8*i+:8]));
+            pre_octets.push_back(byte'(pre_word[c].data[8*i+:8]));
           if (pre_word[c].last) begin
             automatic rx_frame frame = new();
             frame.octets = pre_octets;
@@ -162,7 +165,7 @@ module mm_rx_line #(
         if (express_valid[c]) begin
           if (!express_word[c].empty)
             for (int i = 0; i <= int'(express_word[c].bytes_m1); i++)
-              express_octets.push_back(byte'(express_word[c].data[8*i+:8]));
+            express_octets.push_back(byte'(express_word[c].data[8*i+:8]));
           if (express_word[c].last) begin
             automatic rx_frame frame = new();
             frame.octets = express_octets;
@@ -266,14 +269,14 @@ module mm_rx_line #(
                       input byte payload[$], input int gap, input bit lane4_first = 0,
                       input int error_at = -1);
     byte preamble[$];
-    int octet7;
-    int octet8;
+    int  octet7;
+    int  octet8;
     unique case (kind)
       MpExpress: octet8 = SmdExpress;
-      MpStart: octet8 = SmdStart[frame_count];
-      MpVerify: octet8 = SmdVerify;
+      MpStart:   octet8 = SmdStart[frame_count];
+      MpVerify:  octet8 = SmdVerify;
       MpRespond: octet8 = SmdRespond;
-      default: octet8 = 0;
+      default:   octet8 = 0;
     endcase
     octet7 = PreambleOctet;
     if (kind == MpContinue) begin
@@ -387,6 +390,13 @@ module mm_rx_line #(
     final_fragment = frame[first:$];
   endtask
 
+  // Verify mPacket: 60 zero octets and their mCRC
+  function automatic void verify_octets(output byte octets[$]);
+    octets = {};
+    repeat (VerifyDataBytes) octets.push_back(8'h00);
+    append_crc(octets, crc_of(octets) ^ 32'hFFFF_0000);
+  endfunction
+
   initial begin
     for (int c = 0; c < 2; c++) begin
       seen[c] = '{default: 0};
@@ -454,7 +464,7 @@ module mm_rx_line #(
           send(c, MpContinue, 0, 0, final_fragment, 12);
           expect_pre(c, {}, MacRxError, 0);
           expected[c].pre_events = 1;
-          expected[c].smd_error = 1;
+          expected[c].smd_error  = 1;
         end
         settle_and_check("receive error with a good mCRC");
       end
@@ -483,6 +493,54 @@ module mm_rx_line #(
           repeat (100) @(posedge clk[c]);
         end
         settle_and_check("P_ENABLE cleared behind an SMD-C");
+      end
+
+      4: begin
+        // An initial fragment of 60 octets and its mCRC, 12 idle octets, then a whole 300-octet
+        // frame. The new start ends the first frame as a receive error and the second arrives
+        // whole.
+        for (int c = 0; c < 2; c++) begin
+          byte frame[$];
+          byte initial_fragment[$];
+          byte final_fragment[$];
+          whole_frame(frame, 200);
+          two_fragments(c, frame, 60, initial_fragment, final_fragment);
+          send(c, MpStart, 0, 0, initial_fragment, 12);
+          expect_pre(c, frame[0:59], MacRxError);
+          whole_frame(frame, 300);
+          send(c, MpStart, 1, 0, frame, 12);
+          expect_pre(c, frame, MacOk);
+          expected[c].pre_events = 2;
+          expected[c].assembly_error = 1;
+        end
+        settle_and_check("new start while assembling");
+
+        // The same at the minimum gap, each time followed by a verify mPacket, from both XGMII
+        // start lanes
+        for (int lane4 = 0; lane4 < 2; lane4++) begin
+          for (int c = 0; c < 2; c++) begin
+            if (c == Gmii && lane4 == 1) continue;
+            for (int n = 0; n < 8; n++) begin
+              byte frame[$];
+              byte initial_fragment[$];
+              byte final_fragment[$];
+              byte verify[$];
+              whole_frame(frame, 200);
+              two_fragments(c, frame, 60, initial_fragment, final_fragment);
+              send(c, MpStart, n % 4, 0, initial_fragment, c == Gmii ? 8 : 5, lane4);
+              expect_pre(c, frame[0:59], MacRxError);
+              whole_frame(frame, 64 + n % 4);
+              send(c, MpStart, (n + 1) % 4, 0, frame, c == Gmii ? 8 : 5, lane4);
+              expect_pre(c, frame, MacOk);
+              verify_octets(verify);
+              send(c, MpVerify, 0, 0, verify, c == Gmii ? 8 : 5, lane4);
+              expected[c].pre_events += 2;
+              expected[c].assembly_error++;
+              expected[c].verify++;
+            end
+          end
+          settle_and_check($sformatf("new start at the minimum gap, lane %0d", 4 * lane4));
+        end
       end
 
       default: $fatal(1, "no scenario %0d", SCENARIO);
