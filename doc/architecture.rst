@@ -195,29 +195,54 @@ timing and carries the delimiter beside it.
 ``mts_mm_rx`` sits between the MAC's queue and the two receive CDC FIFOs, one per port in the
 receive domain. It judges every mPacket at its first word by the rules of the specification's
 Receive table, with the P_ENABLE that was in force at the mPacket's start event. Those values wait
-in a four-entry queue, because start events run ahead of the words by up to the MAC's two queue
-words, its held word and the mPacket on the line. Express frames pass straight through to the
-express FIFO, with the FIFO's ready as the MAC's ready, so the express path has no added latency.
+in a four-entry queue, because start events run ahead of the words. Express frames pass straight
+through to the express FIFO, with the FIFO's ready as the MAC's ready, so the express path has no
+added latency.
 Verify and respond mPackets are checked word by word and dropped. Each valid one raises a pulse
 that crosses to the transmit domain as a toggle. The crossing is a one-bit CDC FIFO that never
 takes a word, which gives the toggles the same reset handshake as every other crossing.
 
 Fragments go through a byte repacker of 24 octets. It writes a full word only while at least four
 octets stay behind it, because the last four octets of a fragment may turn out to be its mCRC. At a
-good mCRC it drops those four and keeps the rest (0 to 7 octets) for the next fragment, so words in
-the preemptible FIFO are full up to the frame's last word, as the ingress needs. At any other end it
-writes what it holds, at most three words, with the frame's status. A new SMD-S while a frame is
-under assembly waits until the old frame has been written out with a receive error. An mPacket
-other than an express frame waits while the repacker is closing a fragment, and for one cycle after
-a counter event, because every counter event crosses to the core as a toggle on the express FIFO's
-link and must not move again within two receive cycles. Express frames never wait for the
-repacker.
+good mCRC it drops those four and keeps the rest for the next fragment, writing full words of it
+while it waits, so words in the preemptible FIFO are full up to the frame's last word, as the
+ingress needs. At any other end the repacker hands what it holds (at most 24 octets) to a closing
+buffer of the same size and starts again empty. The same happens when a new SMD-S, a wrong SMD-C or
+the clear of P_ENABLE ends the frame under assembly. The closing buffer writes its words, at most
+three and the last with the frame's status, ahead of any word of the next frame. The next mPacket
+therefore never waits for a close: its first word is taken in the cycle after the last word of the
+one before, and a new SMD-S takes its first word in the cycle that ends the old frame.
 
 For example, a 200-octet frame cut after 124 octets at addFragSize 1 arrives as an SMD-S mPacket of
 128 octets (with its mCRC) and an SMD-C mPacket with the other 76 octets, FCS included. The repacker
 writes 15 full words from the first, keeps its last 4 frame octets and drops the mCRC. It then
 writes the 76 octets of the continuation behind those 4, so the frame's 200 octets leave in 25 full
 words, the last marked as the last with its status, and MM_ASSEMBLY_OK counts one.
+
+The repacker takes one word per cycle. A word of the MAC waits only in these cases:
+
+- the preemptible FIFO is not ready,
+- a frame ends while the closing buffer still holds an earlier frame, which only a preemptible
+  mPacket of fewer than three words can bring, because the closing buffer empties within three
+  cycles,
+- a word would raise a counter event in the cycle right after an event of the same counter, which
+  needs an mPacket of one word in between (every counter event crosses to the core as a toggle on
+  the express FIFO's link and must not move again within two receive cycles),
+- a new SMD-S ends a frame and is itself a frame of one word, which needs the closing buffer for
+  both and so takes one cycle more.
+
+With every mPacket of at least 64 octets and the FIFO ready, no word waits. On XGMII every mPacket
+leaves the MAC at least one cycle without a word (its preamble and SMD and a gap of at least five
+octets against one word per eight octets), and GMII writes a word every eight cycles, so the MAC's
+two-word queue never fills at the minimum receive gap. Express frames never wait for the repacker.
+
+Start events run ahead of the first words of their mPackets. The events that wait for their first
+word belong to the mPackets whose first word is in the MAC's two-word queue, to the one whose first
+word is its held abort word, and to the one on the line. The MAC refuses a start while an abort is
+held, so these are at most four, whatever the repacker does, and the decision queue has four
+entries. Each entry also marks a continuation whose SMD-C came with P_ENABLE set. The clear of
+P_ENABLE ends the frame under assembly only while no such entry waits and no fragment is being
+taken, so a fragment that was accepted at its SMD-C is never cut off by the clear.
 
 A start event is raised for the express stream at every SMD-E and for the preemptible stream at
 every SMD-S taken with P_ENABLE set, and every such start writes its first word. Assertions check

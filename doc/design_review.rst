@@ -10,7 +10,8 @@ review of the pipelined release path of the cell manager and the pipelined regis
 Rows 28 to 61 come from the hardening round: independent readings of the RTL of the release
 pipeline, the register read path, the list store's read pipeline and the gate engine's time step
 handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
-protected heads, the minimum receive gap and the specification's bounds. The last column names the
+protected heads, the minimum receive gap and the specification's bounds. Rows 62 to 66 come from
+an independent reading of the receive side of the MAC merge sublayer. The last column names the
 tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
 known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
 run on the committed design. A test marked planned does not exist yet.
@@ -560,3 +561,45 @@ run on the committed design. A test marked planned does not exist yet.
      - low
      - A flush-cut frame that ends in an abort word counts no bytes.
      - ingress_flush_abort and its random start run (pass).
+   * - 62
+     - Back-to-back preemptible frames at the minimum XGMII gap, from lane 0 and from lane 4. After
+       each mPacket's last word the repacker spent up to two cycles closing it, and the next
+       mPacket other than an express frame waited for the close, so the MAC's two-word queue
+       overflowed and every third frame was aborted.
+     - high
+     - An ended frame moves to a closing buffer that drains ahead of the next frame, so the next
+       mPacket's first word is taken in the cycle after the last word, and a new SMD-S in the cycle
+       that ends the old frame. Counter events wait only for an event of the same counter. The
+       remaining waits are listed in doc/architecture.rst with the worst case.
+     - mm_rx_gap and mm_rx_new_start, each with its random start run (pass).
+   * - 63
+     - P_ENABLE cleared one cycle after the start event of an SMD-C that was taken with P_ENABLE
+       set. The frame under assembly was ended before the fragment's first word reached the
+       reassembly check, and the fragment was dropped as an SMD error.
+     - medium
+     - Each decision queue entry marks a continuation taken with P_ENABLE set, and the clear ends
+       the frame only while no such entry waits and no fragment is being taken.
+     - mm_rx_enable_clear and its random start run (pass).
+   * - 64
+     - A 2,100-octet SMD-S frame with a good FCS, cut by the MAC as oversize, counted an assembly
+       error.
+     - medium
+     - An mPacket that the MAC cut as oversize counts no assembly error. The specification states
+       that such an mPacket is judged by its first 2,001 octets and ends its frame.
+     - mm_rx_oversize and its random start run (pass).
+   * - 65
+     - An initial fragment with a receive error and a good mCRC counted an assembly error.
+     - medium
+     - Only a fragment that ends with neither a good mCRC nor a good FCS counts, and the frame still
+       ends with its receive error. The reference model of tb_mm_rx counts the same way.
+     - mm_rx_error_mcrc and mm_rx, each with its random start run (pass).
+   * - 66
+     - Payload variant: an SMD-S fragment of 60 octets with a good mCRC, 12 idle octets, then a
+       whole 300-octet SMD-S frame. The new start waited for the old frame's close and a counter
+       event, the MAC queue overflowed, and the second frame arrived as 16 octets, aborted, with
+       one assembly error too many.
+     - medium
+     - The fix of row 62: the old frame moves to the closing buffer as the new frame takes its
+       first word.
+     - mm_rx_new_start (both variants, at 12 idle octets and at the minimum gap) and the same case
+       in mm_rx, each with its random start run (pass).

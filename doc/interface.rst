@@ -1234,24 +1234,30 @@ final fragment with a good FCS                      the frame ends, assembly OK 
 A frame under assembly that is ended by an error keeps the octets already passed and ends with the
 error status, so the ingress drops it as a receive or FCS error. An express frame may arrive between
 the fragments of a preemptible frame and is received as usual. Clearing P_ENABLE ends a frame under
-assembly with a receive error as soon as none of its fragments is being received.
+assembly with a receive error as soon as none of its fragments is being received. A continuation
+is being received from its SMD-C on if P_ENABLE was set at that SMD-C, so clearing P_ENABLE right
+after it still lets the fragment join the frame.
 
 On GMII every octet up to the first 0xD5 is preamble, as in release 1.0, so an express frame is
 received exactly as before. The other SMDs count only after exactly seven 0x55 octets from the start
 of the burst, or exactly six for SMD-C, whose fragment count octet follows it. After exactly seven
-0x55 octets, an octet that is neither 0x55, 0xD5 nor a listed SMD is an unknown SMD. On XGMII the
-/S/ in lane 0 or 4 is followed by five 0x55 octets and then either 0x55 and the SMD, or SMD-C and
-the fragment count octet, and 0x55 followed by an octet that is no SMD is an unknown SMD. Any other
-start is ignored as in release 1.0. A fragment count octet that is none of the four values is a
-wrong fragment count.
+0x55 octets, an octet other than 0x55, SMD-E, SMD-S, SMD-V and SMD-R is an unknown SMD. This
+includes SMD-C, which counts only after six. On XGMII the /S/ in lane 0 or 4 is followed by five
+0x55 octets and then either 0x55 and the SMD, or SMD-C and the fragment count octet. 0x55 followed
+by any other octet, SMD-C included, is an unknown SMD. Any other start is ignored as in release
+1.0. A fragment count octet that is none of the four values is a wrong fragment count.
 
 A fragment is non-final when it has at least four octets, its last four octets are a good mCRC and
 it has no receive error. A fragment with a receive error, or one cut because the receive FIFO was
-full, ends the frame with that status even if its mCRC is good. The length L of a reassembled frame
-counts its octets over all fragments without the mCRCs, and its status follows the precedence of
-release 1.0: receive error, runt (L under 64), oversize, FCS error (the last fragment ends with
-neither a good mCRC nor a good FCS), OK. An oversize frame is cut after 2,001 octets, and the rest
-of its fragments is taken in without being passed on.
+full, ends the frame with that status even if its mCRC is good. A fragment with a receive error
+and a good mCRC counts no assembly error. The length L of a reassembled frame counts its octets
+over all fragments without the mCRCs, and its status follows the precedence of release 1.0:
+receive error, runt (L under 64), oversize, FCS error (the last fragment ends with neither a good
+mCRC nor a good FCS), OK. An oversize frame is cut after 2,001 octets, and the rest
+of its fragments is taken in without being passed on. A single mPacket of more than 2,001 octets
+is cut by the MAC, which checks none of its later octets, as in release 1.0. It ends its frame as
+oversize and counts no assembly error, whatever its last four octets, and a continuation behind it
+finds no frame under assembly.
 
 Each mPacket is judged with P_ENABLE as the receive domain saw it at the mPacket's SMD, so the
 start-of-frame event and the stream always agree. An unknown SMD, a verify or respond mPacket and an
@@ -1268,7 +1274,8 @@ MM_ASSEMBLY_OK          every frame whose last fragment ends with a good FCS aft
                         more continuations, unless it was cut as oversize
 MM_ASSEMBLY_ERROR       every frame ended by a new SMD-Sn, a wrong SMD-Cn or the clear of
                         P_ENABLE, and every SMD-Sn or accepted SMD-Cn that ends with neither
-                        a good mCRC nor a good FCS, including a frame that was never cut
+                        a good mCRC nor a good FCS, including a frame that was never cut,
+                        but not an mPacket that the MAC cut as oversize
 MM_SMD_ERROR            every mPacket that the table above drops as an SMD error
 ======================  ===================================================================
 
