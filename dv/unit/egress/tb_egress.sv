@@ -610,6 +610,9 @@ module egress_bench #(
       end
     end
 
+    // The port side counts from 0 again after its own reset, and so must the metadata words
+    if (!tx_link_up) meta_words = 0;
+
     if (rst_n && tx_valid && tx_ready) begin
       automatic int frame = current;
       automatic int index = sink_words;
@@ -620,7 +623,7 @@ module egress_bench #(
         automatic tx_meta_t meta = tx_word.data;
         automatic tx_meta_t want = '0;
         f_first_word_cycle[frame] = cycle;
-        // Metadata words are numbered port-wide from the reset, modulo 16
+        // Metadata words are numbered port-wide from the last reset of either side, modulo 16
         want.commit_seq = CommitSeqW'(meta_words);
         meta_words++;
         want.length = LenW'(f_length[frame]);
