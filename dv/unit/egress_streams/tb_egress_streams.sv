@@ -1,6 +1,9 @@
 // Egress of one bus port with both transmit streams: class streams, commit order, hold, a change
 // of a class's stream, flush and transmit reset with both readers busy
-module tb_egress_streams;
+module tb_egress_streams #(
+    // 0 runs the whole sequence, and every other value one case of its own
+    parameter int unsigned CASE = 0
+);
   import mts_pkg::*;
 
   localparam int unsigned Lanes = BusBufLanes;
@@ -109,8 +112,11 @@ module tb_egress_streams;
       .idle               (idle)
   );
 
-  assign next_hold_ns = Never;
-  assign mm_status = '0;
+  logic [TimeNsW-1:0] hold_time;
+  mts_mac_pkg::mm_status_t merge_status;
+
+  assign next_hold_ns = hold_time;
+  assign mm_status = merge_status;
 
   // Frames
   int f_length[MaxFrames];
@@ -240,6 +246,7 @@ module tb_egress_streams;
   int expect_seq[NumStreamsPerPort][$];
   int commit_count;
   int commits_of_class[NumTc];
+  int taken_order[$];
   bit check_hold;
   int refill[NumTc];
 
@@ -252,6 +259,7 @@ module tb_egress_streams;
       else begin
         void'(queue[deq_tc].pop_front());
         commits_of_class[deq_tc]++;
+        taken_order.push_back(int'(deq_tc));
         if (check_hold && preempt_hold && class_preempt[deq_tc])
           fail($sformatf("preemptible class %0d committed during a hold", deq_tc));
         if (tx_link_up) begin
@@ -276,6 +284,9 @@ module tb_egress_streams;
   int cut[NumStreamsPerPort];
   int end_due[NumStreamsPerPort][$];
   int ends_held[NumStreamsPerPort];
+  logic [NumStreamsPerPort-1:0] end_pulse;
+  // A held preemptible end that goes out in the cycle in which the egress counts a flushed copy
+  bit end_meets_flush;
   int flush_events;
   int link_events;
   int tx_events;
@@ -331,8 +342,14 @@ module tb_egress_streams;
     end
   endtask
 
+  assign tx_frame_end = end_pulse | {end_meets_flush && evt_drop_flush, 1'b0};
+
   always @(posedge clk) begin
-    tx_frame_end <= '0;
+    end_pulse <= '0;
+    if (end_meets_flush && evt_drop_flush) begin
+      end_meets_flush = 1'b0;
+      ends_held[1]--;
+    end
     if (!rst_n || !tx_link_up) begin
       for (int stream = 0; stream < int'(NumStreamsPerPort); stream++) begin
         sink_frame[stream] = -1;
@@ -346,10 +363,10 @@ module tb_egress_streams;
         if (end_due[stream].size() != 0 && end_due[stream][0] <= cycle) begin
           void'(end_due[stream].pop_front());
           if (hold_ends) ends_held[stream]++;
-          else tx_frame_end[stream] <= 1'b1;
+          else end_pulse[stream] <= 1'b1;
         end else if (!hold_ends && ends_held[stream] != 0) begin
           ends_held[stream]--;
-          tx_frame_end[stream] <= 1'b1;
+          end_pulse[stream] <= 1'b1;
         end
       end
     end
@@ -404,6 +421,9 @@ module tb_egress_streams;
     preempt_hold = 1'b0;
     class_preempt = '0;
     hold_ends = 1'b0;
+    end_meets_flush = 1'b0;
+    hold_time = Never;
+    merge_status = '0;
     ready_random = 1'b0;
     check_hold = 1'b1;
     commit_count = 0;
@@ -538,6 +558,141 @@ module tb_egress_streams;
     drain("after the transmit reset");
   endtask
 
+  task automatic wait_taken(input int tc, input string what);
+    int waited = 0;
+    while (queue[tc].size() != 0 && waited < 20000) begin
+      cycles(1);
+      waited++;
+    end
+    if (waited >= 20000) fail($sformatf("%s: class %0d never taken", what, tc));
+  endtask
+
+  // Flush of a copy committed to the preemptible stream before its metadata word, all cycles
+  task automatic flush_fresh_copy(input int tc);
+    enqueue(make_frame(1500), tc);
+    wait_taken(tc, "fresh copy");
+    flush_active = 1'b1;
+    cycles(2);
+    while (!idle) cycles(1);
+    cycles(4);
+    flush_active = 1'b0;
+    // The dropped copy takes no place in the commit order
+    if (expect_stream[1].size() != 1) fail("fresh copy not committed alone");
+    commit_count -= expect_stream[1].size();
+    expect_stream[1].delete();
+    expect_seq[1].delete();
+    cycles(4);
+  endtask
+
+  // The end of the last preemptible frame on the line comes in the cycle in which a flush drops
+  // a later preemptible copy before its metadata word. Both leave the stream, so nothing of the
+  // preemptible stream is left, and a class moved from it to the express stream moves at once.
+  task automatic end_meets_drop_case();
+    int taken;
+    class_preempt = 8'b0000_0110;
+    hold_ends = 1'b1;
+    enqueue(make_frame(200), 1);
+    wait_taken(1, "first frame");
+    while (!idle || end_due[1].size() != 0) cycles(1);
+    if (ends_held[1] != 1) fail($sformatf("%0d preemptible ends held", ends_held[1]));
+    end_meets_flush = 1'b1;
+    flush_fresh_copy(1);
+    if (end_meets_flush || ends_held[1] != 0) fail("held end did not meet the flushed copy");
+    hold_ends = 1'b0;
+    cycles(100);
+    class_preempt = 8'b0000_0010;
+    taken = commits_of_class[2];
+    enqueue(make_frame(90), 2);
+    cycles(3000);
+    if (commits_of_class[2] != taken)
+      $display("class 2 moved to the express stream and was sent");
+    else fail("class 2 still waits for its old stream with no preemptible frame left");
+    drain("end and drop in one cycle");
+  endtask
+
+  // A class waits for the frames of its old stream at the change, here one preemptible frame on
+  // the line. A preemptible copy of another class, committed after the change and dropped by a
+  // flush before its metadata word, must not stand in for that frame's end.
+  task automatic later_drop_case();
+    int taken;
+    class_preempt = 8'b0000_0110;
+    hold_ends = 1'b1;
+    enqueue(make_frame(200), 2);
+    wait_taken(2, "old stream frame");
+    while (!idle || end_due[1].size() != 0) cycles(1);
+    if (ends_held[1] != 1) fail($sformatf("%0d preemptible ends held", ends_held[1]));
+    class_preempt = 8'b0000_0010;
+    cycles(5);
+    flush_fresh_copy(1);
+    taken = commits_of_class[2];
+    enqueue(make_frame(90), 2);
+    cycles(3000);
+    if (commits_of_class[2] != taken)
+      fail("class 2 moved to the express stream before its preemptible frame ended");
+    hold_ends = 1'b0;
+    drain("later drop");
+    if (commits_of_class[2] != taken + 1) fail("class 2 never moved to the express stream");
+  endtask
+
+  // While preemption is active, a preemptible frame must end, with the guard, before the next
+  // hold time. A short one fits ahead of it and a long one does not.
+  task automatic hold_time_fit_case();
+    longint unsigned floor_ns;
+    longint unsigned guard;
+    longint unsigned short_end;
+    longint unsigned long_end;
+    int taken;
+    floor_ns = 512;
+    guard = 100;
+    class_preempt = 8'b0000_1100;
+    merge_status.active = 1'b1;
+    hold_time = now_ns + 64'd6000;
+    // Wire times at 8 ns a byte, with the backlog at its floor for the first frame
+    short_end = now_ns + floor_ns + (64 + 20) * 8 + guard;
+    if (short_end > hold_time) fail("short frame should fit");
+    enqueue(make_frame(64), 3);
+    cycles(200);
+    if (queue[3].size() != 0) fail("short preemptible frame ahead of the hold time not taken");
+    taken = commits_of_class[2];
+    long_end = now_ns + floor_ns + (1500 + 20) * 8 + guard;
+    if (long_end <= hold_time) fail("long frame should not fit");
+    enqueue(make_frame(1500), 2);
+    cycles(1000);
+    if (commits_of_class[2] != taken)
+      fail($sformatf(
+           "1,500-byte preemptible frame committed to end near %0d ns past a hold at %0d ns",
+           long_end,
+           hold_time
+           ));
+    hold_time = Never;
+    merge_status = '0;
+    drain("hold time fit");
+  endtask
+
+  // While the transmit domain is in reset, head copies are discarded highest class first, one at
+  // a time, whatever the stream of their class
+  task automatic link_down_order_case();
+    int expected[$];
+    class_preempt = 8'b1000_0000;
+    for (int tc = 0; tc < int'(NumTc); tc++) gate_open[tc] = 1'b0;
+    cycles(10);
+    for (int index = 0; index < 2; index++) begin
+      enqueue(make_frame(300), 1);
+      enqueue(make_frame(300), 7);
+    end
+    expected = '{7, 7, 1, 1};
+    cycles(20);
+    taken_order.delete();
+    tx_link_up = 1'b0;
+    while (!queues_empty() || !idle) cycles(1);
+    cycles(20);
+    if (taken_order != expected)
+      fail($sformatf("classes discarded in the order %p, not %p", taken_order, expected));
+    tx_link_up = 1'b1;
+    for (int tc = 0; tc < int'(NumTc); tc++) gate_open[tc] = 1'b1;
+    cycles(20);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -551,13 +706,21 @@ module tb_egress_streams;
       cut[stream]  = 0;
     end
     reset_all();
-    mixed_traffic();
-    hold_case();
-    change_case();
-    flush_case();
-    link_case();
-    reset_all();
-    mixed_traffic();
+    case (CASE)
+      1: end_meets_drop_case();
+      2: later_drop_case();
+      3: hold_time_fit_case();
+      4: link_down_order_case();
+      default: begin
+        mixed_traffic();
+        hold_case();
+        change_case();
+        flush_case();
+        link_case();
+        reset_all();
+        mixed_traffic();
+      end
+    endcase
     $display("streams: %0d express and %0d preemptible frames, %0d commits", sent[0], sent[1],
              commit_count);
     if (errors == 0) $display("TEST PASSED");
