@@ -101,6 +101,7 @@ module mts_core_port
     input logic                    [  NumTc-1:0] class_preempt,
     input logic                                  preempt_hold,
     input logic                    [TimeNsW-1:0] next_hold_ns,
+    input mts_mac_pkg::mm_cfg_t                  mm_cfg,
     input mts_mac_pkg::mm_status_t               mm_status,
 
     // Gates and time
@@ -215,6 +216,7 @@ module mts_core_port
       .class_preempt      (class_preempt),
       .preempt_hold       (preempt_hold),
       .next_hold_ns       (next_hold_ns),
+      .mm_cfg             (mm_cfg),
       .mm_status          (mm_status),
       .gate_open          (gate_open),
       .close_ns           (close_ns),

@@ -61,14 +61,12 @@ module mts_egress
     input  logic                             tx_link_up,
     input  logic     [NumStreamsPerPort-1:0] tx_frame_end,
 
-    // Frame preemption: class streams, the MAC merge hold and the port's reported state
+    // Frame preemption: class streams, the MAC merge hold, MM_CTRL and the port's reported state
     input logic                    [  NumTc-1:0] class_preempt,
     input logic                                  preempt_hold,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read by the fit rule of the preemptible stream, not yet built
     input logic                    [TimeNsW-1:0] next_hold_ns,
+    input mts_mac_pkg::mm_cfg_t                  mm_cfg,
     input mts_mac_pkg::mm_status_t               mm_status,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Gates and time
     input logic               gate_open          [NumTc],
@@ -116,6 +114,7 @@ module mts_egress
       .head_desc          (head_desc),
       .gate_open          (gate_open),
       .close_ns           (close_ns),
+      .next_hold_ns       (next_hold_ns),
       .now_ns             (now_ns),
       .cfg_increment      (cfg_increment),
       .cfg_guard_ns       (cfg_guard_ns),
@@ -123,6 +122,8 @@ module mts_egress
       .class_stream       (class_stream),
       .class_blocked      (class_blocked),
       .preempt_hold       (preempt_hold),
+      .mm_cfg             (mm_cfg),
+      .mm_status          (mm_status),
       .enable             (core_ready && !flush_active && !reader_busy[StreamExpress]),
       .pre_enable         (core_ready && !flush_active && !reader_busy[StreamPreemptible]),
       .hold_off           (flush_active || !core_ready),

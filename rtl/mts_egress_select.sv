@@ -1,8 +1,10 @@
 // Transmission selection of one egress port: gate, fit check and strict priority.
 // Every class runs the fit check in a six-stage pipeline on the head cache, the gate state, its
 // close time and the time of one cycle, and the highest class that fits is committed one cycle
-// later. The backlog is a duration that counts down by the increment every cycle, never below the
-// path latency, and grows by the wire time of each committed copy, so a time step never freezes it.
+// later. The backlog is the wire-free time F as a duration that counts down by the increment every
+// cycle, never below the path latency, so a time step never freezes it. With preemption active an
+// express class starts from the projection's express start instead, and a preemptible class must
+// also end before the next hold time.
 module mts_egress_select
   import mts_pkg::*;
 #(
@@ -19,8 +21,9 @@ module mts_egress_select
     input logic        head_valid[NumTc],
     input descriptor_t head_desc [NumTc],
 
-    input logic               gate_open[NumTc],
-    input logic [TimeNsW-1:0] close_ns [NumTc],
+    input logic               gate_open   [NumTc],
+    input logic [TimeNsW-1:0] close_ns    [NumTc],
+    input logic [TimeNsW-1:0] next_hold_ns,
 
     input logic [TimeNsW-1:0] now_ns,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -31,9 +34,11 @@ module mts_egress_select
     input logic [       15:0] cfg_path_latency_ns,
 
     // Stream of every class, classes whose stream is changing, and the hold of the MAC merge
-    input logic [NumTc-1:0] class_stream,
-    input logic [NumTc-1:0] class_blocked,
-    input logic             preempt_hold,
+    input logic                    [NumTc-1:0] class_stream,
+    input logic                    [NumTc-1:0] class_blocked,
+    input logic                                preempt_hold,
+    input mts_mac_pkg::mm_cfg_t                mm_cfg,
+    input mts_mac_pkg::mm_status_t             mm_status,
 
     // Commits of each stream are taken only while its enable is high, express first; link_up low
     // discards in priority order
@@ -51,55 +56,74 @@ module mts_egress_select
 
   localparam int unsigned WireW = LenW + 1;
   localparam int unsigned Stages = 6;
+  // The close time of every class, and the next hold time last
+  localparam int unsigned NumLimits = NumTc + 1;
+  localparam int unsigned HoldLimit = NumTc;
+  // Two more cycles with preemption active, while the projection takes in the commit
   localparam logic [3:0] HoldCycles = 4'(Stages + 1);
+  localparam logic [3:0] HoldCyclesActive = 4'(Stages + 3);
   localparam logic [3:0] ResetHold = 4'(Stages + 3);
   localparam logic [WireW-1:0] AlignMask = ~WireW'(WIRE_ALIGN - 1);
   localparam logic [WireW-1:0] AlignAdd = WireW'(WIRE_ALIGN - 1);
 
-  // Backlog in ns with 16 fraction bits
+  // Backlog in ns with 16 fraction bits, and the addend of its next step
   logic [31:0] backlog;
-  logic [31:0] backlog_delay [3];
+  logic [31:0] backlog_addend;
+  logic [31:0] backlog_delay[3];
   logic [31:0] increment_q16;
   logic [31:0] floor_q16;
 
+  // Projection with preemption
+  logic active;
+  logic [31:0] express_start;
+  logic free_load;
+  logic [31:0] free_load_value;
+  logic free_freeze;
+  logic restart;
 
   // Stage 1: head fields, and close - now in 16-bit parts, each without its borrow in
   localparam int unsigned FieldW = LenW + $bits(rtag_action_e);
   logic [LenW-1:0] s1_length[NumTc];
   rtag_action_e s1_action[NumTc];
-  logic [16:0] s1_diff_part[NumTc][4];
-  logic s1_never[NumTc];
+  logic [TimeNsW-1:0] limit_ns[NumLimits];
+  logic [16:0] s1_diff_part[NumLimits][4];
+  logic s1_never[NumLimits];
   logic s1_ok[NumTc];
 
   // Stage 2: aligned wire bytes and the two halves of close - now
   logic [WireW-1:0] s2_wire_bytes[NumTc];
-  logic [32:0] s2_hi_diff[NumTc];
-  logic [32:0] s2_lo_diff[NumTc];
-  logic s2_never[NumTc];
+  logic [32:0] s2_hi_diff[NumLimits];
+  logic [32:0] s2_lo_diff[NumLimits];
+  logic s2_never[NumLimits];
   logic s2_ok[NumTc];
 
-  // Stage 3: wire time, slack class and slack less guard, its low half with the borrow
+  // Stage 3: wire time, slack class and slack less guard, its low half with the borrow, and the
+  // rule of the class: express start, and the hold limit of a preemptible class
   logic [31:0] s3_wire[NumTc];
-  logic [16:0] s3_slack_low[NumTc];
-  logic [15:0] s3_slack_high[NumTc];
-  logic s3_near[NumTc];
-  logic s3_far[NumTc];
+  logic [16:0] s3_slack_low[NumLimits];
+  logic [15:0] s3_slack_high[NumLimits];
+  logic s3_near[NumLimits];
+  logic s3_far[NumLimits];
   logic s3_ok[NumTc];
+  logic s3_express[NumTc];
+  logic s3_pre[NumTc];
 
   // Stage 4: backlog plus wire time, as two 16-bit sums
   logic [16:0] s4_low_sum[NumTc];
   logic [16:0] s4_high_sum[NumTc];
-  logic [32:0] s4_slack[NumTc];
-  logic s4_near[NumTc];
-  logic s4_far[NumTc];
+  logic [32:0] s4_slack[NumLimits];
+  logic s4_near[NumLimits];
+  logic s4_far[NumLimits];
   logic s4_ok[NumTc];
+  logic s4_pre[NumTc];
 
   // Stage 5: rounded up to whole ns
   logic [17:0] s5_need[NumTc];
-  logic [32:0] s5_slack[NumTc];
-  logic s5_near[NumTc];
-  logic s5_far[NumTc];
+  logic [32:0] s5_slack[NumLimits];
+  logic s5_near[NumLimits];
+  logic s5_far[NumLimits];
   logic s5_ok[NumTc];
+  logic s5_pre[NumTc];
 
   // Stage 6: fit
   logic s6_fit[NumTc];
@@ -143,44 +167,87 @@ module mts_egress_select
     assign s1_action[tc] = rtag_action_e'(voted_fields[0][$bits(rtag_action_e)-1:0]);
   end
 
+  always_comb begin
+    for (int tc = 0; tc < int'(NumTc); tc++) limit_ns[tc] = close_ns[tc];
+    limit_ns[HoldLimit] = next_hold_ns;
+  end
+
+  // Slack to every limit
+  always_ff @(posedge clk) begin
+    for (int limit = 0; limit < int'(NumLimits); limit++) begin
+      for (int part = 0; part < 4; part++) begin
+        s1_diff_part[limit][part] <= {1'b0, limit_ns[limit][16*part+:16]} -
+            {1'b0, now_ns[16*part+:16]};
+      end
+      s1_never[limit] <= &limit_ns[limit];
+
+      // The halves of limit - now, each with the borrow of its lower part
+      s2_lo_diff[limit] <= {
+        s1_diff_part[limit][1] - 17'(s1_diff_part[limit][0][16]), s1_diff_part[limit][0][15:0]
+      };
+      s2_hi_diff[limit] <= {
+        s1_diff_part[limit][3] - 17'(s1_diff_part[limit][2][16]), s1_diff_part[limit][2][15:0]
+      };
+      s2_never[limit] <= s1_never[limit];
+
+      s3_slack_low[limit] <= {1'b0, s2_lo_diff[limit][15:0]} - {1'b0, guard_ns};
+      s3_slack_high[limit] <= s2_lo_diff[limit][31:16];
+      s3_near[limit] <= !s2_hi_diff[limit][32] && !s2_never[limit] &&
+          ((s2_hi_diff[limit][31:0] == 32'd0 && !s2_lo_diff[limit][32]) ||
+           (s2_hi_diff[limit][31:0] == 32'd1 && s2_lo_diff[limit][32]));
+      s3_far[limit] <= s2_never[limit] ||
+          (!s2_hi_diff[limit][32] && s2_hi_diff[limit][31:0] != 32'd0 &&
+           !(s2_hi_diff[limit][31:0] == 32'd1 && s2_lo_diff[limit][32]));
+
+      s4_slack[limit] <= {
+        {1'b0, s3_slack_high[limit]} - 17'(s3_slack_low[limit][16]), s3_slack_low[limit][15:0]
+      };
+      s4_near[limit] <= s3_near[limit];
+      s4_far[limit] <= s3_far[limit];
+
+      s5_slack[limit] <= s4_slack[limit];
+      s5_near[limit] <= s4_near[limit];
+      s5_far[limit] <= s4_far[limit];
+    end
+  end
+
+  // Time each class needs: its start plus its wire time. The start is F, or the express start
+  // for an express class while preemption is active.
+  logic [31:0] s3_start[NumTc];
+
+  always_comb begin
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      s3_start[tc] = s3_express[tc] ? express_start : backlog_delay[2];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int tc = 0; tc < int'(NumTc); tc++) begin
-      for (int part = 0; part < 4; part++) begin
-        s1_diff_part[tc][part] <= {1'b0, close_ns[tc][16*part+:16]} - {1'b0, now_ns[16*part+:16]};
-      end
-      s1_never[tc] <= &close_ns[tc];
-
-      // The halves of close - now, each with the borrow of its lower part
       s2_wire_bytes[tc] <= (wire_bytes(s1_length[tc], s1_action[tc]) + AlignAdd) & AlignMask;
-      s2_lo_diff[tc] <= {
-        s1_diff_part[tc][1] - 17'(s1_diff_part[tc][0][16]), s1_diff_part[tc][0][15:0]
-      };
-      s2_hi_diff[tc] <= {
-        s1_diff_part[tc][3] - 17'(s1_diff_part[tc][2][16]), s1_diff_part[tc][2][15:0]
-      };
-      s2_never[tc] <= s1_never[tc];
 
       s3_wire[tc] <= 32'(s2_wire_bytes[tc] * BYTE_TIME_Q16);
-      s3_slack_low[tc] <= {1'b0, s2_lo_diff[tc][15:0]} - {1'b0, guard_ns};
-      s3_slack_high[tc] <= s2_lo_diff[tc][31:16];
-      s3_near[tc] <= !s2_hi_diff[tc][32] && !s2_never[tc] &&
-          ((s2_hi_diff[tc][31:0] == 32'd0 && !s2_lo_diff[tc][32]) ||
-           (s2_hi_diff[tc][31:0] == 32'd1 && s2_lo_diff[tc][32]));
-      s3_far[tc] <= s2_never[tc] || (!s2_hi_diff[tc][32] && s2_hi_diff[tc][31:0] != 32'd0 &&
-                                     !(s2_hi_diff[tc][31:0] == 32'd1 && s2_lo_diff[tc][32]));
+      s3_express[tc] <= !class_stream[tc] && active;
+      s3_pre[tc] <= class_stream[tc];
 
-      s4_low_sum[tc] <= {1'b0, backlog_delay[2][15:0]} + {1'b0, s3_wire[tc][15:0]};
-      s4_high_sum[tc] <= {1'b0, backlog_delay[2][31:16]} + {1'b0, s3_wire[tc][31:16]};
-      s4_slack[tc] <= {
-        {1'b0, s3_slack_high[tc]} - 17'(s3_slack_low[tc][16]), s3_slack_low[tc][15:0]
-      };
-      s4_near[tc] <= s3_near[tc];
-      s4_far[tc] <= s3_far[tc];
+      s4_low_sum[tc] <= {1'b0, s3_start[tc][15:0]} + {1'b0, s3_wire[tc][15:0]};
+      s4_high_sum[tc] <= {1'b0, s3_start[tc][31:16]} + {1'b0, s3_wire[tc][31:16]};
+      s4_pre[tc] <= s3_pre[tc];
 
       s5_need[tc] <= {1'b0, s4_high_sum[tc]} + 18'(s4_low_sum[tc][16]) + 18'(|s4_low_sum[tc][15:0]);
-      s5_slack[tc] <= s4_slack[tc];
-      s5_near[tc] <= s4_near[tc];
-      s5_far[tc] <= s4_far[tc];
+      s5_pre[tc] <= s4_pre[tc];
+    end
+  end
+
+  // End before the class's close time, and before the next hold time
+  logic s5_fit_close[NumTc];
+  logic s5_fit_hold [NumTc];
+
+  always_comb begin
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      s5_fit_close[tc] = s5_far[tc] ||
+          (s5_near[tc] && !s5_slack[tc][32] && s5_slack[tc][31:0] >= {14'h0, s5_need[tc]});
+      s5_fit_hold[tc] = s5_far[HoldLimit] || (s5_near[HoldLimit] && !s5_slack[HoldLimit][32] &&
+                                              s5_slack[HoldLimit][31:0] >= {14'h0, s5_need[tc]});
     end
   end
 
@@ -197,13 +264,12 @@ module mts_egress_select
       end
     end else begin
       for (int tc = 0; tc < int'(NumTc); tc++) begin
-        s1_ok[tc] <= head_valid[tc] && gate_open[tc];
-        s2_ok[tc] <= s1_ok[tc];
-        s3_ok[tc] <= s2_ok[tc];
-        s4_ok[tc] <= s3_ok[tc];
-        s5_ok[tc] <= s4_ok[tc];
-        s6_fit[tc] <= s5_ok[tc] && (s5_far[tc] ||
-            (s5_near[tc] && !s5_slack[tc][32] && s5_slack[tc][31:0] >= {14'h0, s5_need[tc]}));
+        s1_ok[tc]  <= head_valid[tc] && gate_open[tc];
+        s2_ok[tc]  <= s1_ok[tc];
+        s3_ok[tc]  <= s2_ok[tc];
+        s4_ok[tc]  <= s3_ok[tc];
+        s5_ok[tc]  <= s4_ok[tc];
+        s6_fit[tc] <= s5_ok[tc] && s5_fit_close[tc] && (!s5_pre[tc] || s5_fit_hold[tc]);
       end
     end
   end
@@ -248,24 +314,37 @@ module mts_egress_select
   assign choice = choose_express ? choice_express : choice_pre;
 
   // Commit of a copy that is sent (commit and not commit_discard), kept in a flop of its own so
-  // that the backlog select waits for no gate
+  // that the backlog select waits for no gate, and whether it was an express copy that the
+  // projection places
   logic commit_sent;
+  logic commit_active;
+
+  logic [NumTc-1:0] class_stream_last;
+  logic stream_changed;
+
+  assign stream_changed = class_stream != class_stream_last;
 
   // Stages hold samples from before a commit, a flush or a reset for Stages + 1 cycles, and for
-  // two more after a reset, while the configuration copies and the backlog settle.
+  // two more after a reset, a change of the preemption setting or of a class's stream, or a hold
+  // that stops the projected times, while the configuration copies and the backlog settle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold <= ResetHold;
+      class_stream_last <= '0;
       commit <= 1'b0;
       commit_sent <= 1'b0;
+      commit_active <= 1'b0;
       commit_tc <= '0;
       commit_stream <= StreamExpress;
       commit_discard <= 1'b0;
     end else begin
-      if (choose || hold_off) hold <= HoldCycles;
+      class_stream_last <= class_stream;
+      if (restart || stream_changed) hold <= ResetHold;
+      else if (choose || hold_off) hold <= active ? HoldCyclesActive : HoldCycles;
       else if (hold != '0) hold <= hold - 1'b1;
       commit <= choose;
       commit_sent <= choose && link_up;
+      commit_active <= choose_express && link_up && active;
       if (choose) begin
         commit_tc <= choice;
         commit_stream <= choose_pre ? StreamPreemptible : StreamExpress;
@@ -278,31 +357,29 @@ module mts_egress_select
     if (choose) commit_desc <= head_desc[choice];
   end
 
-  // Backlog countdown; in the cycle of a commit it only grows. The backlog is kept as a low and a
-  // high half and the carry out of the low half, which the high half takes one cycle later, so no
-  // chain in the loop is longer than 16 bits. Its value is {high + carry, low}. A decrement adds
-  // the negated increment, and the floor test compares the high half against the floor plus the
-  // increment, corrected by the pending carry and the borrow of the low half.
-  logic [15:0] backlog_low;
-  logic [15:0] backlog_high;
-  logic backlog_carry;
-  logic [31:0] backlog_addend;
-  logic [16:0] limit_high[3];
-  logic limit_zero;
-
-  // Limits for the high half: floor plus increment, less one (never below zero), and plus one
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int index = 0; index < 3; index++) limit_high[index] <= '1;
-      limit_zero <= 1'b0;
-    end else begin
-      limit_zero <= floor_q16[31:16] == '0 && increment_q16[31:16] == '0;
-      limit_high[0] <= floor_q16[31:16] == '0 && increment_q16[31:16] == '0 ? '0 :
-          {1'b0, floor_q16[31:16]} + {1'b0, increment_q16[31:16]} + 17'h1_FFFF;
-      limit_high[1] <= {1'b0, floor_q16[31:16]} + {1'b0, increment_q16[31:16]};
-      limit_high[2] <= {1'b0, floor_q16[31:16]} + {1'b0, increment_q16[31:16]} + 17'd1;
-    end
-  end
+  mts_egress_projection #(
+      .BYTE_TIME_Q16(BYTE_TIME_Q16),
+      .WIRE_ALIGN   (WIRE_ALIGN)
+  ) u_projection (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .increment_q16  (increment_q16),
+      .floor_q16      (floor_q16),
+      .mm_cfg         (mm_cfg),
+      .mm_status      (mm_status),
+      .preempt_hold   (preempt_hold),
+      .commit_sent    (commit_sent),
+      .commit_stream  (commit_stream),
+      .commit_active  (commit_active),
+      .commit_wire    (backlog_addend),
+      .free_time      (backlog),
+      .active         (active),
+      .express_start  (express_start),
+      .free_load      (free_load),
+      .free_load_value(free_load_value),
+      .free_freeze    (free_freeze),
+      .restart        (restart)
+  );
 
   // The addend of the next cycle is chosen a cycle ahead, so the backlog loop starts at a flop:
   // the wire time of a copy about to be sent, or else the negated increment.
@@ -310,60 +387,20 @@ module mts_egress_select
     backlog_addend <= choose && link_up ? s3_wire[choice] : 32'd0 - increment_q16;
   end
 
-  logic high_wrapped;
-  logic low_borrow;
-  logic [1:0] limit_index;
-  logic [2:0] high_at_limit;
-  logic above_floor;
-  logic [16:0] low_sum;
-  logic [16:0] high_sum;
-  logic grown_over;
-
-  assign backlog = {backlog_high + 16'(backlog_carry), backlog_low};
-
-  // The high half with its carry is zero when it is all ones with a carry pending
-  assign high_wrapped = &backlog_high && backlog_carry;
-  assign low_borrow = backlog_low < increment_q16[15:0];
-  assign limit_index = 2'(low_borrow) - 2'(backlog_carry) + 2'd1;
-
-  // All three limits are compared at once, and the borrow and carry only pick a result
-  always_comb begin
-    for (int index = 0; index < 3; index++) begin
-      high_at_limit[index] = {1'b0, backlog_high} >= limit_high[index];
-    end
-  end
-
-  assign above_floor = high_wrapped ? limit_zero && !low_borrow : high_at_limit[limit_index];
-
-  assign low_sum = {1'b0, backlog_low} + {1'b0, backlog_addend[15:0]};
-  assign high_sum = {1'b0, backlog_high} + {1'b0, backlog_addend[31:16]} + 17'(backlog_carry);
-  assign grown_over = (!high_wrapped && high_sum[16]) || (&high_sum[15:0] && low_sum[16]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      backlog_low   <= '0;
-      backlog_high  <= '0;
-      backlog_carry <= 1'b0;
-    end else if (commit_sent) begin
-      if (grown_over) begin
-        backlog_low   <= '1;
-        backlog_high  <= '1;
-        backlog_carry <= 1'b0;
-      end else begin
-        backlog_low   <= low_sum[15:0];
-        backlog_high  <= high_sum[15:0];
-        backlog_carry <= low_sum[16];
-      end
-    end else if (above_floor) begin
-      backlog_low   <= low_sum[15:0];
-      backlog_high  <= high_sum[15:0];
-      backlog_carry <= low_sum[16];
-    end else begin
-      backlog_low   <= '0;
-      backlog_high  <= floor_q16[31:16];
-      backlog_carry <= 1'b0;
-    end
-  end
+  // Backlog countdown; in the cycle of a commit it only grows. An express copy committed with
+  // preemption active leaves it alone until the projection loads it, and a held remainder keeps it.
+  mts_egress_countdown u_backlog (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .floor_q16    (floor_q16),
+      .increment_q16(increment_q16),
+      .addend       (backlog_addend),
+      .grow         (commit_sent && !commit_active),
+      .load         (free_load),
+      .load_value   (free_load_value),
+      .freeze       (commit_sent || free_freeze),
+      .value        (backlog)
+  );
 
   always_ff @(posedge clk) begin
     backlog_delay[0] <= backlog;
@@ -376,6 +413,9 @@ module mts_egress_select
   logic [TimeNsW-1:0] past_now[Stages+1];
   logic [TimeNsW-1:0] past_close[Stages+1][NumTc];
   logic [31:0] past_backlog[Stages+1];
+  logic [TimeNsW-1:0] past_hold[Stages+1];
+  // The express start meets the backlog of its cycle three cycles later
+  logic [31:0] past_express[4];
   logic [Stages:0] past_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -390,12 +430,20 @@ module mts_egress_select
     past_now[0] <= now_ns;
     past_close[0] <= close_ns;
     past_backlog[0] <= backlog;
+    past_hold[0] <= next_hold_ns;
+    past_express[0] <= express_start;
     for (int stage = 1; stage <= int'(Stages); stage++) begin
       past_now[stage] <= past_now[stage-1];
       past_close[stage] <= past_close[stage-1];
       past_backlog[stage] <= past_backlog[stage-1];
+      past_hold[stage] <= past_hold[stage-1];
     end
+    for (int stage = 1; stage < 4; stage++) past_express[stage] <= past_express[stage-1];
   end
+
+  logic [31:0] past_start;
+
+  assign past_start = commit_active ? past_express[3] : past_backlog[Stages];
 
   function automatic logic [TimeNsW+16:0] fit_end(
       input logic [TimeNsW-1:0] now, input logic [31:0] duration, input logic [31:0] wire_time,
@@ -409,9 +457,25 @@ module mts_egress_select
                    commit && !commit_discard && past_known[Stages] |->
                    &past_close[Stages][commit_tc] ||
                    fit_end(
-      past_now[Stages], past_backlog[Stages], backlog_addend, cfg_guard_ns
+      past_now[Stages], past_start, backlog_addend, cfg_guard_ns
   ) <= {1'b0, past_close[Stages][commit_tc], 16'h0})
   else $error("class %0d committed without fitting before its close", commit_tc);
+
+  // A preemptible copy also ends before the next hold time
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit && !commit_discard && commit_stream == StreamPreemptible &&
+                       past_known[Stages] |->
+                   &past_hold[Stages] ||
+                   fit_end(
+      past_now[Stages], past_start, backlog_addend, cfg_guard_ns
+  ) <= {1'b0, past_hold[Stages], 16'h0})
+  else $error("preemptible class %0d committed across the next hold time", commit_tc);
+
+  // The wire-free time never moves earlier: it falls by at most the increment in a cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   past_known[1] |-> {1'b0, backlog} + {1'b0, increment_q16} >=
+                       {1'b0, past_backlog[0]})
+  else $error("wire-free time moved earlier");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit |-> head_valid[commit_tc] && (commit_discard || gate_open[commit_tc]))

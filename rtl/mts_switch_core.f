@@ -28,6 +28,8 @@ mts_ecc_codec.sv
 mts_ecc_ram_1r1w.sv
 mts_ecc_ram_sp.sv
 mts_egress.sv
+mts_egress_countdown.sv
+mts_egress_projection.sv
 mts_egress_reader.sv
 mts_egress_select.sv
 mts_egress_share.sv

@@ -198,6 +198,20 @@ module mts_switch_core
     end
   end
 
+  // MM_CTRL of the register block, at its reset value until it is connected
+  mts_mac_pkg::mm_cfg_t mm_cfg[NUM_PORTS];
+
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      mm_cfg[port] = '{
+          p_enable: 1'b0,
+          verify_disable: 1'b0,
+          verify_time_ms: mts_mac_pkg::VerifyTimeW'(mts_mac_pkg::VerifyTimeResetMs),
+          add_frag_size: 2'd0
+      };
+    end
+  end
+
   logic evt_tx_frame[NUM_PORTS];
   logic evt_tx_link_down[NUM_PORTS];
   logic evt_tx_uncorrectable[NUM_PORTS];
@@ -352,6 +366,7 @@ module mts_switch_core
         .class_preempt       (class_preempt[p]),
         .preempt_hold        (gate_hold[p]),
         .next_hold_ns        (hold_ns[p]),
+        .mm_cfg              (mm_cfg[p]),
         .mm_status           (mm_status[p]),
         .gate_open           (gate_open[p]),
         .close_ns            (close_ns[p]),

@@ -22,13 +22,16 @@ smtbmc bitwuzla
 # first commit, which still takes every priority choice among them.
 ~four: !sed -e 's/NumTc = 8;/NumTc = 2;/' -e 's/TcW = 3;/TcW = 1;/' mts_pkg.sv > mts_pkg_small.sv
 four: !sed -e 's/NumTc = 8;/NumTc = 4;/' -e 's/TcW = 3;/TcW = 2;/' mts_pkg.sv > mts_pkg_small.sv
-read_slang -D SYNTHESIS --top egress_props mts_pkg_small.sv mts_tmr_vote.sv mts_tmr_copy.sv mts_tmr_reg.sv mts_egress_select.sv egress_props.sv
+read_slang -D SYNTHESIS --top egress_props mts_pkg_small.sv mts_mac_pkg.sv mts_tmr_vote.sv mts_tmr_copy.sv mts_tmr_reg.sv mts_egress_countdown.sv mts_egress_projection.sv mts_egress_select.sv egress_props.sv
 prep -top egress_props
 
 [files]
 ../../rtl/mts_pkg.sv
+../../rtl/mts_mac_pkg.sv
 ../../rtl/mts_tmr_vote.sv
 ../../rtl/mts_tmr_copy.sv
 ../../rtl/mts_tmr_reg.sv
+../../rtl/mts_egress_countdown.sv
+../../rtl/mts_egress_projection.sv
 ../../rtl/mts_egress_select.sv
 egress_props.sv

@@ -89,6 +89,7 @@ module tb_egress_streams;
       .class_preempt      (class_preempt),
       .preempt_hold       (preempt_hold),
       .next_hold_ns       (next_hold_ns),
+      .mm_cfg             ('0),
       .mm_status          (mm_status),
       .gate_open          (gate_open),
       .close_ns           (close_ns),

@@ -86,6 +86,7 @@ module tb_queue_mgr_select_double;
       .head_desc          (head_desc[0]),
       .gate_open          (gate_open),
       .close_ns           (close_ns),
+      .next_hold_ns       ('1),
       .now_ns             (now_ns),
       .cfg_increment      ({16'h0, 32'd122_945, 16'h0}),
       .cfg_guard_ns       (16'd0),
@@ -93,6 +94,8 @@ module tb_queue_mgr_select_double;
       .class_stream       ('0),
       .class_blocked      ('0),
       .preempt_hold       (1'b0),
+      .mm_cfg             ('0),
+      .mm_status          ('0),
       .enable             (1'b1),
       .pre_enable         (1'b0),
       .hold_off           (1'b0),
@@ -149,7 +152,7 @@ module tb_queue_mgr_select_double;
   initial begin
     descriptor_t desc;
     resv_valid = 1'b0;
-    enq_valid = 1'b0;
+    enq_valid  = 1'b0;
     for (int port = 0; port < int'(NumPorts); port++)
     for (int tc = 0; tc < int'(NumTc); tc++) cfg_queue_limit[port][tc] = QueueCntW'(BusQueueDepth);
     rst_n = 1'b0;

@@ -1,0 +1,305 @@
+// Projected line times of one port with frame preemption, beside the wire-free time F that the
+// selection keeps. We hold the end of the last express frame (X) and the start and end of the last
+// preemptible frame (S, E) as durations from now in 2^-16 ns, counted down like F, and derive the
+// express start max(T, X, min(E, S + B)) from registered terms over three stages. A commit updates
+// X, E, S and F three cycles later from a snapshot of those stages, which errs late, never early.
+module mts_egress_projection
+  import mts_pkg::*;
+#(
+    parameter logic        [31:0] BYTE_TIME_Q16 = ByteTimeGmiiQ16,
+    parameter int unsigned        WIRE_ALIGN    = 1
+) (
+    input logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions' disable iff reads the reset as well, never a flop.
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic [31:0] increment_q16,
+    input logic [31:0] floor_q16,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The verify settings and state are the port side's alone
+    input mts_mac_pkg::mm_cfg_t    mm_cfg,
+    input mts_mac_pkg::mm_status_t mm_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    preempt_hold,
+
+    // Copy sent in this cycle, and F as the selection holds it
+    input logic              commit_sent,
+    input mm_stream_e        commit_stream,
+    input logic              commit_active,
+    input logic       [31:0] commit_wire,
+    input logic       [31:0] free_time,
+
+    output logic        active,
+    output logic [31:0] express_start,
+    output logic        free_load,
+    output logic [31:0] free_load_value,
+    output logic        free_freeze,
+    output logic        restart
+);
+
+  localparam int unsigned NumFragSizes = 4;
+
+  // Octet times of the blocking bound B at each addFragSize, and of a cut
+  function automatic logic [31:0] block_time(input int unsigned frag_size);
+    int unsigned octets;
+    octets = 8 + 123 + mts_mac_pkg::FragUnitBytes * frag_size + 12;
+    octets = (octets + WIRE_ALIGN - 1) / WIRE_ALIGN * WIRE_ALIGN;
+    if (octets < 84) octets = 84;
+    return 32'(octets * BYTE_TIME_Q16);
+  endfunction
+
+  localparam int unsigned CutBytes = WIRE_ALIGN > 1 ? 32 : 24;
+  localparam logic [31:0] CutTime = 32'(CutBytes * BYTE_TIME_Q16);
+  localparam logic [31:0] BlockMax = block_time(NumFragSizes - 1);
+
+  // Worse of MM_CTRL and the reported state: not active before active, the larger addFragSize
+  logic cfg_enable;
+  logic [1:0] cfg_frag;
+  logic status_active;
+  logic [1:0] status_frag;
+  logic active_next;
+  logic [1:0] frag_next;
+  logic [1:0] frag;
+
+  assign active_next = cfg_enable && status_active;
+  assign frag_next   = cfg_frag > status_frag ? cfg_frag : status_frag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_enable <= 1'b0;
+      cfg_frag <= '0;
+      status_active <= 1'b0;
+      status_frag <= '0;
+      active <= 1'b0;
+      frag <= '0;
+    end else begin
+      cfg_enable <= mm_cfg.p_enable;
+      cfg_frag <= mm_cfg.add_frag_size;
+      status_active <= mm_status.active;
+      status_frag <= mm_status.frag_size;
+      active <= active_next;
+      frag <= frag_next;
+    end
+  end
+
+  // S is kept as S + BlockMax, so that S + B is S less a constant gap and a change of B needs no
+  // update of the stored time. The floor is whole ns, so floor plus gap needs no carry into the
+  // high half.
+  logic [31:0] gap;
+  logic [32:0] floor_gap;
+  logic [31:0] negated_increment;
+
+  always_ff @(posedge clk) begin
+    gap <= BlockMax - block_time(int'(frag));
+    floor_gap <= {{1'b0, floor_q16[31:16]} + {1'b0, gap[31:16]}, gap[15:0]};
+    negated_increment <= 32'd0 - increment_q16;
+  end
+
+  // Every compare of two times is made of two 16-bit compares side by side
+  function automatic logic at_least(input logic [31:0] left, input logic [31:0] right);
+    return left[31:16] > right[31:16] || (left[31:16] == right[31:16] && left[15:0] >= right[15:0]);
+  endfunction
+
+  // X and S count down to the floor and E to zero. E and F stand still while the hold is set and
+  // E is later than now, because a held remainder waits for the release.
+  logic [31:0] express_end;
+  logic [31:0] pre_start;
+  logic [31:0] pre_end;
+  logic load_express_end;
+  logic load_pre_start;
+  logic load_pre_end;
+  logic [31:0] express_end_value;
+  logic [31:0] pre_end_value;
+  logic [31:0] post_start;
+  logic pre_later;
+
+  assign pre_later   = pre_end != '0;
+  assign free_freeze = preempt_hold && pre_later;
+
+  mts_egress_countdown u_express_end (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .floor_q16    (floor_q16),
+      .increment_q16(increment_q16),
+      .addend       (negated_increment),
+      .grow         (1'b0),
+      .load         (load_express_end),
+      .load_value   (express_end_value),
+      .freeze       (1'b0),
+      .value        (express_end)
+  );
+
+  mts_egress_countdown u_pre_start (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .floor_q16    (floor_q16),
+      .increment_q16(increment_q16),
+      .addend       (negated_increment),
+      .grow         (1'b0),
+      .load         (load_pre_start),
+      .load_value   (post_start),
+      .freeze       (1'b0),
+      .value        (pre_start)
+  );
+
+  mts_egress_countdown u_pre_end (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .floor_q16    ('0),
+      .increment_q16(increment_q16),
+      .addend       (negated_increment),
+      .grow         (1'b0),
+      .load         (load_pre_end),
+      .load_value   (pre_end_value),
+      .freeze       (free_freeze),
+      .value        (pre_end)
+  );
+
+  // Stage A1: S - gap in halves, S + B at least T, and E at least T
+  logic [16:0] a1_block_low;
+  logic [15:0] a1_block_high;
+  logic a1_block_ok;
+  logic [31:0] a1_pre_end;
+  logic [31:0] a1_express_end;
+
+  always_ff @(posedge clk) begin
+    a1_block_low <= {1'b0, pre_start[15:0]} - {1'b0, gap[15:0]};
+    a1_block_high <= pre_start[31:16] - gap[31:16];
+    a1_block_ok <= {1'b0, pre_start[31:16]} > floor_gap[32:16] ||
+        ({1'b0, pre_start[31:16]} == floor_gap[32:16] && pre_start[15:0] >= floor_gap[15:0]);
+    a1_pre_end <= pre_end[31:16] >= floor_q16[31:16] ? pre_end : floor_q16;
+    a1_express_end <= express_end;
+  end
+
+  // Stage A2: the borrow into the high half of S + B
+  logic [31:0] a2_block_end;
+  logic [31:0] a2_pre_end;
+  logic [31:0] a2_express_end;
+
+  always_ff @(posedge clk) begin
+    a2_block_end <= a1_block_ok ?
+        {a1_block_high - 16'(a1_block_low[16]), a1_block_low[15:0]} : floor_q16;
+    a2_pre_end <= a1_pre_end;
+    a2_express_end <= a1_express_end;
+  end
+
+  // Stage B: max(X, min(E, S + B)) with the three compares side by side. It meets the backlog of
+  // its own cycle in the fit check.
+  logic [31:0] b_pre_end;
+  logic later_than_end;
+  logic later_than_block;
+  logic end_first;
+
+  assign later_than_end = at_least(a2_express_end, a2_pre_end);
+  assign later_than_block = at_least(a2_express_end, a2_block_end);
+  assign end_first = !at_least(a2_pre_end, a2_block_end);
+
+  always_ff @(posedge clk) begin
+    if (later_than_end || later_than_block) express_start <= a2_express_end;
+    else express_start <= end_first ? a2_pre_end : a2_block_end;
+    b_pre_end <= a2_pre_end;
+  end
+
+  // Post-commit steps from the snapshot of stage B. An express frame that starts before E cuts
+  // the preemptible frame, whose end moves by the express wire time plus the cut, and F becomes
+  // the later of E and X. The first step adds in halves, the second takes the carries in and
+  // saturates, and the third loads.
+  logic p1_valid;
+  mm_stream_e p1_stream;
+  logic p1_active;
+  logic p1_cut;
+  logic [16:0] p1_express_low;
+  logic [16:0] p1_express_high;
+  logic [17:0] p1_cut_low;
+  logic [17:0] p1_cut_high;
+  logic [16:0] p1_start_low;
+  logic [16:0] p1_start_high;
+  logic p2_valid;
+  mm_stream_e p2_stream;
+  logic p2_active;
+  logic p2_cut;
+  logic [31:0] p2_express_end;
+  logic [31:0] p2_cut_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid  <= 1'b0;
+      p1_stream <= StreamExpress;
+      p1_active <= 1'b0;
+      p2_valid  <= 1'b0;
+      p2_stream <= StreamExpress;
+      p2_active <= 1'b0;
+    end else begin
+      p1_valid  <= commit_sent;
+      p1_stream <= commit_stream;
+      p1_active <= commit_active;
+      p2_valid  <= p1_valid;
+      p2_stream <= p1_stream;
+      p2_active <= p1_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_cut <= !at_least(express_start, b_pre_end);
+    p1_express_low <= {1'b0, express_start[15:0]} + {1'b0, commit_wire[15:0]};
+    p1_express_high <= {1'b0, express_start[31:16]} + {1'b0, commit_wire[31:16]};
+    p1_cut_low <= {2'b00, b_pre_end[15:0]} + {2'b00, commit_wire[15:0]} + {2'b00, CutTime[15:0]};
+    p1_cut_high <= {2'b00, b_pre_end[31:16]} + {2'b00, commit_wire[31:16]} +
+        {2'b00, CutTime[31:16]};
+    p1_start_low <= {1'b0, free_time[15:0]} + {1'b0, BlockMax[15:0]};
+    p1_start_high <= {1'b0, free_time[31:16]} + {1'b0, BlockMax[31:16]};
+  end
+
+  logic [17:0] p1_express_top;
+  logic [18:0] p1_cut_top;
+  logic [17:0] p1_start_top;
+
+  assign p1_express_top = {1'b0, p1_express_high} + 18'(p1_express_low[16]);
+  assign p1_cut_top = {1'b0, p1_cut_high} + 19'(p1_cut_low[17:16]);
+  assign p1_start_top = {1'b0, p1_start_high} + 18'(p1_start_low[16]);
+
+  always_ff @(posedge clk) begin
+    p2_cut <= p1_cut;
+    p2_express_end <= p1_express_top[17:16] != '0 ? '1 : {p1_express_top[15:0], p1_express_low[15:0]};
+    p2_cut_end <= p1_cut_top[18:16] != '0 ? '1 : {p1_cut_top[15:0], p1_cut_low[15:0]};
+    post_start <= p1_start_top[17:16] != '0 ? '1 : {p1_start_top[15:0], p1_start_low[15:0]};
+  end
+
+  // Loads. A preemptible copy sets S and E from F, which grew by its wire time in the commit.
+  logic express_post;
+  logic pre_post;
+
+  assign express_post = p2_valid && p2_stream == StreamExpress;
+  assign pre_post = p2_valid && p2_stream == StreamPreemptible;
+
+  assign load_express_end = express_post;
+  assign express_end_value = p2_active ? p2_express_end : free_time;
+  assign load_pre_start = pre_post;
+  assign load_pre_end = pre_post || (express_post && p2_active && p2_cut);
+  assign pre_end_value = pre_post ? free_time : p2_cut_end;
+
+  assign free_load = express_post && p2_active;
+  assign free_load_value = p2_cut && !at_least(
+      p2_express_end, p2_cut_end
+  ) ? p2_cut_end : p2_express_end;
+
+  // A change of setting, or a hold that stops E, makes every check in flight stale
+  logic hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_q <= 1'b0;
+    else hold_q <= preempt_hold;
+  end
+
+  assign restart = active_next != active || frag_next != frag ||
+      (preempt_hold && !hold_q && pre_later);
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) commit_sent |-> !p1_valid && !p2_valid)
+  else $error("commit during the post-commit steps");
+`endif
+
+endmodule
