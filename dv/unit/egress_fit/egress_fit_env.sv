@@ -1,0 +1,486 @@
+// Fit rule with preemption on one variant: the selection against a projection kept here from the
+// rule, with the blocking bound, a cut, the hold limit, a held remainder and the worse setting
+module egress_fit_env
+  import mts_pkg::*;
+#(
+    parameter string              NAME          = "bus",
+    parameter logic        [31:0] BYTE_TIME_Q16 = ByteTimeGmiiQ16,
+    parameter int unsigned        WIRE_ALIGN    = 1
+) (
+    input  logic clk,
+    output logic done,
+    output int   errors
+);
+
+  localparam logic [63:0] Never = '1;
+  localparam longint Increment = 64'h2_0000;
+  localparam longint Floor = 64'd512 << 16;
+  localparam longint Saturated = 64'hFFFF_FFFF;
+  localparam int unsigned GuardNs = 100;
+  localparam int unsigned CutBytes = WIRE_ALIGN > 1 ? 32 : 24;
+  localparam int unsigned PreClass = 1;
+  localparam int unsigned ExpressClass = 6;
+
+  // Unit under test
+  logic rst_n;
+  logic head_valid[NumTc];
+  descriptor_t head_desc[NumTc];
+  logic gate_open[NumTc];
+  logic [TimeNsW-1:0] close_ns[NumTc];
+  logic [TimeNsW-1:0] next_hold_ns;
+  logic [TimeNsW-1:0] now_ns;
+  logic [NumTc-1:0] class_stream;
+  logic preempt_hold;
+  mts_mac_pkg::mm_cfg_t mm_cfg;
+  mts_mac_pkg::mm_status_t mm_status;
+  logic commit;
+  mm_stream_e commit_stream;
+  logic [TcW-1:0] commit_tc;
+  descriptor_t commit_desc;
+  logic commit_discard;
+
+  mts_egress_select #(
+      .BYTE_TIME_Q16(BYTE_TIME_Q16),
+      .WIRE_ALIGN   (WIRE_ALIGN)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .head_valid         (head_valid),
+      .head_desc          (head_desc),
+      .gate_open          (gate_open),
+      .close_ns           (close_ns),
+      .next_hold_ns       (next_hold_ns),
+      .now_ns             (now_ns),
+      .cfg_increment      (64'h2_0000_0000),
+      .cfg_guard_ns       (16'(GuardNs)),
+      .cfg_path_latency_ns(16'd512),
+      .class_stream       (class_stream),
+      .class_blocked      ('0),
+      .preempt_hold       (preempt_hold),
+      .mm_cfg             (mm_cfg),
+      .mm_status          (mm_status),
+      .enable             (1'b1),
+      .pre_enable         (1'b1),
+      .hold_off           (1'b0),
+      .link_up            (1'b1),
+      .commit             (commit),
+      .commit_stream      (commit_stream),
+      .commit_tc          (commit_tc),
+      .commit_desc        (commit_desc),
+      .commit_discard     (commit_discard)
+  );
+
+  // Octet times from the specification: wire time, the blocking bound B and the cut's cost C
+  function automatic longint align(input longint octets);
+    return (octets + WIRE_ALIGN - 1) / WIRE_ALIGN * WIRE_ALIGN;
+  endfunction
+
+  function automatic longint wire_octets(input int length);
+    return align((length < 64 ? 64 : length) + 20);
+  endfunction
+
+  function automatic longint block_octets(input int frag_size);
+    return align(8 + 123 + 64 * frag_size + 12);
+  endfunction
+
+  function automatic longint octet_time(input longint octets);
+    return octets * longint'(BYTE_TIME_Q16);
+  endfunction
+
+  function automatic longint max2(input longint left, input longint right);
+    return left > right ? left : right;
+  endfunction
+
+  function automatic longint min2(input longint left, input longint right);
+    return left < right ? left : right;
+  endfunction
+
+  // Queues of frame lengths
+  int queue[NumTc][$];
+
+  function automatic void update_heads();
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      head_valid[tc] = queue[tc].size() != 0;
+      head_desc[tc]  = '0;
+      if (queue[tc].size() != 0) begin
+        head_desc[tc].length = LenW'(queue[tc][0]);
+        head_desc[tc].rtag_action = RtagKeep;
+      end
+    end
+  endfunction
+
+  // Projection from the rule, as durations from now in 2^-16 ns: F, X, S and E. Every cycle
+  // each counts down by the increment, F and X never below T, and while the hold is set and E is
+  // later than now, E and F stand still. In the cycle of a commit they only take the update.
+  longint model_free;
+  longint model_express_end;
+  longint model_pre_start;
+  longint model_pre_end;
+  longint last_start;
+  longint last_wire;
+  longint last_pre_start;
+  longint last_pre_end;
+  longint last_pre_end_after;
+  mm_stream_e last_stream;
+  int idle_cycles;
+  int commits;
+  int express_chain;
+  int since_commit;
+  bit exact;
+  bit now_frozen;
+
+  function automatic bit model_active();
+    return mm_cfg.p_enable && mm_status.active;
+  endfunction
+
+  function automatic int model_frag();
+    return mm_cfg.add_frag_size > mm_status.frag_size ? int'(mm_cfg.add_frag_size) :
+        int'(mm_status.frag_size);
+  endfunction
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s: %s", NAME, text);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  task automatic model_commit(input int length, input mm_stream_e stream);
+    longint wire_time;
+    longint start;
+    wire_time = octet_time(wire_octets(length));
+    last_pre_start = model_pre_start;
+    last_pre_end = model_pre_end;
+    if (stream == StreamPreemptible || !model_active()) begin
+      start = max2(Floor, model_free);
+      if (stream == StreamPreemptible) begin
+        model_pre_start = start;
+        model_pre_end = start + wire_time;
+        model_free = model_pre_end;
+      end else begin
+        model_express_end = start + wire_time;
+        model_free = model_express_end;
+      end
+    end else begin
+      start = max2(
+          Floor,
+          max2(
+              model_express_end,
+              min2(
+                  model_pre_end, model_pre_start + octet_time(block_octets(model_frag()))))
+      );
+      model_express_end = start + wire_time;
+      if (start < model_pre_end) begin
+        model_pre_end = model_pre_end + wire_time + octet_time(CutBytes);
+        model_free = max2(model_pre_end, model_express_end);
+      end else begin
+        model_free = model_express_end;
+      end
+      express_chain++;
+    end
+    // Every time saturates just under 65,536 ns
+    model_free = min2(model_free, Saturated);
+    model_express_end = min2(model_express_end, Saturated);
+    model_pre_end = min2(model_pre_end, Saturated);
+    if ($test$plusargs("trace"))
+      $display(
+          "%s %0t: commit %0d bytes stream %0d start %0d pre_start %0d pre_end %0d -> pre_end %0d x %0d f %0d",
+          NAME,
+          $time,
+          length,
+          stream,
+          start,
+          last_pre_start,
+          last_pre_end,
+          model_pre_end,
+          model_express_end,
+          model_free
+      );
+    last_start = start;
+    last_pre_end_after = model_pre_end;
+    last_wire = wire_time;
+    last_stream = stream;
+    commits++;
+  endtask
+
+  function automatic void model_step();
+    bit frozen;
+    frozen = preempt_hold && model_pre_end > 0;
+    if (!frozen) begin
+      model_free = max2(Floor, model_free - Increment);
+      model_pre_end = max2(0, model_pre_end - Increment);
+    end
+    model_express_end = max2(Floor, model_express_end - Increment);
+    model_pre_start   = max2(Floor - octet_time(block_octets(3)), model_pre_start - Increment);
+    // The unit may settle a few cycles after the rule
+    if (model_free != Floor || model_pre_end != 0) idle_cycles = 0;
+    else if (idle_cycles < 64) idle_cycles++;
+    else express_chain = 0;
+  endfunction
+
+  // The unit may be later than the rule by a few cycles for each express copy it placed while
+  // the line was busy, never earlier
+  task automatic compare(input string what, input longint actual, input longint rule);
+    longint slack;
+    slack = Increment * (4 + 6 * longint'(express_chain));
+    if (exact ? actual != rule : actual < rule || actual > rule + slack)
+      fail($sformatf("%s %0d (2^-16 ns) against %0d from the rule", what, actual, rule));
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_free <= Floor;
+      model_express_end <= Floor;
+      model_pre_start <= Floor - octet_time(block_octets(3));
+      model_pre_end <= 0;
+      since_commit <= 0;
+    end else begin
+      if (!now_frozen) now_ns <= now_ns + 64'd2;
+      if (commit && !commit_discard) begin
+        if (queue[commit_tc].size() == 0) fail($sformatf("commit of empty class %0d", commit_tc));
+        else begin
+          model_commit(queue[commit_tc][0], commit_stream);
+          void'(queue[commit_tc].pop_front());
+          update_heads();
+        end
+        since_commit <= 0;
+      end else begin
+        model_step();
+        since_commit <= since_commit + 1;
+      end
+    end
+  end
+
+  // The unit takes a commit in three cycles; its times are compared once they settle
+  always @(negedge clk) begin
+    if (rst_n && since_commit >= 4) begin
+      compare("F", longint'(dut.backlog), max2(Floor, model_free));
+      if (!exact) begin
+        compare("X", longint'(dut.u_projection.express_end), max2(Floor, model_express_end));
+        compare("E", longint'(dut.u_projection.pre_end), max2(0, model_pre_end));
+        compare("S + B max", longint'(dut.u_projection.pre_start), max2(
+                Floor, model_pre_start + octet_time(block_octets(3))));
+      end
+    end
+  end
+
+  task automatic cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic enqueue(input int length, input int tc);
+    queue[tc].push_back(length);
+    update_heads();
+  endtask
+
+  task automatic wait_sent(input string what);
+    int waited = 0;
+    bit empty = 1'b0;
+    while (!empty && waited < 20000) begin
+      empty = 1'b1;
+      for (int tc = 0; tc < int'(NumTc); tc++) if (queue[tc].size() != 0) empty = 1'b0;
+      cycles(1);
+      waited++;
+    end
+    if (!empty) fail($sformatf("%s: frames never committed", what));
+  endtask
+
+  task automatic wait_idle();
+    wait_sent("idle");
+    while (!(model_free == Floor && model_pre_end == 0 && model_express_end == Floor)) cycles(1);
+    cycles(80);
+  endtask
+
+  task automatic set_preemption(input bit cfg_enable, input int cfg_frag, input bit status_active,
+                                input int status_frag);
+    mm_cfg.p_enable = cfg_enable;
+    mm_cfg.add_frag_size = 2'(cfg_frag);
+    mm_status.active = status_active;
+    mm_status.frag_size = 2'(status_frag);
+  endtask
+
+  // Every class express, preemption off: the projection is release 1.0's backlog, exactly
+  task automatic release_case();
+    exact = 1'b1;
+    for (int index = 0; index < 80; index++) begin
+      enqueue($urandom_range(1500, 60), $urandom_range(7, 0));
+      if ($urandom_range(2, 0) == 0) cycles($urandom_range(2000, 1));
+    end
+    wait_idle();
+    exact = 1'b0;
+  endtask
+
+  // An express frame that comes one octet after a preemptible frame of 123 + 64a octets starts
+  // when it ends, which is S + B
+  task automatic block_case(input int frag_size);
+    int pre_length;
+    pre_length   = 123 + 64 * frag_size;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, frag_size, 1'b1, frag_size);
+    cycles(20);
+    enqueue(pre_length, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    cycles(1);
+    enqueue(100, ExpressClass);
+    wait_sent("blocking bound");
+    if (last_stream != StreamExpress) fail("blocking bound: express frame not last");
+    if (last_start != last_pre_start + octet_time(block_octets(frag_size)))
+      fail($sformatf("blocking bound at a = %0d: start %0d", frag_size, last_start));
+    if (last_pre_end != last_pre_start + octet_time(block_octets(frag_size)))
+      fail($sformatf("blocking bound at a = %0d: the frame is not the longest run", frag_size));
+    wait_idle();
+  endtask
+
+  // An express frame cuts a long preemptible frame, whose end moves by W + C; a second express
+  // frame cuts it again, and the next preemptible frame starts after the remainder
+  task automatic cut_case();
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    enqueue(1500, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    cycles(2);
+    enqueue(200, ExpressClass);
+    while (queue[ExpressClass].size() != 0) cycles(1);
+    cycles(1);
+    if (last_start != last_pre_start + octet_time(block_octets(0)) || last_start >= last_pre_end)
+      fail("cut: express start not S + B ahead of E");
+    if (last_pre_end_after != last_pre_end + octet_time(wire_octets(200)) + octet_time(CutBytes))
+      fail("cut: E not moved by W + C");
+    cycles(10);
+    enqueue(64, ExpressClass);
+    while (queue[ExpressClass].size() != 0) cycles(1);
+    cycles(1);
+    if (last_pre_end_after != last_pre_end + octet_time(wire_octets(64)) + octet_time(CutBytes))
+      fail("cut: second express frame did not count its own cut");
+    cycles(10);
+    enqueue(300, PreClass);
+    wait_sent("cut");
+    if (last_stream != StreamPreemptible || last_start < last_pre_end)
+      fail("cut: next preemptible frame not after the remainder");
+    wait_idle();
+  endtask
+
+  // A preemptible frame that would end after the next hold time is refused, and taken when it
+  // just fits; an express frame ignores the hold time. The time stands still meanwhile, so the
+  // check does not depend on its cycle.
+  task automatic hold_limit_case();
+    longint need;
+    longint end_ns;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    now_frozen = 1'b1;
+    cycles(20);
+    need = Floor + octet_time(wire_octets(500));
+    end_ns = longint'(now_ns) + (need + 64'hFFFF) / 64'h1_0000 + longint'(GuardNs);
+    next_hold_ns = 64'(end_ns - 1);
+    enqueue(500, PreClass);
+    enqueue(500, ExpressClass);
+    cycles(300);
+    if (queue[PreClass].size() != 1) fail("hold limit: frame crossing the next hold time taken");
+    if (queue[ExpressClass].size() != 0) fail("hold limit: express frame held by the hold time");
+    while (!(model_free == Floor && model_express_end == Floor)) cycles(1);
+    cycles(10);
+    if (queue[PreClass].size() != 1) fail("hold limit: frame crossing the next hold time taken");
+    next_hold_ns = 64'(end_ns);
+    cycles(40);
+    if (queue[PreClass].size() != 0) fail("hold limit: frame that just fits not taken");
+    next_hold_ns = Never;
+    now_frozen   = 1'b0;
+    wait_idle();
+  endtask
+
+  // A hold while the remainder of a preemptible frame is due keeps E and F still
+  task automatic held_case();
+    longint end_held;
+    longint free_held;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    enqueue(1500, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    cycles(100);
+    preempt_hold = 1'b1;
+    cycles(2);
+    end_held  = longint'(dut.u_projection.pre_end);
+    free_held = longint'(dut.backlog);
+    cycles(1000);
+    if (longint'(dut.u_projection.pre_end) != end_held || longint'(dut.backlog) != free_held)
+      fail("held remainder: E or F moved during the hold");
+    enqueue(100, ExpressClass);
+    cycles(200);
+    if (queue[ExpressClass].size() != 0) fail("held remainder: express frame not taken");
+    if (last_pre_end_after != last_pre_end + octet_time(wire_octets(100)) + octet_time(CutBytes))
+      fail("held remainder: express frame during the hold did not cut");
+    cycles(1000);
+    preempt_hold = 1'b0;
+    wait_idle();
+  endtask
+
+  // A change under way counts with the worse setting: the larger addFragSize, and not active
+  task automatic worse_case();
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    enqueue(1500, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    set_preemption(1'b1, 3, 1'b1, 0);
+    cycles(30);
+    enqueue(100, ExpressClass);
+    wait_sent("larger addFragSize");
+    if (last_start != last_pre_start + octet_time(block_octets(3)))
+      fail("worse setting: express start not S + B at a = 3");
+    wait_idle();
+
+    for (int which = 0; which < 2; which++) begin
+      set_preemption(1'b1, 0, 1'b1, 0);
+      cycles(20);
+      enqueue(1500, PreClass);
+      while (queue[PreClass].size() != 0) cycles(1);
+      if (which == 0) set_preemption(1'b1, 0, 1'b0, 0);
+      else set_preemption(1'b0, 0, 1'b1, 0);
+      cycles(30);
+      enqueue(100, ExpressClass);
+      wait_sent("not active");
+      if (last_start != last_pre_end)
+        fail($sformatf("worse setting %0d: express start not after the whole frame", which));
+      wait_idle();
+    end
+    set_preemption(1'b0, 0, 1'b0, 0);
+    class_stream = '0;
+  endtask
+
+  initial begin
+    done = 1'b0;
+    errors = 0;
+    commits = 0;
+    express_chain = 0;
+    idle_cycles = 0;
+    exact = 1'b0;
+    now_frozen = 1'b0;
+    rst_n = 1'b0;
+    now_ns = 64'd5000;
+    next_hold_ns = Never;
+    preempt_hold = 1'b0;
+    class_stream = '0;
+    mm_cfg = '0;
+    mm_status = '0;
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      gate_open[tc] = 1'b1;
+      close_ns[tc]  = Never;
+    end
+    update_heads();
+    cycles(4);
+    rst_n = 1'b1;
+    cycles(20);
+    release_case();
+    for (int frag_size = 0; frag_size < 4; frag_size++) block_case(frag_size);
+    cut_case();
+    hold_limit_case();
+    held_case();
+    worse_case();
+    $display("%s: %0d commits, %0d errors", NAME, commits, errors);
+    done = 1'b1;
+  end
+
+endmodule
