@@ -69,6 +69,10 @@ Module                      Instantiated by                      Contents
 ``mts_core_port``           ``mts_switch_core``, once per port   the port's ``mts_ingress`` and ``mts_egress``
 ``mts_egress_share``        ``mts_egress``                       sharing of the read paths between the two
                                                                  readers of a port
+``mts_egress_projection``   ``mts_egress_select``                projected times X, S and E of the fit rule with
+                                                                 preemption, and the express start
+``mts_egress_countdown``    ``mts_egress_select``,               one projected time as a duration that counts
+                            ``mts_egress_projection``            down to a floor, in 16-bit halves
 ``mts_tx_editor_reader``    ``mts_tx_editor``                    FIFO side: reader, FCS re-check, R-TAG edit and
                                                                  padding, edit buffer, frame info and re-check
                                                                  queues
@@ -412,7 +416,33 @@ reader. A class's stream is its MM_CLASS_PREEMPT bit. When both readers are free
 have a class ready, the express one commits first and the preemptible one a selection later, so the
 port takes at most one copy from the queue manager per cycle, exactly as before, and the queue
 manager needs no second take port. While the MAC merge hold is set, no preemptible class is
-picked. Both readers add their copies' wire time to the same backlog, in commit order.
+picked.
+
+Both streams share one projection in commit order. The backlog of release 1.0 becomes F, the time
+at which the line is free of every committed frame, and ``mts_egress_projection`` keeps three more
+times beside it: X, the end of the last express frame, and S and E, the start and end of the last
+preemptible frame. All four are durations from now in 2^-16 ns, kept by ``mts_egress_countdown``,
+which is the backlog loop of release 1.0 in a module of its own: a low and a high half with the
+carry taken a cycle late, so no chain in the loop is longer than 16 bits. A preemptible class and
+every class while preemption is not active start at F, as in release 1.0. An express class while
+preemption is active starts at max(T, X, min(E, S + B)). We store S + B for the largest addFragSize
+rather than S, so S + B is that value less a constant gap, and a change of addFragSize needs no
+update of the stored time.
+
+The express start comes out of three register stages (S + B in halves, the borrow, then the three
+compares of the maximum side by side), so it meets the backlog of its own cycle in the fit check
+like F does. A preemptible class is checked against its close time and the next hold time in the
+same slack pipeline, the next hold time being a ninth lane beside the eight close times. A commit
+updates the times three cycles later: the first step adds in 16-bit halves, the second takes the
+carries in and saturates, and the third loads X, E, S and F. An express commit with preemption
+active uses the express start and E of the cycle before its choice, so its updates are up to six
+cycles late, which only ever makes the projection later. With preemption active the selection
+therefore waits two more cycles after a commit (nine in all) before it commits again, and it waits
+nine cycles after a change of the setting in force or of a class's stream, and after a hold that
+stops E, so no check in flight uses stale times.
+
+While the hold is set and E is later than now, E and F stand still. Every class express with
+preemption not active leaves E at zero and X, S unused, so F is the release 1.0 backlog, exactly.
 
 The readers share the port's buffer read slot, the frame info and link reads and the release path
 through ``mts_egress_share``. A request goes to the reader whose copy was committed first, and
@@ -558,8 +588,8 @@ The engine loads the entry's hold and hold run with its gate states, so the vote
 port's MAC merge sublayer with the same latency as the gates. While the engine looks for its place
 after a time step it shows the hold set, as it shows the gates closed. The next hold time is built
 in the same two stages as the close times, as a ninth lane whose gate is open in every running entry
-and, for the cut at a pending change, in the new list's entry 0 unless that entry holds. The core
-leaves the next hold time unused until the preemptible fit check of the egress is in.
+and, for the cut at a pending change, in the new list's entry 0 unless that entry holds. The egress
+uses the next hold time as the limit of its preemptible classes.
 
 A fetched entry goes to every engine copy of every port, which is 24 copies on the bus variant. The
 store sends it straight from its voter, a cycle ahead of its other readers, and each engine copy

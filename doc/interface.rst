@@ -1326,6 +1326,15 @@ While a change of the active state or of addFragSize is under way (MM_CTRL diffe
 port last reported in MM_STATUS), the core counts with the worse of the two settings: not active
 before active, and the larger addFragSize.
 
+The hardware keeps to this rule with three allowances, each of which can only make a frame later
+or refuse it. Every frame of a preemptible class is checked against the next hold time, also while
+preemption is not active. An express frame committed while preemption is active takes its start
+and the E it compares with from the core cycle before its choice, and its updates of X, E and F
+take effect three cycles after its commit, so each such frame can leave the projection later than
+the rule by up to six core cycles, and these add up while the line stays busy. After a commit while
+preemption is active, after a change of the setting in force or of a class's stream, and when a hold
+stops E, the port commits no frame for nine cycles.
+
 =========  ===========================================  ==================================
 Variant    ``B``, octet times                           at a = 0
 =========  ===========================================  ==================================
