@@ -366,6 +366,7 @@ module mts_switch_core
         .class_preempt       (class_preempt[p]),
         .preempt_hold        (gate_hold[p]),
         .next_hold_ns        (hold_ns[p]),
+        .mm_cfg              (mm_cfg[p]),
         .mm_status           (mm_status[p]),
         .gate_open           (gate_open[p]),
         .close_ns            (close_ns[p]),
