@@ -4,7 +4,8 @@ module tb_gate_ctrl
   import mts_gcl_pkg::*;
 #(
     // 1 runs a step during the acceptance of a change on a port with an oper list instead of the
-    // usual run, and 2 a step before the change time that shows in the first access cycle
+    // usual run, 2 a step before the change time that shows in the first access cycle, 3 the edge
+    // cases of the hold and the next hold time, and 4 GATE_ENABLE set in mid-entry
     parameter int SCENARIO = 0
 );
 
@@ -1049,6 +1050,278 @@ module tb_gate_ctrl
              hold_changes - changes_before, held_cycles, resync_holds - resync_before);
   endtask
 
+
+  // Hold edge cases, each against values worked out from the list by hand. The output checker
+  // runs as well wherever the model covers the case.
+  localparam logic [63:0] Infinite = '1;
+
+  function automatic int word_address(input int port, input int index);
+    return port * GclBanks * GclDepth + int'(oper_bank[port]) * GclDepth + index;
+  endfunction
+
+  function automatic list_t hold_list(input int length, input longint interval,
+                                      input longint cycle, input int ops[$],
+                                      input logic [7:0] gates[$]);
+    list_t list;
+    list = '{default: 0};
+    list.length = length;
+    list.cycle = cycle;
+    list.extension = 0;
+    for (int i = 0; i < length; i++) begin
+      list.interval[i] = interval;
+      list.op[i] = 2'(ops[i]);
+      list.gates[i] = gates[i];
+    end
+    return list;
+  endfunction
+
+  task automatic expect_hold_time_at(input int port, input longint t, input bit hold,
+                                     input longint hold_time, input string what);
+    expect_hold_at(port, t, hold, what);
+    if (hold_ns[port] !== 64'(hold_time))
+      fail($sformatf("%s: next hold %0d, expected %0d", what, hold_ns[port], hold_time));
+  endtask
+
+  // The cut of the next hold time at a pending change, cycle by cycle from the first cycle in
+  // which PENDING is set: the old value for 2 cycles, then the change time for 7, then the cut
+  task automatic hold_cut_cycles(input int port, input longint base, input longint cut,
+                                 input string what);
+    longint seen[14];
+    longint change;
+    fork
+      config_change(port, base, 1);
+      begin
+        do @(negedge clk); while (!status_pending[port]);
+        for (int k = 0; k < 14; k++) begin
+          seen[k] = longint'(hold_ns[port]);
+          @(negedge clk);
+        end
+      end
+    join
+    change = longint'(change_time[port]);
+    if (seen[0] <= change) fail($sformatf("%s: next hold %0d not past the change time", what,
+                                          seen[0]));
+    for (int k = 2; k < 14; k++) begin
+      automatic longint expected = k < 9 ? change : cut;
+      if (seen[k] != expected)
+        fail($sformatf("%s: next hold %0d in cycle %0d of PENDING, expected %0d", what, seen[k],
+                       k, expected));
+    end
+  endtask
+
+
+  task automatic hold_edges();
+    list_t list;
+    longint start;
+    longint base;
+    int corrections_before;
+    int mismatch_before;
+    int resync_count;
+
+    // Port 0: a 10 us cycle cuts entry 3 to 1 us and cuts off entry 4, a Set-And-Hold-MAC entry
+    // that must not count. Entry 0 (value 3) takes the release of entry 3.
+    list = hold_list(5, 3000, 10000, '{3, 1, 0, 2, 1}, '{8'h0F, 8'h3C, 8'hF0, 8'h81, 8'h42});
+    write_list(0, list);
+    config_change(0, longint'(now_ns) + 20000, 1);
+
+    // Port 1: the only Set-And-Hold-MAC entry is cut off, so the hold never sets and the hold run
+    // saturates everywhere
+    list = hold_list(4, 4000, 9000, '{0, 2, 0, 1}, '{8'h01, 8'h02, 8'h04, 8'h08});
+    write_list(1, list);
+    config_change(1, longint'(now_ns) + 20000, 1);
+
+    // Port 2: hold runs of exactly the cap and one past it
+    list = hold_list(2, 1000, 66535, '{1, 0}, '{8'h11, 8'h22});
+    list.interval[1] = 65535;
+    write_list(2, list);
+    config_change(2, longint'(now_ns) + 20000, 1);
+    wait_swap(0);
+    wait_swap(1);
+    wait_swap(2);
+
+    start = base_in_cycle(0, 0, 0);
+    expect_hold_time_at(0, start + 1000, 0, start + 3000, "cut list entry 0");
+    expect_hold_time_at(0, start + 4000, 1, start + 6000 + 7000, "cut list entry 1");
+    expect_hold_time_at(0, start + 7000, 1, start + 9000 + 4000, "cut list entry 2");
+    expect_hold_time_at(0, start + 9300, 0, start + 10000 + 3000, "cut list entry 3");
+    expect_hold_time_at(0, start + 10300, 0, start + 13000, "cut list next cycle entry 0");
+
+    start = base_in_cycle(1, 0, 0);
+    expect_hold_time_at(1, start + 1000, 0, start + 4000 + 65535, "cut-off hold entry 0");
+    expect_hold_time_at(1, start + 8300, 0, start + 9000 + 65535, "cut-off hold entry 2");
+
+    start = base_in_cycle(2, 0, 0);
+    expect_hold_time_at(2, start + 500, 1, start + 1000 + 65535, "hold run at the cap");
+    expect_hold_time_at(2, start + 2000, 1, start + 66535, "entry after the hold");
+    list = hold_list(2, 1000, 66536, '{1, 0}, '{8'h11, 8'h22});
+    list.interval[1] = 65536;
+    write_list(2, list);
+    config_change(2, longint'(now_ns) + 20000, 1);
+    wait_swap(2);
+    start = base_in_cycle(2, 0, 0);
+    expect_hold_time_at(2, start + 500, 1, start + 1000 + 65535, "hold run past the cap");
+    repeat (2000) @(negedge clk);
+
+    // Port 3 runs a list without a hold, so its next hold time is past any change time within the
+    // cap. A change to a list that releases in entry 0 and holds in entry 1 cuts it to the end of
+    // entry 0, and a change to a list that holds in entry 0 cuts it to the change time.
+    list = hold_list(2, 3000, 6000, '{0, 0}, '{8'h0F, 8'hF0});
+    write_list(3, list);
+    config_change(3, longint'(now_ns) + 20000, 1);
+    wait_swap(3);
+    list = hold_list(3, 2000, 9000, '{2, 1, 0}, '{8'h01, 8'h02, 8'h04});
+    write_list(3, list);
+    base = longint'(now_ns) + 30000;
+    hold_cut_cycles(3, base, base + 2000, "change to a list that releases in entry 0");
+    wait_swap(3);
+    repeat (2000) @(negedge clk);
+    list = hold_list(2, 3000, 6000, '{0, 0}, '{8'h0F, 8'hF0});
+    write_list(3, list);
+    config_change(3, longint'(now_ns) + 20000, 1);
+    wait_swap(3);
+    list = hold_list(2, 2000, 4000, '{0, 1}, '{8'h01, 8'h02});
+    write_list(3, list);
+    base = longint'(now_ns) + 30000;
+    hold_cut_cycles(3, base, base, "change to a list that holds in entry 0");
+    wait_swap(3);
+    repeat (2000) @(negedge clk);
+
+    // Upsets of the operation, the hold and the hold run in one RAM copy of port 0's running
+    // list are outvoted and each corrected once
+    corrections_before = store_corrections;
+    u_store.gen_copy[0].u_ram.flip_bit(word_address(0, 1), 202);
+    repeat (200) @(negedge clk);
+    u_store.gen_copy[1].u_ram.flip_bit(word_address(0, 2), 203);
+    repeat (200) @(negedge clk);
+    u_store.gen_copy[2].u_ram.flip_bit(word_address(0, 3), 218);
+    repeat (200) @(negedge clk);
+    u_store.gen_copy[0].u_ram.flip_bit(word_address(0, 0), 40);
+    repeat (200) @(negedge clk);
+    u_store.gen_copy[1].u_ram.flip_bit(word_address(0, 4), 41);
+    repeat (ScrubPassMax) @(negedge clk);
+    if (store_corrections - corrections_before != 5)
+      fail($sformatf("%0d list corrections for 5 upsets of the new fields",
+                     store_corrections - corrections_before));
+    check_admin(0);
+
+    // Upsets of the engine's hold run in one copy are outvoted
+    mismatch_before = mismatch_cycles;
+    begin
+      gate_state_t probe;
+      int run_bit;
+      probe = '0;
+      probe.hold_run[15] = 1'b1;
+      for (int i = 0; i < GateStateW; i++) if (probe[i]) run_bit = i;
+      gen_port[0].upset(2, run_bit);
+      repeat (3) @(negedge clk);
+      gen_port[0].upset(1, run_bit - 15);
+    end
+    repeat (3) @(negedge clk);
+    if (mismatch_cycles - mismatch_before != 2)
+      fail($sformatf("%0d mismatch cycles for 2 hold run upsets", mismatch_cycles - mismatch_before));
+
+    // A time step during the acceptance of a change on port 4, whose lists never hold and never
+    // close every gate: the hold is set in exactly the cycles in which the gates show closed
+    checking = 0;
+    list = hold_list(3, 700, 2100, '{0, 2, 0}, '{8'h01, 8'h02, 8'h04});
+    write_list(4, list);
+    config_change(4, longint'(now_ns) - 1000, 1);
+    wait_swap(4);
+    repeat (3000) @(negedge clk);
+    list = hold_list(4, 600, 2400, '{2, 0, 3, 0}, '{8'h10, 8'h20, 8'h40, 8'h80});
+    write_list(4, list);
+    resync_count = resync_seen[4];
+    fork
+      config_change(4, longint'(now_ns) + 20000, 1, 0, 1);
+      begin
+        int closed_cycles;
+        int mismatched;
+        closed_cycles = 0;
+        mismatched = 0;
+        repeat (3) @(negedge clk);
+        jump_time(longint'(now_ns) + 1000000);
+        for (int k = 0; k < ChangeAcceptMax + ResyncCycles; k++) begin
+          @(negedge clk);
+          if (gate_state[4] === 8'h00) closed_cycles++;
+          if (gate_hold[4] !== (gate_state[4] === 8'h00)) mismatched++;
+        end
+        if (closed_cycles == 0) fail("the step during the acceptance closed no gate");
+        if (mismatched != 0)
+          fail($sformatf("hold differs from the closed gates in %0d cycles after the step",
+                         mismatched));
+      end
+    join
+    check_late_swap(4, resync_count);
+  endtask
+
+  // GATE_ENABLE set in mid-entry on a port whose list holds: the next hold time and the close
+  // times leave all ones in the cycle in which the gates and the hold start to follow the list
+  task automatic enable_alignment();
+    list_t list;
+    longint start;
+    list = hold_list(5, 3000, 10000, '{3, 1, 0, 2, 1}, '{8'h0F, 8'h3C, 8'hF0, 8'h81, 8'h42});
+    write_list(0, list);
+    config_change(0, longint'(now_ns) + 20000, 1);
+    wait_swap(0);
+    repeat (2000) @(negedge clk);
+    set_enable(0, 0);
+    repeat (3000) @(negedge clk);
+    begin
+      int gates_from;
+      int hold_time_from;
+      int close_from;
+      gates_from = -1;
+      hold_time_from = -1;
+      close_from = -1;
+      start = base_in_cycle(0, 0, 0);
+      while (longint'(now_ns) < start + 4500) @(negedge clk);
+      set_enable(0, 1);
+      for (int k = 0; k < 10; k++) begin
+        @(negedge clk);
+        if (gates_from < 0 && gate_state[0] !== 8'hFF) gates_from = k;
+        if (hold_time_from < 0 && hold_ns[0] !== Infinite) hold_time_from = k;
+        if (close_from < 0 && close_ns[0][0] !== Infinite) close_from = k;
+      end
+      if (gates_from < 0) fail("gates never followed the list after GATE_ENABLE");
+      if (hold_time_from != gates_from || close_from != gates_from)
+        fail($sformatf(
+             "after GATE_ENABLE the gates follow the list from cycle %0d, the next hold time from %0d and the close times from %0d",
+             gates_from, hold_time_from, close_from));
+    end
+    repeat (3000) @(negedge clk);
+  endtask
+
+  // Reset while the writer runs a precompute, then a config change in the first cycle after it
+  task automatic reset_in_precompute();
+    list_t list;
+    list = random_list(64, 200, 300);
+    write_list(5, list);
+    fork
+      config_change(5, longint'(now_ns) + 30000, 1);
+      begin
+        do @(negedge clk); while (!pc_ready[5]);
+        repeat (200) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    checking = 0;
+    @(posedge clk);
+    #2 rst_n = 0;
+    reset_inputs();
+    register_lock = new(1);
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1;
+    checking = 1;
+    for (int p = 0; p < NumPorts; p++) quiet[p] = 0;
+    list = hold_list(3, 3000, 9000, '{2, 1, 0}, '{8'h01, 8'h02, 8'h04});
+    admin[5] = list;
+    config_change(5, 5000, 0);
+    write_list(5, list);
+    config_change(5, longint'(now_ns) + 20000, 1);
+    wait_swap(5);
+    repeat (10000) @(negedge clk);
+  endtask
+
   initial begin
     list_t list;
     bit upsets_only;
@@ -1068,6 +1341,11 @@ module tb_gate_ctrl
       accepted_step();
     end else if (SCENARIO == 2) begin
       first_cycle_step();
+    end else if (SCENARIO == 3) begin
+      hold_edges();
+      reset_in_precompute();
+    end else if (SCENARIO == 4) begin
+      enable_alignment();
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
