@@ -200,8 +200,10 @@ module mts_mm_tx
     comb_count = acc_count;
     comb_last = acc_done;
     comb_abort = acc_abort;
+    // Bytes past the count are masked, since a cut or a short last word leaves stale ones
+    comb = acc & ~({128{1'b1}} << (8 * acc_count));
     if (need_input) begin
-      comb = acc | ({64'd0, pre_word.data} << (8 * acc_count));
+      comb = comb | (({64'd0, pre_word.data} & ~({128{1'b1}} << (8 * in_bytes))) << (8 * acc_count));
       comb_count = acc_count + in_bytes;
       comb_last = pre_word.last;
       comb_abort = pre_word.aborted;
@@ -262,9 +264,10 @@ module mts_mm_tx
     else cut_free = time_t'(PATH_CYCLES) - frag_time + cut_at + time_t'(8 + 16);
   end
 
-  // Resume once the line is free and no express frame is next
+  // Resume once the line is free and no express frame is next. A waiting verify or respond
+  // mPacket goes only after the whole frame.
   assign resume = link_up && pre_state == PrePaused && line_now && !exp_in_order && !holding
-      && pre_available && !mpkt_busy && !mpkt_pending;
+      && pre_available && !mpkt_busy;
 
   assign pre_start_now = pre_state == PreStarting && pre_wait == '0;
 

@@ -1,0 +1,665 @@
+// Transmit merge sublayer with its MAC, editor models and a line monitor, one variant
+module tb_mm_tx_env
+  import mts_pkg::*;
+  import mts_mac_pkg::*;
+#(
+    parameter bit XGMII = 1'b0
+) (
+    output logic done,
+    output int   errors
+);
+
+  import "DPI-C" function void ref_clear();
+  import "DPI-C" function void ref_push(input int value);
+  import "DPI-C" function int unsigned ref_crc();
+
+  // Figures of the specification: commit event to SFD, cycles per ms, octets per cycle
+  localparam int EventToSfd = XGMII ? 16 : 23;
+  localparam int CyclesPerMs = XGMII ? 156_250 : 125_000;
+  localparam int OctetsPerCycle = XGMII ? 8 : 1;
+  localparam int Path = 16;
+  localparam logic [3:0][7:0] SmdS = {8'hB3, 8'h7F, 8'h4C, 8'hE6};
+  localparam logic [3:0][7:0] SmdC = {8'h2A, 8'h9E, 8'h52, 8'h61};
+
+  logic clk = 0;
+  logic rst_n = 0;
+  logic link_up = 0;
+  mm_cfg_t cfg = '0;
+  logic hold = 0;
+  logic verify_seen = 0;
+  logic respond_seen = 0;
+
+  logic exp_request = 0;
+  logic [CommitSeqW-1:0] exp_request_seq = '0;
+  logic [LenW-1:0] exp_request_wire = '0;
+  logic exp_idle;
+  logic exp_grant;
+  logic exp_valid = 0;
+  mac_word_t exp_word = '0;
+
+  logic pre_request = 0;
+  logic [CommitSeqW-1:0] pre_request_seq = '0;
+  logic [LenW-1:0] pre_request_wire = '0;
+  logic [LenW-1:0] pre_request_bytes = '0;
+  logic pre_idle;
+  logic pre_grant;
+  logic pre_valid = 0;
+  mac_word_t pre_word = '0;
+  logic pre_pull;
+
+  logic mac_valid;
+  logic mac_ready;
+  mac_word_t mac_word;
+  mm_status_t status;
+  logic [1:0] frame_end;
+  logic frag_tx;
+  logic [63:0] txd;
+  logic [7:0] txc;
+
+  if (XGMII) begin : gen_clock_x
+    always #3.2 clk = ~clk;
+  end else begin : gen_clock_g
+    always #4 clk = ~clk;
+  end
+
+  mts_mm_tx #(
+      .XGMII(XGMII)
+  ) u_dut (
+      .tx_clk           (clk),
+      .tx_rst_n         (rst_n),
+      .link_up          (link_up),
+      .cfg              (cfg),
+      .hold             (hold),
+      .verify_seen      (verify_seen),
+      .respond_seen     (respond_seen),
+      .exp_request      (exp_request),
+      .exp_request_seq  (exp_request_seq),
+      .exp_request_wire (exp_request_wire),
+      .exp_idle         (exp_idle),
+      .exp_grant        (exp_grant),
+      .exp_valid        (exp_valid),
+      .exp_word         (exp_word),
+      .pre_request      (pre_request),
+      .pre_request_seq  (pre_request_seq),
+      .pre_request_wire (pre_request_wire),
+      .pre_request_bytes(pre_request_bytes),
+      .pre_idle         (pre_idle),
+      .pre_grant        (pre_grant),
+      .pre_valid        (pre_valid),
+      .pre_word         (pre_word),
+      .pre_pull         (pre_pull),
+      .mac_valid        (mac_valid),
+      .mac_ready        (mac_ready),
+      .mac_word         (mac_word),
+      .status           (status),
+      .frame_end        (frame_end),
+      .frag_tx          (frag_tx)
+  );
+
+  if (XGMII) begin : gen_mac_x
+    mts_xgmii_tx u_mac (
+        .tx_clk   (clk),
+        .tx_rst_n (rst_n),
+        .mac_valid(mac_valid),
+        .mac_ready(mac_ready),
+        .mac_word (mac_word),
+        .xgmii_txd(txd),
+        .xgmii_txc(txc)
+    );
+  end else begin : gen_mac_g
+    logic [7:0] gmii_txd;
+    logic gmii_tx_en;
+    logic gmii_tx_er;
+
+    mts_gmii_tx u_mac (
+        .tx_clk    (clk),
+        .tx_rst_n  (rst_n),
+        .mac_valid (mac_valid),
+        .mac_ready (mac_ready),
+        .mac_word  (mac_word),
+        .gmii_txd  (gmii_txd),
+        .gmii_tx_en(gmii_tx_en),
+        .gmii_tx_er(gmii_tx_er)
+    );
+
+    assign txd = {56'd0, gmii_txd};
+    assign txc = {6'd0, gmii_tx_er, gmii_tx_en};
+  end
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Frames in commit order, both streams
+
+  typedef struct {
+    bit  preemptible;
+    byte data[$];
+    int  ready;
+    int  grant;
+    int  request;
+  } frame_t;
+
+  frame_t frames[$];
+  int next_commit = 0;
+  int exp_queue[$];
+  int pre_queue[$];
+  int line_order[$];
+
+  function automatic int wire_of(input int octets);
+    if (XGMII) return (octets + 4 + 12 + 7) / 8 + 1;
+    return octets + 24;
+  endfunction
+
+  // A frame becomes ready to request at cycle ready
+  function automatic void add_frame(input bit preemptible, input int length, input int ready);
+    frame_t frame;
+    frame.preemptible = preemptible;
+    for (int i = 0; i < length; i++) frame.data.push_back(byte'($urandom));
+    frame.ready   = ready;
+    frame.grant   = -1;
+    frame.request = -1;
+    frames.push_back(frame);
+    if (preemptible) pre_queue.push_back(frames.size() - 1);
+    else exp_queue.push_back(frames.size() - 1);
+  endfunction
+
+  assign exp_idle = exp_queue.size() == 0;
+  assign pre_idle = pre_queue.size() == 0;
+
+  // Express path: the first word PATH_CYCLES after the grant, then one word at every MAC pull
+  byte exp_bytes[$];
+  int exp_first_due = -1;
+  int exp_path[$];
+  byte pre_bytes[$];
+
+  task automatic load_word(inout byte source[$], output mac_word_t word, input bit first);
+    int count = source.size() > 8 ? 8 : source.size();
+    word = '0;
+    word.first = first;
+    word.last = source.size() <= 8;
+    word.bytes_m1 = 3'(count - 1);
+    for (int i = 0; i < count; i++) word.data[8*i+:8] = source[i];
+  endtask
+
+  always @(posedge clk) begin
+    if (!link_up) begin
+      exp_bytes = {};
+      pre_bytes = {};
+      exp_first_due = -1;
+      exp_path = {};
+    end else begin
+      if (exp_valid && mac_ready) begin
+        for (int i = 0; i < 8 && exp_bytes.size() != 0; i++) void'(exp_bytes.pop_front());
+      end
+      // The path holds granted frames until the one ahead has left
+      if (exp_bytes.size() == 0 && exp_path.size() != 0) begin
+        automatic int id = exp_path.pop_front();
+        exp_bytes = frames[id].data;
+        exp_first_due = frames[id].grant + Path;
+      end
+      if (pre_pull) begin
+        for (int i = 0; i < 8 && pre_bytes.size() != 0; i++) void'(pre_bytes.pop_front());
+      end
+      if (exp_grant) begin
+        automatic int id = exp_queue.pop_front();
+        frames[id].grant = cycle;
+        line_order.push_back(id);
+        if (exp_bytes.size() == 0) begin
+          exp_bytes = frames[id].data;
+          exp_first_due = cycle + Path;
+        end else begin
+          exp_path.push_back(id);
+        end
+      end
+      if (pre_grant) begin
+        automatic int id = pre_queue.pop_front();
+        frames[id].grant = cycle;
+        line_order.push_back(id);
+        pre_bytes = frames[id].data;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    mac_word_t word;
+    exp_request = 0;
+    pre_request = 0;
+    if (link_up && exp_queue.size() != 0 && frames[exp_queue[0]].ready <= cycle) begin
+      automatic int id = exp_queue[0];
+      exp_request = 1;
+      exp_request_seq = CommitSeqW'(id);
+      exp_request_wire = LenW'(wire_of(frames[id].data.size()));
+      if (frames[id].request < 0) frames[id].request = cycle;
+    end
+    if (link_up && pre_queue.size() != 0 && frames[pre_queue[0]].ready <= cycle
+        && pre_bytes.size() == 0) begin
+      automatic int id = pre_queue[0];
+      pre_request = 1;
+      pre_request_seq = CommitSeqW'(id);
+      pre_request_wire = LenW'(wire_of(frames[id].data.size()));
+      pre_request_bytes = LenW'(frames[id].data.size());
+    end
+    exp_valid = 0;
+    if (exp_bytes.size() != 0 && (cycle == exp_first_due || (cycle > exp_first_due && mac_ready))) begin
+      exp_valid = 1;
+      load_word(exp_bytes, word, cycle == exp_first_due);
+      exp_word = word;
+    end
+    pre_valid = pre_bytes.size() != 0;
+    if (pre_valid) begin
+      load_word(pre_bytes, word, 1'b0);
+      pre_word = word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Line monitor: mPackets, reassembly, order, timing and sizes
+
+  byte packet[$];
+  int packet_start;
+  int last_end = -100;
+  bit in_packet = 0;
+  bit monitor_on = 1;
+  byte assembly[$];
+  int assembly_id = -1;
+  int assembly_a = 0;
+  int frame_count = 0;
+  int frag_count = 0;
+  int verify_seen_count = 0;
+  int respond_seen_count = 0;
+  int verify_cycles[$];
+  int cut_count = 0;
+  int checked = 0;
+  int max_delay = 0;
+  int hold_since = -1;
+  int start_held = -1;
+  int bound_octets;
+
+  function automatic bit same(input byte left[$], input byte right[$]);
+    if (left.size() != right.size()) return 0;
+    foreach (left[i]) if (left[i] != right[i]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit is_start(input byte value);
+    for (int i = 0; i < 4; i++) if (value == SmdS[i]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit is_continue(input byte value);
+    for (int i = 0; i < 4; i++) if (value == SmdC[i]) return 1;
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] crc_of(input byte data[$]);
+    ref_clear();
+    foreach (data[i]) ref_push(int'(data[i]) & 8'hff);
+    return ref_crc();
+  endfunction
+
+  task automatic fail(input string text);
+    $error("%s at cycle %0d: %s", XGMII ? "XGMII" : "GMII", cycle, text);
+    errors++;
+  endtask
+
+  // A frame's start on the line: commit order, and the SFD exactly EventToSfd after the commit
+  // event, which follows the grant by one cycle
+  task automatic frame_started(input int sfd_cycle);
+    int id;
+    if (line_order.size() == 0) begin
+      fail($sformatf("frame start at %0d without a grant", sfd_cycle));
+      return;
+    end
+    id = line_order.pop_front();
+    if (id != checked) fail($sformatf("frame %0d started, %0d expected", id, checked));
+    if (sfd_cycle - frames[id].grant != EventToSfd + 1) begin
+      fail($sformatf("frame %0d: SFD %0d cycles after the grant", id, sfd_cycle - frames[id].grant
+           ));
+    end
+    if (!frames[id].preemptible && frames[id].request >= 0) begin
+      int delay = frames[id].grant - frames[id].request;
+      if (delay > max_delay) max_delay = delay;
+    end
+    checked++;
+  endtask
+
+  task automatic check_packet();
+    byte data[$];
+    logic [31:0] sent;
+    logic [31:0] expected;
+    int sfd_cycle;
+    int a;
+    if (packet.size() < 8 + 4) begin
+      fail($sformatf("mPacket of %0d octets", packet.size()));
+      return;
+    end
+    sfd_cycle = XGMII ? packet_start : packet_start + 7;
+    for (int i = 8; i < packet.size() - 4; i++) data.push_back(packet[i]);
+    for (int i = 0; i < 4; i++) sent[8*i+:8] = packet[packet.size()-4+i];
+    if (packet_start - last_end < (XGMII ? 2 : 12)) begin
+      fail($sformatf("short gap before mPacket at %0d", packet_start));
+    end
+
+    if (!is_continue(packet[6]) && (packet[7] == 8'hD5 || is_start(packet[7]))) begin
+      // Whole express frame, or a preemptible start
+      int id = line_order.size() != 0 ? line_order[0] : -1;
+      bit start = packet[7] != 8'hD5;
+      frame_started(sfd_cycle);
+      if (id < 0) return;
+      if (start && !frames[id].preemptible) fail($sformatf("express frame %0d sent as SMD-S", id));
+      if (start && packet[7] != SmdS[frame_count%4]) fail("SMD-S frame count");
+      if (start && start_held > Path + 24) fail("start while held");
+      if (!start || !frames[id].preemptible) begin
+        if (!same(data, frames[id].data) || sent != crc_of(data)) begin
+          int first_diff = 0;
+          while (first_diff < data.size() && first_diff < frames[id].data.size()
+                 && data[first_diff] == frames[id].data[first_diff])
+          first_diff++;
+          fail($sformatf(
+               "frame %0d (%s) differs: %0d octets, %0d expected, first at %0d",
+               id,
+               frames[id].preemptible ? "preemptible" : "express",
+               data.size(),
+               frames[id].data.size(),
+               first_diff
+               ));
+        end
+        return;
+      end
+      if (assembly_id >= 0) fail("new start while a frame is under way");
+      assembly = data;
+      assembly_id = id;
+      assembly_a = status.frag_size;
+      frag_count = 0;
+    end else if (is_continue(packet[6])) begin
+      if (assembly_id < 0) begin
+        fail("continuation without a start");
+        return;
+      end
+      if (packet[6] != SmdC[frame_count%4] || packet[7] != SmdS[frag_count%4]) begin
+        fail("SMD-C or fragment count");
+      end
+      if (start_held > 24) fail("continuation while held");
+      frag_count++;
+      foreach (data[i]) assembly.push_back(data[i]);
+    end else if (packet[7] == 8'h07 || packet[7] == 8'h19) begin
+      if (data.size() != 60 || sent != (crc_of(data) ^ 32'hFFFF_0000)) fail("verify or respond");
+      foreach (data[i]) if (data[i] != 0) fail("verify data");
+      if (assembly_id >= 0) fail("verify or respond inside a preemptible frame");
+      if (packet[7] == 8'h07) begin
+        verify_seen_count++;
+        verify_cycles.push_back(packet_start);
+      end else begin
+        respond_seen_count++;
+      end
+      return;
+    end else begin
+      fail($sformatf("unknown SMD %h %h", packet[6], packet[7]));
+      return;
+    end
+
+    // Fragment end of the preemptible frame under way
+    if (sent == crc_of(assembly) && assembly.size() == frames[assembly_id].data.size()) begin
+      if (!same(assembly, frames[assembly_id].data))
+        fail($sformatf("frame %0d differs", assembly_id));
+      assembly_id = -1;
+      frame_count++;
+    end else if (sent == (crc_of(assembly) ^ 32'hFFFF_0000)) begin
+      cut_count++;
+      a = assembly_a;
+      if (data.size() < 64 * (1 + a) - 4) begin
+        fail($sformatf(
+             "fragment of %0d octets, a=%0d, in force %0d, at %0d",
+             data.size(),
+             a,
+             status.frag_size,
+             packet_start
+             ));
+      end
+      if (frames[assembly_id].data.size() - assembly.size() < 60) fail("short remainder");
+    end else begin
+      fail("neither mCRC nor FCS");
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!monitor_on || !link_up) begin
+      in_packet = 0;
+      packet = {};
+    end else if (XGMII) begin
+      for (int i = 0; i < 8; i++) begin
+        if (!in_packet && txc[i] && txd[8*i+:8] == 8'hFB) begin
+          in_packet = 1;
+          packet = {8'h55};
+          packet_start = cycle;
+          start_held = hold_since >= 0 ? cycle - hold_since : -1;
+        end else if (in_packet && txc[i]) begin
+          in_packet = 0;
+          check_packet();
+          last_end = cycle;
+        end else if (in_packet) begin
+          packet.push_back(byte'(txd[8*i+:8]));
+        end
+      end
+    end else begin
+      if (txc[0]) begin
+        if (!in_packet) begin
+          packet_start = cycle;
+          start_held   = hold_since >= 0 ? cycle - hold_since : -1;
+        end
+        in_packet = 1;
+        packet.push_back(byte'(txd[7:0]));
+      end else if (in_packet) begin
+        in_packet = 0;
+        check_packet();
+        packet   = {};
+        last_end = cycle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold && hold_since < 0) hold_since = cycle;
+    if (!hold) hold_since = -1;
+  end
+
+  // Active state and addFragSize change only while no preemptible frame is under way
+  mm_status_t status_last;
+  always @(posedge clk) begin
+    if (link_up && (status.active != status_last.active || status.frag_size != status_last.frag_size)
+        && assembly_id >= 0 && !in_packet) begin
+      fail("active state changed inside a preemptible frame");
+    end
+    status_last <= status;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scenarios
+
+  task automatic wait_drained();
+    int guard = 0;
+    while ((exp_queue.size() != 0 || pre_queue.size() != 0 || line_order.size() != 0
+            || assembly_id >= 0 || exp_bytes.size() != 0 || pre_bytes.size() != 0
+            || exp_path.size() != 0)
+           && guard < 2_000_000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (100) @(posedge clk);
+    if (guard >= 2_000_000) begin
+      fail($sformatf(
+           "traffic did not drain: %0d express, %0d preemptible, %0d on the line, %0d",
+           exp_queue.size(),
+           pre_queue.size(),
+           line_order.size(),
+           assembly_id
+           ));
+    end
+  endtask
+
+  task automatic random_traffic(input int count, input int pre_percent);
+    int at = cycle + 20;
+    for (int n = 0; n < count; n++) begin
+      bit pre = $urandom_range(0, 99) < pre_percent;
+      add_frame(pre, pre ? $urandom_range(60, 1500) : $urandom_range(60, 300), at);
+      at += $urandom_range(0, pre ? 300 : 100) / OctetsPerCycle;
+    end
+    wait_drained();
+  endtask
+
+  // An express frame ready at every offset into a preemptible frame; each pair runs alone
+  task automatic offset_sweep(input int pre_length, input int step);
+    for (int offset = -Path; offset < (pre_length + 24) / OctetsPerCycle; offset += step) begin
+      int at = cycle + 10;
+      int bound;
+      add_frame(1, pre_length, at);
+      add_frame(0, 64, at + Path + offset);
+      max_delay = 0;
+      wait_drained();
+      bound = XGMII ? (143 + 64 * cfg.add_frag_size + 7) / 8 : 143 + 64 * cfg.add_frag_size;
+      if (max_delay > bound) begin
+        fail($sformatf(
+             "express delay %0d cycles at a=%0d, frame %0d, offset %0d, bound %0d",
+             max_delay,
+             cfg.add_frag_size,
+             pre_length,
+             offset,
+             bound
+             ));
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    done = 0;
+    cfg.verify_time_ms = 8'd1;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    @(negedge clk);
+    link_up = 1;
+    repeat (5) @(negedge clk);
+
+    // Preemption off: both streams whole as express frames in commit order
+    random_traffic(200, 50);
+    if (cut_count != 0) fail("cut while preemption was off");
+
+    // Active without verify, every addFragSize
+    for (int a = 0; a < 4; a++) begin
+      cfg.p_enable = 1;
+      cfg.verify_disable = 1;
+      cfg.add_frag_size = 2'(a);
+      repeat (10) @(negedge clk);
+      if (!status.active || status.frag_size != 2'(a)) fail("not active");
+      // Longest uncuttable frame, the shortest cuttable one, and a long one
+      cut_count = 0;
+      offset_sweep(119 + 64 * a, XGMII ? 1 : 3);
+      if (cut_count != 0) fail($sformatf("frame of %0d octets cut", 119 + 64 * a));
+      offset_sweep(120 + 64 * a, XGMII ? 1 : 3);
+      if (cut_count == 0) fail($sformatf("frame of %0d octets never cut", 120 + 64 * a));
+      offset_sweep(1500, XGMII ? 7 : 37);
+      random_traffic(150, 40);
+    end
+
+    // Hold: no preemptible start or continuation, frames on the line cut early
+    cfg.add_frag_size = 2'd0;
+    fork
+      random_traffic(150, 60);
+      begin
+        repeat (20) begin
+          repeat ($urandom_range(200, 3000)) @(negedge clk);
+          hold = 1;
+          repeat ($urandom_range(100, 2000)) @(negedge clk);
+          hold = 0;
+        end
+      end
+    join
+
+    // Verify: three attempts one verify time apart, then FAILED
+    cfg.verify_disable = 0;
+    cfg.p_enable = 0;
+    repeat (10) @(negedge clk);
+    if (status.verify_state != VerifyInitial || status.active) fail("not INITIAL");
+    verify_seen_count = 0;
+    verify_cycles = {};
+    cfg.p_enable = 1;
+    repeat (4 * CyclesPerMs) @(negedge clk);
+    if (verify_seen_count != 3) fail($sformatf("%0d verify mPackets", verify_seen_count));
+    for (int i = 1; i < verify_cycles.size(); i++) begin
+      if (verify_cycles[i] - verify_cycles[i-1] < CyclesPerMs
+          || verify_cycles[i] - verify_cycles[i-1] > CyclesPerMs + 2 * 84) begin
+        fail($sformatf("verify spacing %0d", verify_cycles[i] - verify_cycles[i-1]));
+      end
+    end
+    if (status.verify_state != VerifyFailed || status.active) fail("not FAILED");
+
+    // Restart, then a respond: SUCCEEDED and active
+    cfg.p_enable = 0;
+    repeat (10) @(negedge clk);
+    cfg.p_enable = 1;
+    repeat (200) @(negedge clk);
+    if (status.verify_state != VerifyVerifying) fail("not VERIFYING");
+    respond_seen = 1;
+    @(negedge clk);
+    respond_seen = 0;
+    repeat (10) @(negedge clk);
+    if (status.verify_state != VerifySucceeded || !status.active) fail("not SUCCEEDED");
+
+    // A respond for every verify received, between frames
+    respond_seen_count = 0;
+    fork
+      random_traffic(40, 50);
+      begin
+        repeat (3) begin
+          repeat ($urandom_range(100, 2000)) @(negedge clk);
+          verify_seen = 1;
+          @(negedge clk);
+          verify_seen = 0;
+        end
+      end
+    join
+    repeat (200) @(negedge clk);
+    if (respond_seen_count != 3) fail($sformatf("%0d respond mPackets", respond_seen_count));
+
+    // Active state changes only between preemptible frames
+    cfg.verify_disable = 1;
+    fork
+      random_traffic(100, 60);
+      begin
+        repeat (10) begin
+          repeat ($urandom_range(100, 3000)) @(negedge clk);
+          cfg.p_enable = !cfg.p_enable;
+          cfg.add_frag_size = 2'($urandom_range(0, 3));
+        end
+      end
+    join
+
+    // Link down in mid-fragment, then traffic from a clean start
+    cfg.p_enable = 1;
+    cfg.add_frag_size = 2'd0;
+    repeat (20) @(negedge clk);
+    add_frame(1, 1500, cycle + 5);
+    add_frame(0, 100, cycle + 200);
+    repeat (300 / OctetsPerCycle + 40) @(negedge clk);
+    monitor_on = 0;
+    link_up = 0;
+    repeat (40) @(negedge clk);
+    frames = {};
+    exp_queue = {};
+    pre_queue = {};
+    line_order = {};
+    assembly_id = -1;
+    frame_count = 0;
+    checked = 0;
+    link_up = 1;
+    monitor_on = 1;
+    last_end = cycle;
+    random_traffic(100, 50);
+
+    $display("%s: %0d frames checked, %0d cuts, max express delay %0d cycles, %0d errors",
+             XGMII ? "XGMII" : "GMII", checked, cut_count, max_delay, errors);
+    done = 1;
+  end
+
+endmodule
