@@ -431,6 +431,62 @@ any other. That rule asks for five edited words (or all of them) and for 13 word
 buffer and the FIFO together, because an edited word that the reader has already made serves the
 path as well as a stored word still in the FIFO.
 
+MAC merge transmit
+~~~~~~~~~~~~~~~~~~
+
+Each port has two transmit FIFOs and two ``mts_tx_editor`` instances, one per stream, and
+``mts_mm_tx`` between them and the MAC. An editor no longer commits on its own. It raises a start
+request with the head frame's commit sequence number when its release rule is met, and commits
+only in the cycle of a grant. The merge sublayer keeps a model of the line, a count of the cycles
+until the MAC can take a new first word, and grants when that count is at most the editor's path
+length (16 cycles). The first word then reaches the MAC exactly when it goes idle, so the commit
+event still comes ``TX_EVENT_TO_SFD`` ahead of the SFD or SMD-S, as in release 1.0.
+
+Grants follow the sequence numbers. A request is granted when it carries the next number, or when
+the other stream holds no frame at all, which keeps a source that numbers nothing (every number 0)
+running as before. The express editor keeps its fixed path, and the merge sublayer only forwards
+its words. The preemptible editor's path is a queue that the merge sublayer pulls. Before the first
+cut the pulls come at the MAC's own pace, so the frame leaves as if the path were fixed, and after a
+cut the queue, then the edit buffer and the FIFO simply fill up.
+
+When an express frame is next in order while a preemptible fragment is on the line, the merge
+sublayer picks the cut at once. The fragment's mCRC, the 12 idle octets and the express frame's
+path fix the latest octet that still lets the express frame be granted in the next cycle. On GMII
+that is the fragment time so far less 23 octets. On XGMII it is the end of the word pulled two
+cycles before, because a fragment that ends anywhere in a word frees the line in the same cycle.
+The cut is that octet, raised to the minimum fragment or to the first octet the MAC has not yet
+pulled, and lowered so that 60 frame octets are left. If no octet lies between those bounds the
+frame goes on whole. Under a hold the cut is the first allowed octet. A cut inside a word leaves
+the rest of the word in a 16-byte realigner, so every word of the continuation but the last is
+full, which the XGMII MAC needs. The continuation starts when the line is idle, no express frame is
+next and the port is not held.
+
+For example, on GMII at addFragSize 0 an express frame that becomes next 30 octets into a long
+preemptible frame cuts it after its 60th octet, the minimum fragment, and one that becomes next
+just after a 123-octet remainder has started waits for the whole remainder.
+
+Verify and respond mPackets are built in the merge sublayer (seven full words of zeros and one of
+four bytes, ending with the mCRC). They are sent only while no preemptible frame is under way and
+the line is idle, and are counted in the line model like any mPacket. The verify timer counts
+milliseconds with a prescaler of 125,000 transmit cycles on GMII and 156,250 on XGMII, so no
+multiplier is needed.
+
+The MACs send the SMD from the first word's kind and counts, keep a second CRC register for the
+preemptible frame that a continuation loads at its start, and end a word marked mcrc with the CRC
+XORed with 0xFFFF0000 in zlib's terms.
+
+The configuration crosses into the transmit domain as a held register and a toggle
+(``mts_cdc_event``). It is sent on every change and again every 64 core cycles, so a value sent
+while the transmit side was in reset arrives soon after its link is up. The status goes back the
+same way, and the frame ends and continuation counts cross as events. Every one of these
+crossings, like the two commit events and the two stamp returns, is gated by its FIFO's link state.
+The hold crosses through a two-stage ``mts_sync``.
+
+The preemptible FIFO is twice as deep as the express one (32 words), and the preemptible editor's
+release level is the express level plus 16 words (20 words on GMII, 24 on XGMII). The express reader
+can hold the read slot for at most its own FIFO's depth in a row before that FIFO is full, and the
+extra words cover that run while the preemptible frame is on the line.
+
 Time base
 ---------
 

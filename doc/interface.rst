@@ -1164,6 +1164,16 @@ preemptible frame is under way on the line, and the port reports each change to 
 (MM_STATUS). A change of MM_CTRL therefore takes effect at the end of the preemptible frame on the
 line, if any.
 
+The port-wide commit sequence number (4 bits, modulo 16) starts at 0 when the transmit link comes
+up and advances by one with every frame committed in either stream. A frame is granted when it
+carries the next number, or when the other stream holds no frame at all. With every class express,
+a source that leaves the number at 0 therefore sees the timing of release 1.0.
+
+A preemptible frame is released to the line only when its editor holds at least
+``PRE_RELEASE_WORDS`` transmit FIFO words of it, or all of it, against ``RELEASE_WORDS`` for an
+express frame (see the fixed latency table). The preemptible transmit FIFO holds
+``PRE_TX_FIFO_DEPTH`` words.
+
 Verify
 ~~~~~~
 
@@ -1665,6 +1675,11 @@ Name                    Value                       Meaning
                                                     timestamp being held in the transmit domain
 ``EDIT_PATH``           16 transmit cycles          from the commit event to the correctionField adder,
                                                     longer than ``TS_RETURN_MAX``
+``RELEASE_WORDS``       4 bus, 8 payload            transmit FIFO words in hand (beyond the edit
+                                                    lead) before an express frame may start
+``PRE_RELEASE_WORDS``   20 bus, 24 payload          the same for a preemptible frame, RELEASE_WORDS
+                                                    plus the express FIFO depth of 16 words
+``PRE_TX_FIFO_DEPTH``   32 words                    preemptible transmit FIFO of each port
 ``TX_EVENT_TO_SFD``     23 transmit cycles bus,     from the commit event of a frame, express or
                         16 payload                  preemptible, to its SFD or SMD-S on the line
 ``READY_DELAY``         16 cycles                   at most, in cycles of the slower clock, from the
