@@ -398,52 +398,52 @@ Port configuration registers
 
 The registers of port p are at 0x1000 + 0x100p.
 
-========  ===================  =====  =============  ======  ===========  ==================================
-Offset    Register             Bits   Field          Access  Reset        Meaning
-========  ===================  =====  =============  ======  ===========  ==================================
-+0x00     PORT_CTRL            0      ENABLE         RW      0            the port takes part in forwarding
-+0x00     PORT_CTRL            6:4    DEFAULT_CLASS  RW      0            traffic class of untagged frames
-+0x00     PORT_CTRL            27:16  DEFAULT_VID    RW      0            VID of untagged frames for the
-                                                                          lookup
-+0x04     PORT_PCP_MAP         23:0                  RW      0x00FA_C688  traffic class of PCP n in bits
-                                                                          3n+2:3n, identity at reset
-+0x08     PORT_DEFAULT_MASK    7:0                   RW      all ports    egress port mask of a frame that
-                                                                          misses in the FDB (0xFF bus, 0x0F
-                                                                          payload)
-+0x0C     PORT_QUOTA           10:0                  RW      1,024        cells that frames received on this
-                                                                          port may hold at once
-+0x10     PORT_RX_LATENCY      31:0                  RW      0            added to every receive timestamp,
-                                                                          signed, ns in 31:16 and 2^-16 ns
-                                                                          in 15:0
-+0x14     PORT_TX_LATENCY      31:0                  RW      0            added to every transmit timestamp,
-                                                                          same format
-+0x18     PORT_GUARD           11:0                  RW      0            guard margin in ns for the fit
-                                                                          check
-+0x1C     PORT_STATUS          0      RX_READY       RO      0            the receive domain is out of reset
-                                                                          and its FIFO handshake is done
-+0x1C     PORT_STATUS          1      TX_READY       RO      0            the same for the transmit domain
-+0x1C     PORT_STATUS          26:16  CELLS_USED     RO      0            cells held by frames received on
-                                                                          this port
-+0x20+4q  PORT_QUEUE_LIMIT[q]  6:0                   RW      QUEUE_DEPTH  depth limit of the queue of class
-                                                                          q, 0 blocks it
-+0x40+4q  PORT_QUEUE_LEVEL[q]  6:0                   RO      0            descriptors held or reserved in
-                                                                          the queue of class q
-+0x60     MM_CTRL              0      P_ENABLE       RW      0            MAC merge enable (pEnable)
-+0x60     MM_CTRL              1      VERIFY_DISABLE RW      0            no verify mPackets, preemption
-                                                                          active while P_ENABLE is set
-+0x60     MM_CTRL              5:4    ADD_FRAG_SIZE  RW      0            addFragSize a, minimum non-final
-                                                                          fragment 64 (1 + a) octets
-+0x64     MM_VERIFY_TIME       7:0                   RW      10           verify time in ms, 1 to 128; a
-                                                                          write of another value is refused
-                                                                          with ``pslverr``
-+0x68     MM_CLASS_PREEMPT     7:0                   RW      0            bit c set: class c is preemptible
-+0x6C     MM_STATUS            2:0    VERIFY_STATE   RO      1            0 DISABLED, 1 INITIAL,
-                                                                          2 VERIFYING, 3 SUCCEEDED, 4 FAILED
-+0x6C     MM_STATUS            4      ACTIVE         RO      0            preemption active
-+0x6C     MM_STATUS            9:8    FRAG_SIZE      RO      0            addFragSize in force
-+0x70     MM_HOLD_ADVANCE      31:0                  RO      derived      holdAdvance in ns
-+0x74     MM_RELEASE_ADVANCE   31:0                  RO      derived      releaseAdvance in ns
-========  ===================  =====  =============  ======  ===========  ==================================
+========  ===================  =====  ==============  ======  ===========  ==================================
+Offset    Register             Bits   Field           Access  Reset        Meaning
+========  ===================  =====  ==============  ======  ===========  ==================================
++0x00     PORT_CTRL            0      ENABLE          RW      0            the port takes part in forwarding
++0x00     PORT_CTRL            6:4    DEFAULT_CLASS   RW      0            traffic class of untagged frames
++0x00     PORT_CTRL            27:16  DEFAULT_VID     RW      0            VID of untagged frames for the
+                                                                           lookup
++0x04     PORT_PCP_MAP         23:0                   RW      0x00FA_C688  traffic class of PCP n in bits
+                                                                           3n+2:3n, identity at reset
++0x08     PORT_DEFAULT_MASK    7:0                    RW      all ports    egress port mask of a frame that
+                                                                           misses in the FDB (0xFF bus, 0x0F
+                                                                           payload)
++0x0C     PORT_QUOTA           10:0                   RW      1,024        cells that frames received on this
+                                                                           port may hold at once
++0x10     PORT_RX_LATENCY      31:0                   RW      0            added to every receive timestamp,
+                                                                           signed, ns in 31:16 and 2^-16 ns
+                                                                           in 15:0
++0x14     PORT_TX_LATENCY      31:0                   RW      0            added to every transmit timestamp,
+                                                                           same format
++0x18     PORT_GUARD           11:0                   RW      0            guard margin in ns for the fit
+                                                                           check
++0x1C     PORT_STATUS          0      RX_READY        RO      0            the receive domain is out of reset
+                                                                           and its FIFO handshake is done
++0x1C     PORT_STATUS          1      TX_READY        RO      0            the same for the transmit domain
++0x1C     PORT_STATUS          26:16  CELLS_USED      RO      0            cells held by frames received on
+                                                                           this port
++0x20+4q  PORT_QUEUE_LIMIT[q]  6:0                    RW      QUEUE_DEPTH  depth limit of the queue of class
+                                                                           q, 0 blocks it
++0x40+4q  PORT_QUEUE_LEVEL[q]  6:0                    RO      0            descriptors held or reserved in
+                                                                           the queue of class q
++0x60     MM_CTRL              0      P_ENABLE        RW      0            MAC merge enable (pEnable)
++0x60     MM_CTRL              1      VERIFY_DISABLE  RW      0            no verify mPackets, preemption
+                                                                           active while P_ENABLE is set
++0x60     MM_CTRL              5:4    ADD_FRAG_SIZE   RW      0            addFragSize a, minimum non-final
+                                                                           fragment 64 (1 + a) octets
++0x64     MM_VERIFY_TIME       7:0                    RW      10           verify time in ms, 1 to 128; a
+                                                                           write of another value is refused
+                                                                           with ``pslverr``
++0x68     MM_CLASS_PREEMPT     7:0                    RW      0            bit c set: class c is preemptible
++0x6C     MM_STATUS            2:0    VERIFY_STATE    RO      1            0 DISABLED, 1 INITIAL,
+                                                                           2 VERIFYING, 3 SUCCEEDED, 4 FAILED
++0x6C     MM_STATUS            4      ACTIVE          RO      0            preemption active
++0x6C     MM_STATUS            9:8    FRAG_SIZE       RO      0            addFragSize in force
++0x70     MM_HOLD_ADVANCE      31:0                   RO      derived      holdAdvance in ns
++0x74     MM_RELEASE_ADVANCE   31:0                   RO      derived      releaseAdvance in ns
+========  ===================  =====  ==============  ======  ===========  ==================================
 
 MM_VERIFY_TIME takes a write only if the whole written word is 1 to 128. Any other word completes
 with ``pslverr`` and leaves the register as it was, so a write of 0x0000_010A is refused and not
