@@ -279,272 +279,272 @@ module streams_harness
       lk_rsp_valid <= 1'b0;
       lk_req_ready <= 1'b0;
     end else begin
-        lk_req_ready <= $urandom_range(99) < 60;
-        if (lk_req_valid && lk_req_ready) begin
-          lk_pipe.push_back(lk_req);
-          lk_due.push_back(cycle + LookupLatency);
-        end
-        lk_rsp_valid <= 1'b0;
-        if (lk_pipe.size() > 0 && lk_due[0] <= cycle) begin
-          lk_rsp_valid <= 1'b1;
-          lk_rsp <= lookup_answer(lk_pipe.pop_front());
-          void'(lk_due.pop_front());
-        end else if ($urandom_range(9) == 0) begin
-          lk_rsp_valid <= 1'b1;
-          lk_rsp <= lookup_answer('{port: PortW'(PORT + 1), da: '1, vid: '0});
-        end
+      lk_req_ready <= $urandom_range(99) < 60;
+      if (lk_req_valid && lk_req_ready) begin
+        lk_pipe.push_back(lk_req);
+        lk_due.push_back(cycle + LookupLatency);
+      end
+      lk_rsp_valid <= 1'b0;
+      if (lk_pipe.size() > 0 && lk_due[0] <= cycle) begin
+        lk_rsp_valid <= 1'b1;
+        lk_rsp <= lookup_answer(lk_pipe.pop_front());
+        void'(lk_due.pop_front());
+      end else if ($urandom_range(9) == 0) begin
+        lk_rsp_valid <= 1'b1;
+        lk_rsp <= lookup_answer('{port: PortW'(PORT + 1), da: '1, vid: '0});
       end
     end
+  end
 
-    // Cells: one port quota for both streams, chains linked per stream as the cell manager does.
-    // The slow answer comes two or more cycles after the request. The fast one comes in the cycle
-    // of the request, as the cell manager gives it, from state sampled at the falling edge.
-    int alloc_wait;
-    bit fast_alloc;
-    logic fast_grant;
-    int held_sampled;
-    int free_sampled;
-    logic [CellW-1:0] next_free;
-    logic slow_ack;
-    logic slow_ok;
-    logic slow_deny_quota;
-    logic [CellW-1:0] slow_cell;
-    logic [CellW-1:0] parked[$];
+  // Cells: one port quota for both streams, chains linked per stream as the cell manager does.
+  // The slow answer comes two or more cycles after the request. The fast one comes in the cycle
+  // of the request, as the cell manager gives it, from state sampled at the falling edge.
+  int alloc_wait;
+  bit fast_alloc;
+  logic fast_grant;
+  int held_sampled;
+  int free_sampled;
+  logic [CellW-1:0] next_free;
+  logic slow_ack;
+  logic slow_ok;
+  logic slow_deny_quota;
+  logic [CellW-1:0] slow_cell;
+  logic [CellW-1:0] parked[$];
 
-    always @(negedge clk) begin
-      held_sampled = held;
-      free_sampled = free_cells.size();
-      next_free = free_cells.size() > 0 ? free_cells[0] : '0;
-      fast_grant = $urandom_range(99) < 70;
+  always @(negedge clk) begin
+    held_sampled = held;
+    free_sampled = free_cells.size();
+    next_free = free_cells.size() > 0 ? free_cells[0] : '0;
+    fast_grant = $urandom_range(99) < 70;
+  end
+
+  always_comb begin
+    if (fast_alloc) begin
+      alloc_ack = alloc_req && fast_grant;
+      alloc_deny_quota = held_sampled >= quota;
+      alloc_ok = held_sampled < quota && free_sampled > 0;
+      alloc_cell = next_free;
+    end else begin
+      alloc_ack = slow_ack;
+      alloc_deny_quota = slow_deny_quota;
+      alloc_ok = slow_ok;
+      alloc_cell = slow_cell;
     end
+  end
 
-    always_comb begin
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slow_ack <= 1'b0;
+      alloc_wait = 0;
+    end else begin
+      slow_ack <= 1'b0;
+      if (alloc_ack && alloc_ok) begin
+        if (!alloc_first) link[chain_end[alloc_stream]] = alloc_cell;
+        chain_end[alloc_stream] = alloc_cell;
+      end
+      if (alloc_ack && items.exists(current[alloc_stream])) begin
+        if (alloc_ok) items[current[alloc_stream]].cells.push_back(alloc_cell);
+        else if (!items[current[alloc_stream]].denied) begin
+          items[current[alloc_stream]].denied = 1;
+          items[current[alloc_stream]].deny_quota = alloc_deny_quota;
+        end
+      end
       if (fast_alloc) begin
-        alloc_ack = alloc_req && fast_grant;
-        alloc_deny_quota = held_sampled >= quota;
-        alloc_ok = held_sampled < quota && free_sampled > 0;
-        alloc_cell = next_free;
-      end else begin
-        alloc_ack = slow_ack;
-        alloc_deny_quota = slow_deny_quota;
-        alloc_ok = slow_ok;
-        alloc_cell = slow_cell;
-      end
-    end
-
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        slow_ack <= 1'b0;
-        alloc_wait = 0;
-      end else begin
-        slow_ack <= 1'b0;
-        if (alloc_ack && alloc_ok) begin
-          if (!alloc_first) link[chain_end[alloc_stream]] = alloc_cell;
-          chain_end[alloc_stream] = alloc_cell;
+        if (alloc_req && alloc_ack && alloc_ok) begin
+          void'(free_cells.pop_front());
+          held++;
         end
-        if (alloc_ack && items.exists(current[alloc_stream])) begin
-          if (alloc_ok) items[current[alloc_stream]].cells.push_back(alloc_cell);
-          else if (!items[current[alloc_stream]].denied) begin
-            items[current[alloc_stream]].denied = 1;
-            items[current[alloc_stream]].deny_quota = alloc_deny_quota;
-          end
-        end
-        if (fast_alloc) begin
-          if (alloc_req && alloc_ack && alloc_ok) begin
-            void'(free_cells.pop_front());
+      end else if (alloc_req && !alloc_ack) begin
+        alloc_wait++;
+        if (alloc_wait >= 2 && $urandom_range(1)) begin
+          alloc_wait = 0;
+          slow_ack <= 1'b1;
+          slow_deny_quota <= held >= quota;
+          if (held >= quota || free_cells.size() == 0) begin
+            slow_ok <= 1'b0;
+          end else begin
+            slow_ok   <= 1'b1;
+            slow_cell <= free_cells.pop_front();
             held++;
           end
-        end else if (alloc_req && !alloc_ack) begin
-          alloc_wait++;
-          if (alloc_wait >= 2 && $urandom_range(1)) begin
-            alloc_wait = 0;
-            slow_ack <= 1'b1;
-            slow_deny_quota <= held >= quota;
-            if (held >= quota || free_cells.size() == 0) begin
-              slow_ok <= 1'b0;
-            end else begin
-              slow_ok   <= 1'b1;
-              slow_cell <= free_cells.pop_front();
-              held++;
-            end
-          end
-        end else if (!alloc_req) begin
-          alloc_wait = 0;
+        end
+      end else if (!alloc_req) begin
+        alloc_wait = 0;
+      end
+    end
+  end
+
+  // Write slot of the port on a wheel
+  int slot;
+  always @(posedge clk) slot <= rst_n ? (slot + 1) % SLOTS : 0;
+  assign bw_ack = rst_n && bw_req && slot == int'((2 * PORT) % SLOTS);
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && bw_req && bw_ack) memory[bw_addr] = bw_data;
+    rec_ready <= $urandom_range(99) < ready_rate;
+  end
+
+  function automatic void check_stored(input expect_t item);
+    int length = item.frame.bytes.size();
+    int words = (length + 8 * BUF_LANES - 1) / (8 * BUF_LANES);
+    for (int word = 0; word < words; word++) begin
+      logic [AddrW-1:0] address = {
+        item.cells[word/CELL_WORDS], ($clog2(CELL_WORDS))'(word % CELL_WORDS)
+      };
+      logic [BufW-1:0] expected;
+      for (int index = 0; index < 8 * BUF_LANES; index++) begin
+        int position = word * 8 * BUF_LANES + index;
+        expected[index*8+:8] = position < length ? item.frame.bytes[position] : 8'h00;
+      end
+      if (!memory.exists(address) || memory[address] !== expected) begin
+        fail($sformatf("frame %0d: stored word %0d differs", item.frame.number, word));
+        break;
+      end
+    end
+    stored_checked++;
+  endfunction
+
+  // Records: in line order, two frames cut by one receive reset in either order
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && rec_ready) begin
+      int position;
+      expect_t item;
+      bit passed_cut_only;
+      // Block variables are static, so they are set here on every record
+      position = -1;
+      passed_cut_only = 1;
+      for (int index = 0; index < end_order.size() && position < 0; index++) begin
+        if (items.exists(end_order[index]) && stamp_of(end_order[index]).res == rec.res_stamp)
+          position = index;
+        else if (!items.exists(end_order[index]) || !items[end_order[index]].cut)
+          passed_cut_only = 0;
+      end
+      // A frame cut by a receive reset ends when the core makes the cut, so it may settle on
+      // either side of the frames around it; every other frame keeps line order
+      if (position > 0 && !passed_cut_only && !(position == 1 && items[end_order[1]].cut))
+        fail($sformatf("frame %0d settled ahead of frame %0d, which ended on the line first",
+                       end_order[position], end_order[position-1]));
+      if (position < 0) fail($sformatf("record of stamp %h matches no frame", rec.res_stamp));
+      else begin
+        drop_reason_e drop;
+        lookup_rsp_t answer;
+        int length;
+        item = items[end_order[position]];
+        items.delete(end_order[position]);
+        end_order.delete(position);
+        length = item.cut ? 0 : item.frame.bytes.size();
+        drop = item.cut ? DropRxError : item.flushed ? DropFlush : item.denied ?
+            (item.deny_quota ? DropQuota : DropBufferFull) : DropNone;
+        records++;
+        records_by_stream[item.frame.stream]++;
+        if (drop == DropQuota) quota_drops[item.frame.stream]++;
+        if (rec.port !== PortW'(PORT)) fail("record port");
+        if (rec.drop !== drop)
+          fail($sformatf("frame %0d: drop %s, expected %s", item.frame.number, rec.drop.name(),
+                         drop.name()));
+        if (rec.length !== LenW'(length))
+          fail($sformatf("frame %0d: length %0d, expected %0d", item.frame.number, rec.length,
+                         length));
+        if (!item.flushed && (rec.has_cells !== (item.cells.size() > 0) ||
+            (item.cells.size() > 0 && (rec.head !== item.cells[0] ||
+             rec.tail !== item.cells[$] || rec.ncells !== CellCntW'(item.cells.size())))))
+          fail($sformatf("frame %0d: cells", item.frame.number));
+        if (item.flushed && rec.has_cells) fail($sformatf("frame %0d: flushed with cells",
+                                                          item.frame.number));
+        // The chain as the cell manager links it
+        if (!item.flushed && item.cells.size() > 1) begin
+          for (int index = 0; index + 1 < item.cells.size(); index++)
+            if (!link.exists(item.cells[index]) || link[item.cells[index]] !== item.cells[index+1])
+              fail($sformatf("frame %0d: chain broken at cell %0d", item.frame.number, index));
+        end
+        if (drop == DropNone) begin
+          lookup_req_t key = '{port: PortW'(PORT), da: '0, vid: 12'h05A};
+          for (int index = 0; index < 6; index++) key.da[47-8*index-:8] = item.frame.bytes[index];
+          answer = lookup_answer(key);
+          if (rec.mask !== answer.mask || rec.stream_valid !== answer.stream_valid ||
+              rec.stream !== answer.stream)
+            fail($sformatf("frame %0d: lookup answer of the other stream", item.frame.number));
+          if (rec.tc !== 3'd4) fail($sformatf("frame %0d: class", item.frame.number));
+          if (item.cells.size() != (length + CellBytes - 1) / CellBytes)
+            fail($sformatf("frame %0d: %0d cells", item.frame.number, item.cells.size()));
+          else check_stored(item);
+        end
+        if (!item.flushed && rec.has_cells) begin
+          foreach (item.cells[index]) free_cells.push_back(item.cells[index]);
+          held -= item.cells.size();
         end
       end
     end
+    if (rst_n && rxts_valid) fail("receive timestamp push for a frame without PTP");
+  end
 
-    // Write slot of the port on a wheel
-    int slot;
-    always @(posedge clk) slot <= rst_n ? (slot + 1) % SLOTS : 0;
-    assign bw_ack = rst_n && bw_req && slot == int'((2 * PORT) % SLOTS);
-
-    always @(posedge clk) begin
-      cycle++;
-      if (rst_n && bw_req && bw_ack) memory[bw_addr] = bw_data;
-      rec_ready <= $urandom_range(99) < ready_rate;
+  // Frames under reception when a flush starts are dropped
+  always @(posedge clk) begin
+    if (rst_n && flush_active) begin
+      for (int stream = 0; stream < NumStreamsPerPort; stream++)
+        if (receiving[stream] && items.exists(current[stream])) items[current[stream]].flushed = 1;
     end
+  end
 
-    function automatic void check_stored(input expect_t item);
-      int length = item.frame.bytes.size();
-      int words = (length + 8 * BUF_LANES - 1) / (8 * BUF_LANES);
-      for (int word = 0; word < words; word++) begin
-        logic [AddrW-1:0] address = {
-          item.cells[word/CELL_WORDS], ($clog2(CELL_WORDS))'(word % CELL_WORDS)
-        };
-        logic [BufW-1:0] expected;
-        for (int index = 0; index < 8 * BUF_LANES; index++) begin
-          int position = word * 8 * BUF_LANES + index;
-          expected[index*8+:8] = position < length ? item.frame.bytes[position] : 8'h00;
-        end
-        if (!memory.exists(address) || memory[address] !== expected) begin
-          fail($sformatf("frame %0d: stored word %0d differs", item.frame.number, word));
-          break;
-        end
-      end
-      stored_checked++;
-    endfunction
-
-    // Records: in line order, two frames cut by one receive reset in either order
-    always @(posedge clk) begin
-      if (rst_n && rec_valid && rec_ready) begin
-        int position;
-        expect_t item;
-        bit passed_cut_only;
-        // Block variables are static, so they are set here on every record
-        position = -1;
-        passed_cut_only = 1;
-        for (int index = 0; index < end_order.size() && position < 0; index++) begin
-          if (items.exists(end_order[index]) && stamp_of(end_order[index]).res == rec.res_stamp)
-            position = index;
-          else if (!items.exists(end_order[index]) || !items[end_order[index]].cut)
-            passed_cut_only = 0;
-        end
-        // A frame cut by a receive reset ends when the core makes the cut, so it may settle on
-        // either side of the frames around it; every other frame keeps line order
-        if (position > 0 && !passed_cut_only && !(position == 1 && items[end_order[1]].cut))
-          fail($sformatf("frame %0d settled ahead of frame %0d, which ended on the line first",
-                         end_order[position], end_order[0]));
-        if (position < 0) fail($sformatf("record of stamp %h matches no frame", rec.res_stamp));
-        else begin
-          drop_reason_e drop;
-          lookup_rsp_t answer;
-          int length;
-          item = items[end_order[position]];
-          items.delete(end_order[position]);
-          end_order.delete(position);
-          length = item.cut ? 0 : item.frame.bytes.size();
-          drop = item.cut ? DropRxError : item.flushed ? DropFlush : item.denied ?
-              (item.deny_quota ? DropQuota : DropBufferFull) : DropNone;
-          records++;
-          records_by_stream[item.frame.stream]++;
-          if (drop == DropQuota) quota_drops[item.frame.stream]++;
-          if (rec.port !== PortW'(PORT)) fail("record port");
-          if (rec.drop !== drop)
-            fail($sformatf("frame %0d: drop %s, expected %s", item.frame.number, rec.drop.name(),
-                           drop.name()));
-          if (rec.length !== LenW'(length))
-            fail($sformatf("frame %0d: length %0d, expected %0d", item.frame.number, rec.length,
-                           length));
-          if (!item.flushed && (rec.has_cells !== (item.cells.size() > 0) ||
-              (item.cells.size() > 0 && (rec.head !== item.cells[0] ||
-               rec.tail !== item.cells[$] || rec.ncells !== CellCntW'(item.cells.size())))))
-            fail($sformatf("frame %0d: cells", item.frame.number));
-          if (item.flushed && rec.has_cells) fail($sformatf("frame %0d: flushed with cells",
-                                                            item.frame.number));
-          // The chain as the cell manager links it
-          if (!item.flushed && item.cells.size() > 1) begin
-            for (int index = 0; index + 1 < item.cells.size(); index++)
-              if (!link.exists(item.cells[index]) || link[item.cells[index]] !== item.cells[index+1])
-                fail($sformatf("frame %0d: chain broken at cell %0d", item.frame.number, index));
-          end
-          if (drop == DropNone) begin
-            lookup_req_t key = '{port: PortW'(PORT), da: '0, vid: 12'h05A};
-            for (int index = 0; index < 6; index++) key.da[47-8*index-:8] = item.frame.bytes[index];
-            answer = lookup_answer(key);
-            if (rec.mask !== answer.mask || rec.stream_valid !== answer.stream_valid ||
-                rec.stream !== answer.stream)
-              fail($sformatf("frame %0d: lookup answer of the other stream", item.frame.number));
-            if (rec.tc !== 3'd4) fail($sformatf("frame %0d: class", item.frame.number));
-            if (item.cells.size() != (length + CellBytes - 1) / CellBytes)
-              fail($sformatf("frame %0d: %0d cells", item.frame.number, item.cells.size()));
-            else check_stored(item);
-          end
-          if (!item.flushed && rec.has_cells) begin
-            foreach (item.cells[index]) free_cells.push_back(item.cells[index]);
-            held -= item.cells.size();
-          end
-        end
-      end
-      if (rst_n && rxts_valid) fail("receive timestamp push for a frame without PTP");
-    end
-
-    // Frames under reception when a flush starts are dropped
-    always @(posedge clk) begin
-      if (rst_n && flush_active) begin
-        for (int stream = 0; stream < NumStreamsPerPort; stream++)
-          if (receiving[stream] && items.exists(current[stream])) items[current[stream]].flushed = 1;
+  task automatic wait_quiet();
+    int limit = 0;
+    while (!(idle && end_order.size() == 0 && line[0].size() == 0 && line[1].size() == 0)) begin
+      @(posedge clk);
+      if (++limit > 50000) begin
+        fail($sformatf("records still owed: %0d", end_order.size()));
+        break;
       end
     end
+  endtask
 
-    task automatic wait_quiet();
-      int limit = 0;
-      while (!(idle && end_order.size() == 0 && line[0].size() == 0 && line[1].size() == 0)) begin
-        @(posedge clk);
-        if (++limit > 50000) begin
-          fail($sformatf("records still owed: %0d", end_order.size()));
-          break;
-        end
+  task automatic rebuild();
+    free_cells.delete();
+    link.delete();
+    for (int index = 0; index < Cells; index++) free_cells.push_back(CellW'(index * 37 % NumCells));
+    held = 0;
+  endtask
+
+  initial begin
+    done = 0;
+    errors = 0;
+    cycle = 0;
+    numbers = 1;
+    ready_rate = 70;
+    quota = Cells;
+    records = 0;
+    stored_checked = 0;
+    records_by_stream = '{0, 0};
+    quota_drops = '{0, 0};
+    max_fill = '{0, 0};
+    rx_link_up = 1'b1;
+    flush_active = 1'b0;
+    fast_alloc = 0;
+    receiving = '{0, 0};
+    current = '{0, 0};
+    rebuild();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // Express frames end on the line while the admission holds the record of the first of them,
+    // and the preemptible frame around them ends last. Each stream keeps its order, and every
+    // express frame that ended before the preemptible one must be settled before it.
+    if (ORDER_ONLY) begin
+      for (int round = 0; round < 4; round++) begin
+        frame_t pre;
+        pre = build_frame(StreamPreemptible, $urandom_range(200, 400));
+        ready_rate = 0;
+        send_words(pre, 0, 10);
+        repeat (3) send_frame(build_frame(StreamExpress, 64));
+        send_words(pre, 10, words_of(pre));
+        repeat (40) @(posedge clk);
+        ready_rate = 70;
+        wait_quiet();
       end
-    endtask
-
-    task automatic rebuild();
-      free_cells.delete();
-      link.delete();
-      for (int index = 0; index < Cells; index++) free_cells.push_back(CellW'(index * 37 % NumCells));
-      held = 0;
-    endtask
-
-    initial begin
-      done = 0;
-      errors = 0;
-      cycle = 0;
-      numbers = 1;
-      ready_rate = 70;
-      quota = Cells;
-      records = 0;
-      stored_checked = 0;
-      records_by_stream = '{0, 0};
-      quota_drops = '{0, 0};
-      max_fill = '{0, 0};
-      rx_link_up = 1'b1;
-      flush_active = 1'b0;
-      fast_alloc = 0;
-      receiving = '{0, 0};
-      current = '{0, 0};
-      rebuild();
-      repeat (4) @(posedge clk);
-      rst_n <= 1'b1;
-      repeat (4) @(posedge clk);
-
-      // Express frames end on the line while the admission holds the record of the first of them,
-      // and the preemptible frame around them ends last. Each stream keeps its order, and every
-      // express frame that ended before the preemptible one must be settled before it.
-      if (ORDER_ONLY) begin
-        for (int round = 0; round < 4; round++) begin
-          frame_t pre = build_frame(StreamPreemptible, $urandom_range(200, 400));
-          ready_rate = 0;
-          send_words(pre, 0, 10);
-          repeat (3) send_frame(build_frame(StreamExpress, 64));
-          send_words(pre, 10, words_of(pre));
-          repeat (40) @(posedge clk);
-          ready_rate = 70;
-          wait_quiet();
-        end
-        $display("port %0d: %0d records in the order case", PORT, records);
-        done = 1;
-      end else begin
-
+      $display("port %0d: %0d records in the order case", PORT, records);
+      done = 1;
+    end else begin
       // Express frames between the fragments of preemptible ones
       repeat (40) send_preempted($urandom_range(128, 1000), $urandom_range(8, 14),
                                  $urandom_range(1, 3));
@@ -648,11 +648,16 @@ module streams_harness
       // A short receive reset while the express record waits for the admission, so the express
       // frame under reception is cut only once that record has gone
       for (int round = 0; round < 3; round++) begin
-        frame_t pre = build_frame(StreamPreemptible, $urandom_range(300, 500));
-        frame_t express = build_frame(StreamExpress, $urandom_range(80, 120));
-        frame_t cut_express = build_frame(StreamExpress, $urandom_range(200, 300));
-        frame_t late_pre = build_frame(StreamPreemptible, $urandom_range(64, 120));
-        frame_t late_express = build_frame(StreamExpress, 64);
+        frame_t pre;
+        frame_t express;
+        frame_t cut_express;
+        frame_t late_pre;
+        frame_t late_express;
+        pre = build_frame(StreamPreemptible, $urandom_range(300, 500));
+        express = build_frame(StreamExpress, $urandom_range(80, 120));
+        cut_express = build_frame(StreamExpress, $urandom_range(200, 300));
+        late_pre = build_frame(StreamPreemptible, $urandom_range(64, 120));
+        late_express = build_frame(StreamExpress, 64);
         ready_rate = 0;
         send_words(pre, 0, 10);
         send_frame(express);
