@@ -1369,7 +1369,7 @@ Frame                      Projected start P                            Limit
 preemptible                max(T, F)                                    the earlier of its class's
                                                                         close time and the next
                                                                         hold time
-express, preemption        max(T, X, min(E, S + B))                     its class's close time
+express, preemption        max(T, X, min(E, max(S, T) + B))             its class's close time
 active
 any frame, preemption not  max(T, F)                                    its class's close time
 active
@@ -1379,8 +1379,12 @@ When a preemptible frame is committed, S = P, E = P + W and F = E. When an expre
 committed, X = P + W. If P is earlier than E, the express frame cuts the preemptible one, whose end
 moves to E + W + C, where C is the cut's own cost (mCRC, gap and continuation preamble: 24 octet
 times in the bus variant, 32 in the payload variant), and F becomes the later of the new E and X.
-Otherwise F = X. While the hold is set and E is later than the present time, E and F move forward
-with the time, because a held remainder waits for the release. The projection is never earlier than
+Otherwise F = X. B bounds the wait of an express frame from the later of the moment it is ready
+at the line (T) and the start of the preemptible frame ahead of it (S), because a remainder of up to
+123 + 64a octets may not be cut however long the preemptible frame is. When the hold sets while E
+is later than the present time, the held remainder will resume with a continuation, so E and F move
+by C once, and while the hold is set they move forward with the time, because the remainder waits
+for the release. The projection is never earlier than
 the line really becomes free, so a frame that fits never overruns its limit. It may be later,
 because consecutive express frames that share one cut each count C.
 
