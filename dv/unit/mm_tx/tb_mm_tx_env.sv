@@ -3,7 +3,9 @@ module tb_mm_tx_env
   import mts_pkg::*;
   import mts_mac_pkg::*;
 #(
-    parameter bit XGMII = 1'b0
+    parameter bit XGMII = 1'b0,
+    // 0: the main run; 1: a flush-cut preemptible copy that an express frame cuts
+    parameter int SCENARIO = 0
 ) (
     output logic done,
     output int   errors
@@ -135,6 +137,8 @@ module tb_mm_tx_env
   typedef struct {
     bit  preemptible;
     byte data[$];
+    // A flush-cut copy leaves the editor after sent octets, aborted, shorter than its metadata
+    int  sent;
     int  ready;
     int  grant;
     int  request;
@@ -159,6 +163,7 @@ module tb_mm_tx_env
     frame.ready   = ready;
     frame.grant   = -1;
     frame.request = -1;
+    frame.sent    = length;
     frames.push_back(frame);
     if (preemptible) pre_queue.push_back(frames.size() - 1);
     else exp_queue.push_back(frames.size() - 1);
@@ -172,6 +177,7 @@ module tb_mm_tx_env
   int exp_first_due = -1;
   int exp_path[$];
   byte pre_bytes[$];
+  int pre_current = -1;
 
   task automatic load_word(inout byte source[$], output mac_word_t word, input bit first);
     int count = source.size() > 8 ? 8 : source.size();
@@ -188,6 +194,7 @@ module tb_mm_tx_env
       pre_bytes = {};
       exp_first_due = -1;
       exp_path = {};
+      pre_current = -1;
     end else begin
       if (exp_valid && mac_ready) begin
         for (int i = 0; i < 8 && exp_bytes.size() != 0; i++) void'(exp_bytes.pop_front());
@@ -216,7 +223,8 @@ module tb_mm_tx_env
         automatic int id = pre_queue.pop_front();
         frames[id].grant = cycle;
         line_order.push_back(id);
-        pre_bytes = frames[id].data;
+        pre_bytes = frames[id].data[0:frames[id].sent-1];
+        pre_current = id;
       end
     end
   end
@@ -249,6 +257,8 @@ module tb_mm_tx_env
     pre_valid = pre_bytes.size() != 0;
     if (pre_valid) begin
       load_word(pre_bytes, word, 1'b0);
+      word.aborted = word.last && pre_current >= 0
+          && frames[pre_current].sent < frames[pre_current].data.size();
       pre_word = word;
     end
   end
@@ -400,7 +410,14 @@ module tb_mm_tx_env
     end
 
     // Fragment end of the preemptible frame under way
-    if (sent == crc_of(assembly) && assembly.size() == frames[assembly_id].data.size()) begin
+    if (frames[assembly_id].sent < frames[assembly_id].data.size()
+        && assembly.size() == frames[assembly_id].sent && sent == ~crc_of(assembly)) begin
+      // The flush-cut copy ends aborted, with the inverse of its FCS
+      if (!same(assembly, frames[assembly_id].data[0:frames[assembly_id].sent-1]))
+        fail($sformatf("aborted frame %0d differs", assembly_id));
+      assembly_id = -1;
+      frame_count++;
+    end else if (sent == crc_of(assembly) && assembly.size() == frames[assembly_id].data.size()) begin
       if (!same(assembly, frames[assembly_id].data))
         fail($sformatf("frame %0d differs", assembly_id));
       assembly_id = -1;
@@ -540,7 +557,15 @@ module tb_mm_tx_env
     @(negedge clk);
     link_up = 1;
     repeat (5) @(negedge clk);
+    if (SCENARIO == 1) run_flush_cut();
+    else run_main();
 
+    $display("%s: %0d frames checked, %0d cuts, max express delay %0d cycles, %0d errors",
+             XGMII ? "XGMII" : "GMII", checked, cut_count, max_delay, errors);
+    done = 1;
+  end
+
+  task automatic run_main();
     // Preemption off: both streams whole as express frames in commit order
     random_traffic(200, 50);
     if (cut_count != 0) fail("cut while preemption was off");
@@ -656,10 +681,49 @@ module tb_mm_tx_env
     monitor_on = 1;
     last_end = cycle;
     random_traffic(100, 50);
+  endtask
 
-    $display("%s: %0d frames checked, %0d cuts, max express delay %0d cycles, %0d errors",
-             XGMII ? "XGMII" : "GMII", checked, cut_count, max_delay, errors);
-    done = 1;
-  end
+  // Wait for the grant of frame id
+  task automatic wait_grant(input int id);
+    while (frames[id].grant < 0) @(negedge clk);
+  endtask
+
+  // A flush cut leaves a preemptible copy of 1,500 octets (metadata) aborted after 40 octets on
+  // GMII and 200 on XGMII. An express frame becomes ready before its SMD-S on GMII, where the
+  // earliest cut is the minimum fragment, past the copy's end, and late in it on XGMII, where the
+  // latest cut that keeps the express frame on time is past its end. The copy therefore ends
+  // before the chosen cut. A good preemptible frame follows, and an express frame ready early in
+  // it must cut it within B, with every fragment in the size rules and every frame intact.
+  task automatic run_flush_cut();
+    int first;
+    int second;
+    int bound;
+    cfg.p_enable = 1;
+    cfg.verify_disable = 1;
+    for (int a = 0; a < 2; a++) begin
+      cfg.add_frag_size = 2'(a);
+      repeat (10) @(negedge clk);
+      if (!status.active || status.frag_size != 2'(a)) fail("not active");
+      bound = XGMII ? (143 + 64 * a + 7) / 8 : 143 + 64 * a;
+
+      add_frame(1, 1500, cycle + 5);
+      first = frames.size() - 1;
+      frames[first].sent = XGMII ? 200 : 40;
+      wait_grant(first);
+      add_frame(0, 64, frames[first].grant + (XGMII ? 34 : 6));
+      wait_drained();
+
+      max_delay = 0;
+      add_frame(1, 1500, cycle + 5);
+      second = frames.size() - 1;
+      wait_grant(second);
+      add_frame(0, 64, frames[second].grant + Path + 24 / OctetsPerCycle);
+      wait_drained();
+      if (max_delay > bound) begin
+        fail($sformatf("express delay %0d cycles after a flush-cut copy, a=%0d, bound %0d",
+                       max_delay, a, bound));
+      end
+    end
+  endtask
 
 endmodule

@@ -869,6 +869,7 @@ module tb_port_mm_env
     express_id_q.delete();
     preempt_id_q.delete();
     commit_clear(Variant);
+    next_seq = 0;
     @(negedge tx_clk);
     tx_rst_n = 1;
     #(2us);
@@ -1343,7 +1344,8 @@ module tb_port_mm_env
     tx_rst_n = 0;
     expect_active = 0;
 
-    // The core side drops the frames of both streams and keeps its commit sequence
+    // The core side drops the frames of both streams, and its commit sequence starts from 0
+    // again, since the port side expects 0 first after its own reset
     repeat (10) @(posedge tx_clk);
     start_order.delete();
     express_q.delete();
@@ -1351,6 +1353,7 @@ module tb_port_mm_env
     express_id_q.delete();
     preempt_id_q.delete();
     commit_clear(Variant);
+    next_seq = 0;
     assembly_id = -1;
     snapshot();
     commit_frame(0, 200, id);
