@@ -649,6 +649,11 @@ the rest of the word in a 16-byte realigner, so every word of the continuation b
 full, which the XGMII MAC needs. The continuation starts when the line is idle, no express frame is
 next and the port is not held.
 
+The chosen cut is dropped at every preemptible grant, frame end and link down, so it never outlives
+its frame. A flush-cut copy can end ahead of its cut, and one that ends inside the cut's word ends
+there, aborted, at its end or the cut, whichever is first. A runt continuation would break the size
+rules, and the whole word could still be on the line when the express frame's first word arrives.
+
 For example, on GMII at addFragSize 0 an express frame that becomes next 30 octets into a long
 preemptible frame cuts it after its 60th octet, the minimum fragment, and one that becomes next
 just after a 123-octet remainder has started waits for the whole remainder.

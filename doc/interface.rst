@@ -1187,6 +1187,15 @@ preemptible frame's SFD or SMD-S leaves exactly the fixed commit-to-SFD time aft
 (``TX_EVENT_TO_SFD``), so every egress timestamp, correctionField included, stays exact in both
 streams, whether the frame was cut or cut another.
 
+A flush can end a preemptible copy after an express frame has placed a cut in it (see Flush). What
+follows depends on where the copy's last octet falls against the word of 8 frame octets of the
+fragment that holds the cut octet (octets 8k + 1 to 8k + 8 of the fragment). A copy that ends ahead
+of that word goes out whole and aborted, and no cut is made. A copy that ends in it stops at its
+last octet or at the cut octet, whichever comes first, and goes out aborted with no continuation,
+so part of the flush's eight zero bytes can be left off. A copy that ends past it is cut as usual,
+and its last continuation goes out aborted, possibly shorter than the 60 octets of the size rules.
+A cut is never carried over to a later frame.
+
 Preemption is active when MM_CTRL.P_ENABLE is set and either MM_CTRL.VERIFY_DISABLE is set or the
 verify state is SUCCEEDED. While it is not active, the frames of both streams go out whole as express
 frames (SMD-E), in commit order. The active state and the addFragSize in force change only while no

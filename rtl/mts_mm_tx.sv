@@ -186,6 +186,8 @@ module mts_mm_tx
   logic comb_abort;
   logic [4:0] out_bytes;
   logic out_last;
+  logic cut_here;
+  logic cut_abort;
   logic out_cut;
   logic pre_available;
   mac_word_t pre_out;
@@ -208,9 +210,16 @@ module mts_mm_tx
       comb_last = pre_word.last;
       comb_abort = pre_word.aborted;
     end
-    out_cut = cut_set && frag_words == cut_word;
-    out_last = out_cut || (comb_last && comb_count <= 5'd8);
-    out_bytes = out_cut ? {1'b0, cut_bytes} : out_last ? comb_count : 5'd8;
+    // A flush-cut copy whose end falls in its cut word ends there, aborted, at its end or the cut,
+    // whichever comes first. Cutting it would leave a runt continuation, and sending the whole
+    // word could end it later than the line model has promised to the express grant.
+    cut_here  = cut_set && frag_words == cut_word;
+    cut_abort = cut_here && comb_last && comb_abort;
+    out_cut   = cut_here && !cut_abort;
+    out_last  = cut_here || (comb_last && comb_count <= 5'd8);
+    if (out_cut || (cut_abort && {1'b0, cut_bytes} < comb_count)) out_bytes = {1'b0, cut_bytes};
+    else if (out_last) out_bytes = comb_count;
+    else out_bytes = 5'd8;
 
     pre_out = '0;
     pre_out.first = pre_state != PreLive;
@@ -311,6 +320,7 @@ module mts_mm_tx
         frag_words <= '0;
         frag_count <= '0;
         pre_smd_start <= active;
+        cut_set <= 1'b0;
         acc_count <= '0;
         acc_done <= 1'b0;
         acc_abort <= 1'b0;
@@ -338,6 +348,7 @@ module mts_mm_tx
           frag_base <= frame_left - time_t'(out_bytes);
         end else if (out_last) begin
           pre_state <= PreIdle;
+          cut_set   <= 1'b0;
           if (pre_smd_start) frame_count <= frame_count + 2'd1;
         end
         if (resume) frag_count <= frag_count + 2'd1;
@@ -550,6 +561,17 @@ module mts_mm_tx
           && frame_left - time_t'(out_bytes) >= time_t'(MinRemainderBytes);
   endproperty
 
+  // A chosen cut lies ahead in the frame on the line, and never in the last word of a good frame
+  property p_cut_in_frame;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      cut_set |-> (pre_state == PreStarting || pre_state == PreLive) && cut_word >= frag_words;
+  endproperty
+
+  property p_cut_before_end;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      pre_take && cut_here && comb_last |-> comb_abort;
+  endproperty
+
   // No preemptible start or continuation while held and active
   property p_hold_respected;
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) holding |-> !pre_grant && !resume;
@@ -570,6 +592,10 @@ module mts_mm_tx
   assert property (p_one_source);
   a_cut_sizes :
   assert property (p_cut_sizes);
+  a_cut_in_frame :
+  assert property (p_cut_in_frame);
+  a_cut_before_end :
+  assert property (p_cut_before_end);
   a_hold_respected :
   assert property (p_hold_respected);
   a_pre_no_underrun :

@@ -137,8 +137,10 @@ module tb_mm_tx_env
   typedef struct {
     bit  preemptible;
     byte data[$];
-    // A flush-cut copy leaves the editor after sent octets, aborted, shorter than its metadata
+    // A flush-cut copy leaves the editor after sent octets, aborted, shorter than its metadata,
+    // and goes out with all of them, or at least abort_min where a cut falls in its last word
     int  sent;
+    int  abort_min;
     int  ready;
     int  grant;
     int  request;
@@ -164,6 +166,7 @@ module tb_mm_tx_env
     frame.grant   = -1;
     frame.request = -1;
     frame.sent    = length;
+    frame.abort_min = length;
     frames.push_back(frame);
     if (preemptible) pre_queue.push_back(frames.size() - 1);
     else exp_queue.push_back(frames.size() - 1);
@@ -411,9 +414,12 @@ module tb_mm_tx_env
 
     // Fragment end of the preemptible frame under way
     if (frames[assembly_id].sent < frames[assembly_id].data.size()
-        && assembly.size() == frames[assembly_id].sent && sent == ~crc_of(assembly)) begin
+        && assembly.size() <= frames[assembly_id].sent
+        && assembly.size() >= (frames[assembly_id].abort_min < frames[assembly_id].sent ?
+            frames[assembly_id].abort_min : frames[assembly_id].sent)
+        && sent == ~crc_of(assembly)) begin
       // The flush-cut copy ends aborted, with the inverse of its FCS
-      if (!same(assembly, frames[assembly_id].data[0:frames[assembly_id].sent-1]))
+      if (!same(assembly, frames[assembly_id].data[0:assembly.size()-1]))
         fail($sformatf("aborted frame %0d differs", assembly_id));
       assembly_id = -1;
       frame_count++;
@@ -722,6 +728,31 @@ module tb_mm_tx_env
       if (max_delay > bound) begin
         fail($sformatf("express delay %0d cycles after a flush-cut copy, a=%0d, bound %0d",
                        max_delay, a, bound));
+      end
+
+      // The copy ends in the word of a cut at the minimum fragment: at the cut's last octet, and
+      // 4 octets short of it. It ends aborted there with no fragment and no continuation.
+      for (int extra = 0; extra <= 4; extra += 4) begin
+        int cuts = cut_count;
+        int minimum = 64 * (1 + a) - 4;
+        max_delay = 0;
+        add_frame(1, 1500, cycle + 5);
+        first = frames.size() - 1;
+        frames[first].sent = minimum + extra;
+        frames[first].abort_min = minimum;
+        wait_grant(first);
+        add_frame(0, 64, frames[first].grant + 6);
+        wait_drained();
+        if (cut_count != cuts)
+          fail($sformatf("copy of %0d octets cut in its last word", minimum + extra));
+        if (max_delay > bound) begin
+          fail($sformatf(
+               "express delay %0d cycles on a copy ending in its cut word, a=%0d, bound %0d",
+               max_delay,
+               a,
+               bound
+               ));
+        end
       end
     end
   endtask
