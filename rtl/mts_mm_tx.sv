@@ -372,7 +372,7 @@ module mts_mm_tx
   logic last_verify_disable;
   logic restart;
 
-  assign timer_done = timing && elapsed_ms == cfg.verify_time_ms;
+  assign timer_done = timing && elapsed_ms >= cfg.verify_time_ms;
   assign mpkt_pending = verify_pending || respond_pending != '0;
   assign mpkt_start = link_up && mpkt_pending && !mpkt_busy && line_now && !pre_busy;
   assign restart = last_p_enable && !cfg.p_enable || last_verify_disable != cfg.verify_disable;

@@ -4,7 +4,8 @@ module tb_mm_tx_env
   import mts_mac_pkg::*;
 #(
     parameter bit XGMII = 1'b0,
-    // 0: the main run; 1: a flush-cut preemptible copy that an express frame cuts
+    // 0: the main run; 1: a flush-cut preemptible copy that an express frame cuts; 2: the verify
+    // time lowered below the time already waited
     parameter int SCENARIO = 0
 ) (
     output logic done,
@@ -564,6 +565,7 @@ module tb_mm_tx_env
     link_up = 1;
     repeat (5) @(negedge clk);
     if (SCENARIO == 1) run_flush_cut();
+    else if (SCENARIO == 2) run_verify_time();
     else run_main();
 
     $display("%s: %0d frames checked, %0d cuts, max express delay %0d cycles, %0d errors",
@@ -754,6 +756,31 @@ module tb_mm_tx_env
                ));
         end
       end
+    end
+  endtask
+
+  // The verify time is 5 ms, and 3 ms after the first verify mPacket it is lowered to 2 ms. The
+  // time has then run out, so the second verify mPacket follows at once.
+  task automatic run_verify_time();
+    int change;
+    cfg.verify_time_ms = 8'd5;
+    cfg.verify_disable = 0;
+    cfg.p_enable = 1;
+    verify_seen_count = 0;
+    verify_cycles = {};
+    while (verify_seen_count == 0) @(negedge clk);
+    repeat (3 * CyclesPerMs) @(negedge clk);
+    if (verify_seen_count != 1) begin
+      fail($sformatf("%0d verify mPackets before the change", verify_seen_count));
+    end
+    cfg.verify_time_ms = 8'd2;
+    change = cycle;
+    repeat (CyclesPerMs) @(negedge clk);
+    if (verify_seen_count != 2) begin
+      fail($sformatf("%0d verify mPackets within 1 ms of the change", verify_seen_count));
+    end else if (verify_cycles[1] - change > 2 * 84 / OctetsPerCycle) begin
+      fail($sformatf("second verify mPacket %0d cycles after the change", verify_cycles[1] - change
+           ));
     end
   endtask
 
