@@ -603,3 +603,33 @@ run on the committed design. A test marked planned does not exist yet.
        first word.
      - mm_rx_new_start (both variants, at 12 idle octets and at the minimum gap) and the same case
        in mm_rx, each with its random start run (pass).
+   * - 67
+     - A preemptible copy of 1,500 octets by its metadata, cut by a flush after 40 octets (bus) or
+       200 (payload), with an express frame ready 6 or 34 cycles after its grant, so the chosen cut
+       lay past the copy's end. The cut stayed set after the copy ended, and the next good
+       1,500-octet preemptible frame was cut at the stale word with no express frame waiting. The
+       express frame after it could place no cut and waited 1,484 cycles on GMII against B = 143
+       and 172 on XGMII against 18. A stale word in a later frame's last word sent the cut length
+       in place of the word's own.
+     - high
+     - The chosen cut is cleared at every preemptible grant, frame end (aborted ones included) and
+       link down, and an assertion checks that a set cut lies ahead in the frame on the line.
+     - mm_tx_flush_cut and its random start run (pass).
+   * - 68
+     - A flush-cut copy whose end fell in the word of its cut. On GMII at addFragSize 0, a copy of
+       64 octets cut at octet 60 lost its abort flag in the fragment and ended with a continuation
+       of 4 octets and the inverted FCS, and a copy of 60 octets, where the cut took the whole
+       word, ended with a continuation of 8 zero octets that were not part of the frame. On XGMII
+       a copy of 60 octets cut at octet 64 sent 8 octets for the 4 left.
+     - medium
+     - The copy ends in that word, aborted, at its end or the cut, whichever comes first, and no
+       continuation follows. The specification states this under Frame preemption, Transmit.
+     - mm_tx_flush_cut, copies ending at and 4 octets short of the cut word's end at addFragSize 0
+       and 1 on both variants, and its random start run (pass).
+   * - 69
+     - MM_VERIFY_TIME lowered below the time already waited after a verify mPacket. The verify
+       timer compared for equality, so the next verify mPacket waited until the 8-bit ms count
+       wrapped.
+     - low
+     - The timer runs out when its count reaches or passes the verify time.
+     - mm_tx_verify_time and its random start run (pass).
