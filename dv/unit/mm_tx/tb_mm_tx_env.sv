@@ -4,7 +4,8 @@ module tb_mm_tx_env
   import mts_mac_pkg::*;
 #(
     parameter bit XGMII = 1'b0,
-    // 0: the main run; 1: a flush-cut preemptible copy that an express frame cuts
+    // 0: the main run; 1: a flush-cut preemptible copy that an express frame cuts; 2: the verify
+    // time lowered below the time already waited
     parameter int SCENARIO = 0
 ) (
     output logic done,
@@ -137,8 +138,10 @@ module tb_mm_tx_env
   typedef struct {
     bit  preemptible;
     byte data[$];
-    // A flush-cut copy leaves the editor after sent octets, aborted, shorter than its metadata
+    // A flush-cut copy leaves the editor after sent octets, aborted, shorter than its metadata,
+    // and goes out with all of them, or at least abort_min where a cut falls in its last word
     int  sent;
+    int  abort_min;
     int  ready;
     int  grant;
     int  request;
@@ -164,6 +167,7 @@ module tb_mm_tx_env
     frame.grant   = -1;
     frame.request = -1;
     frame.sent    = length;
+    frame.abort_min = length;
     frames.push_back(frame);
     if (preemptible) pre_queue.push_back(frames.size() - 1);
     else exp_queue.push_back(frames.size() - 1);
@@ -411,9 +415,12 @@ module tb_mm_tx_env
 
     // Fragment end of the preemptible frame under way
     if (frames[assembly_id].sent < frames[assembly_id].data.size()
-        && assembly.size() == frames[assembly_id].sent && sent == ~crc_of(assembly)) begin
+        && assembly.size() <= frames[assembly_id].sent
+        && assembly.size() >= (frames[assembly_id].abort_min < frames[assembly_id].sent ?
+            frames[assembly_id].abort_min : frames[assembly_id].sent)
+        && sent == ~crc_of(assembly)) begin
       // The flush-cut copy ends aborted, with the inverse of its FCS
-      if (!same(assembly, frames[assembly_id].data[0:frames[assembly_id].sent-1]))
+      if (!same(assembly, frames[assembly_id].data[0:assembly.size()-1]))
         fail($sformatf("aborted frame %0d differs", assembly_id));
       assembly_id = -1;
       frame_count++;
@@ -558,6 +565,7 @@ module tb_mm_tx_env
     link_up = 1;
     repeat (5) @(negedge clk);
     if (SCENARIO == 1) run_flush_cut();
+    else if (SCENARIO == 2) run_verify_time();
     else run_main();
 
     $display("%s: %0d frames checked, %0d cuts, max express delay %0d cycles, %0d errors",
@@ -723,6 +731,56 @@ module tb_mm_tx_env
         fail($sformatf("express delay %0d cycles after a flush-cut copy, a=%0d, bound %0d",
                        max_delay, a, bound));
       end
+
+      // The copy ends in the word of a cut at the minimum fragment: at the cut's last octet, and
+      // 4 octets short of it. It ends aborted there with no fragment and no continuation.
+      for (int extra = 0; extra <= 4; extra += 4) begin
+        int cuts = cut_count;
+        int minimum = 64 * (1 + a) - 4;
+        max_delay = 0;
+        add_frame(1, 1500, cycle + 5);
+        first = frames.size() - 1;
+        frames[first].sent = minimum + extra;
+        frames[first].abort_min = minimum;
+        wait_grant(first);
+        add_frame(0, 64, frames[first].grant + 6);
+        wait_drained();
+        if (cut_count != cuts)
+          fail($sformatf("copy of %0d octets cut in its last word", minimum + extra));
+        if (max_delay > bound) begin
+          fail($sformatf(
+               "express delay %0d cycles on a copy ending in its cut word, a=%0d, bound %0d",
+               max_delay,
+               a,
+               bound
+               ));
+        end
+      end
+    end
+  endtask
+
+  // The verify time is 5 ms, and 3 ms after the first verify mPacket it is lowered to 2 ms. The
+  // time has then run out, so the second verify mPacket follows at once.
+  task automatic run_verify_time();
+    int change;
+    cfg.verify_time_ms = 8'd5;
+    cfg.verify_disable = 0;
+    cfg.p_enable = 1;
+    verify_seen_count = 0;
+    verify_cycles = {};
+    while (verify_seen_count == 0) @(negedge clk);
+    repeat (3 * CyclesPerMs) @(negedge clk);
+    if (verify_seen_count != 1) begin
+      fail($sformatf("%0d verify mPackets before the change", verify_seen_count));
+    end
+    cfg.verify_time_ms = 8'd2;
+    change = cycle;
+    repeat (CyclesPerMs) @(negedge clk);
+    if (verify_seen_count != 2) begin
+      fail($sformatf("%0d verify mPackets within 1 ms of the change", verify_seen_count));
+    end else if (verify_cycles[1] - change > 2 * 84 / OctetsPerCycle) begin
+      fail($sformatf("second verify mPacket %0d cycles after the change", verify_cycles[1] - change
+           ));
     end
   endtask
 
