@@ -11,7 +11,8 @@ Rows 28 to 61 come from the hardening round: independent readings of the RTL of 
 pipeline, the register read path, the list store's read pipeline and the gate engine's time step
 handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
 protected heads, the minimum receive gap and the specification's bounds. Rows 62 to 66 come from
-an independent reading of the receive side of the MAC merge sublayer. The last column names the
+an independent reading of the receive side of the MAC merge sublayer, and rows from 67 on from the
+integration of its transmit side. The last column names the
 tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
 known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
 run on the committed design. A test marked planned does not exist yet.
@@ -603,3 +604,14 @@ run on the committed design. A test marked planned does not exist yet.
        first word.
      - mm_rx_new_start (both variants, at 12 idle octets and at the minimum gap) and the same case
        in mm_rx, each with its random start run (pass).
+   * - 67
+     - mm_tx from a random start: a preemptible frame granted in the same cycle as an express frame
+       became next left late and differed (first at XGMII cycle 12,368). The line model of
+       mts_mm_tx took the grant and its preemptible state did not. Both registers are reset, and
+       the cause was the testbench, which derived the editors' idle flags from queues that its
+       rising-edge process pops. The pop changed the grant inputs inside the clock edge, so the
+       two processes of mts_mm_tx saw different grants depending on the simulator's order.
+     - low
+     - No design change. The testbench updates the idle flags at the falling edge, with the
+       requests, since the editors derive theirs from registers.
+     - mm_tx and mm_tx.random (pass).

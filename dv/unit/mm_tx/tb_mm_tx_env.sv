@@ -32,7 +32,7 @@ module tb_mm_tx_env
   logic exp_request = 0;
   logic [CommitSeqW-1:0] exp_request_seq = '0;
   logic [LenW-1:0] exp_request_wire = '0;
-  logic exp_idle;
+  logic exp_idle = 1;
   logic exp_grant;
   logic exp_valid = 0;
   mac_word_t exp_word = '0;
@@ -41,7 +41,7 @@ module tb_mm_tx_env
   logic [CommitSeqW-1:0] pre_request_seq = '0;
   logic [LenW-1:0] pre_request_wire = '0;
   logic [LenW-1:0] pre_request_bytes = '0;
-  logic pre_idle;
+  logic pre_idle = 1;
   logic pre_grant;
   logic pre_valid = 0;
   mac_word_t pre_word = '0;
@@ -164,9 +164,6 @@ module tb_mm_tx_env
     else exp_queue.push_back(frames.size() - 1);
   endfunction
 
-  assign exp_idle = exp_queue.size() == 0;
-  assign pre_idle = pre_queue.size() == 0;
-
   // Express path: the first word PATH_CYCLES after the grant, then one word at every MAC pull
   byte exp_bytes[$];
   int exp_first_due = -1;
@@ -221,8 +218,13 @@ module tb_mm_tx_env
     end
   end
 
+  // Idle flags follow the queues at the falling edge with the requests. The rising edge pops a
+  // granted frame, and an idle flag that changed there would reach the grant logic in the middle
+  // of the same edge.
   always @(negedge clk) begin
     mac_word_t word;
+    exp_idle = exp_queue.size() == 0;
+    pre_idle = pre_queue.size() == 0;
     exp_request = 0;
     pre_request = 0;
     if (link_up && exp_queue.size() != 0 && frames[exp_queue[0]].ready <= cycle) begin
