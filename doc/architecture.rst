@@ -659,6 +659,14 @@ the line is idle, and are counted in the line model like any mPacket. The verify
 milliseconds with a prescaler of 125,000 transmit cycles on GMII and 156,250 on XGMII, so no
 multiplier is needed.
 
+A reset of the receive domain alone must restart verification too. The transmit side learns of it
+from the read link of the crossing that carries the verify and respond toggles. That link is a
+register in the transmit domain, drops for a receive reset of any length (the handshake catches
+even a one-cycle reset) and drops for nothing but a reset of either side. While it is down the
+verify state machine stays in INITIAL, so once the receive side is back the next verify mPacket
+goes out as soon as the line is free, rather than one verify time later. Frames and an mPacket
+already on the line are not touched.
+
 The MACs send the SMD from the first word's kind and counts, keep a second CRC register for the
 preemptible frame that a continuation loads at its start, and end a word marked mcrc with the CRC
 XORed with 0xFFFF0000 in zlib's terms.

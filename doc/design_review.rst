@@ -615,3 +615,13 @@ run on the committed design. A test marked planned does not exist yet.
      - No design change. The testbench updates the idle flags at the falling edge, with the
        requests, since the editors derive theirs from registers.
      - mm_tx and mm_tx.random (pass).
+   * - 68
+     - Verify in VERIFYING on either variant, then a receive reset of 200 ns. The transmit side never
+       saw the reset, so verification went on with its old timer and no verify mPacket came within
+       30 us, where the specification returns the state to INITIAL and starts again.
+     - medium
+     - mts_port gives mts_mm_tx the read link of the verify and respond crossing, which drops for a
+       receive reset of any length and for nothing else. The verify state machine stays in INITIAL
+       while it is down, from any state but DISABLED, and an assertion checks that.
+     - The case "verify after a receive reset" of port_mm and port_mm.random (passes), and mm_tx
+       (receive reset from SUCCEEDED and in mid-verify) with its random start run (pass).

@@ -23,10 +23,12 @@ module mts_mm_tx
     input logic link_up,
 
     // Configuration held in this domain, synchronized hold, mPackets seen by the receive half
+    // and the link of their crossing, which is down while the receive domain is in reset
     input mm_cfg_t cfg,
     input logic    hold,
     input logic    verify_seen,
     input logic    respond_seen,
+    input logic    rx_link_up,
 
     // Express editor: start request and the fixed-latency word path
     input  logic                       exp_request,
@@ -408,11 +410,13 @@ module mts_mm_tx
         end
       end
 
+      // A receive reset restarts verification too. We wait in INITIAL until the receive side is
+      // back, because a respond could not reach us before.
       if (cfg.verify_disable) begin
         verify_state <= VerifyDisabled;
         verify_pending <= 1'b0;
         timing <= 1'b0;
-      end else if (restart) begin
+      end else if (restart || !rx_link_up) begin
         verify_state <= VerifyInitial;
         verify_pending <= 1'b0;
         timing <= 1'b0;
@@ -555,6 +559,12 @@ module mts_mm_tx
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) holding |-> !pre_grant && !resume;
   endproperty
 
+  // Verification waits in INITIAL while the receive domain is down
+  property p_verify_waits_for_receive;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      !rx_link_up |=> verify_state == VerifyInitial || verify_state == VerifyDisabled;
+  endproperty
+
   // The editor's word is there whenever the MAC takes one
   property p_pre_no_underrun;
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) pre_take |-> pre_available;
@@ -574,6 +584,8 @@ module mts_mm_tx
   assert property (p_hold_respected);
   a_pre_no_underrun :
   assert property (p_pre_no_underrun);
+  a_verify_waits_for_receive :
+  assert property (p_verify_waits_for_receive);
 `endif
 
 endmodule

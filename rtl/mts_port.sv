@@ -286,7 +286,8 @@ module mts_port
   // Valid verify and respond mPackets, as toggles into the transmit domain
   //
   // A one-bit FIFO that never takes a word gives the two toggles the reset handshake of the other
-  // crossings, so neither side sees a stale event after a reset of the other.
+  // crossings, so neither side sees a stale event after a reset of the other. Its read link also
+  // tells the transmit side of a receive reset, however short, so verification restarts.
   logic       tx_verify_seen;
   logic       tx_respond_seen;
 
@@ -298,9 +299,9 @@ module mts_port
   logic       mm_event_valid;
   logic       mm_event_data;
   logic       mm_event_wr_link_up;
-  logic       mm_event_rd_link_up;
   logic [1:0] mm_event_payload;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       mm_event_rd_link_up;
 
   mts_cdc_fifo #(
       .WIDTH     (1),
@@ -649,6 +650,7 @@ module mts_port
       .hold             (tx_hold),
       .verify_seen      (tx_verify_seen),
       .respond_seen     (tx_respond_seen),
+      .rx_link_up       (mm_event_rd_link_up),
       .exp_request      (exp_request),
       .exp_request_seq  (exp_request_seq),
       .exp_request_wire (exp_request_wire),

@@ -28,6 +28,7 @@ module tb_mm_tx_env
   logic hold = 0;
   logic verify_seen = 0;
   logic respond_seen = 0;
+  logic rx_link_up = 1;
 
   logic exp_request = 0;
   logic [CommitSeqW-1:0] exp_request_seq = '0;
@@ -72,6 +73,7 @@ module tb_mm_tx_env
       .hold             (hold),
       .verify_seen      (verify_seen),
       .respond_seen     (respond_seen),
+      .rx_link_up       (rx_link_up),
       .exp_request      (exp_request),
       .exp_request_seq  (exp_request_seq),
       .exp_request_wire (exp_request_wire),
@@ -607,6 +609,32 @@ module tb_mm_tx_env
     respond_seen = 0;
     repeat (10) @(negedge clk);
     if (status.verify_state != VerifySucceeded || !status.active) fail("not SUCCEEDED");
+
+    // Receive reset: back to INITIAL, and a verify mPacket at once when the receive side is back,
+    // from SUCCEEDED and again in mid-verify
+    verify_seen_count = 0;
+    rx_link_up = 0;
+    repeat (3) @(negedge clk);
+    if (status.verify_state != VerifyInitial || status.active) fail("not INITIAL in a receive reset");
+    rx_link_up = 1;
+    repeat (300) @(negedge clk);
+    if (status.verify_state != VerifyVerifying || verify_seen_count != 1) begin
+      fail("no verify after a receive reset");
+    end
+    rx_link_up = 0;
+    @(negedge clk);
+    rx_link_up = 1;
+    repeat (300) @(negedge clk);
+    if (status.verify_state != VerifyVerifying || verify_seen_count != 2) begin
+      fail("no verify after a receive reset in mid-verify");
+    end
+    respond_seen = 1;
+    @(negedge clk);
+    respond_seen = 0;
+    repeat (10) @(negedge clk);
+    if (status.verify_state != VerifySucceeded || !status.active) begin
+      fail("not SUCCEEDED after a receive reset");
+    end
 
     // A respond for every verify received, between frames
     respond_seen_count = 0;
