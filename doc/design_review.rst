@@ -625,3 +625,11 @@ run on the committed design. A test marked planned does not exist yet.
        while it is down, from any state but DISABLED, and an assertion checks that.
      - The case "verify after a receive reset" of port_mm and port_mm.random (passes), and mm_tx
        (receive reset from SUCCEEDED and in mid-verify) with its random start run (pass).
+   * - 69
+     - port_mm, "transmit reset in a continuation": the two frames committed during a transmit reset
+       never start on either variant.
+     - low
+     - None in the design. The port expects commit number 0 first after a transmit reset, as the
+       specification says, while the case keeps counting from before the reset. With the count
+       restarted at 0 the case passes, and the testbench is being corrected.
+     - port_mm and port_mm.random (fail, on the known failures for this case only).
