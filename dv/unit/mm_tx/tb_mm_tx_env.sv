@@ -31,11 +31,12 @@ module tb_mm_tx_env
   logic hold = 0;
   logic verify_seen = 0;
   logic respond_seen = 0;
+  logic rx_link_up = 1;
 
   logic exp_request = 0;
   logic [CommitSeqW-1:0] exp_request_seq = '0;
   logic [LenW-1:0] exp_request_wire = '0;
-  logic exp_idle;
+  logic exp_idle = 1;
   logic exp_grant;
   logic exp_valid = 0;
   mac_word_t exp_word = '0;
@@ -44,7 +45,7 @@ module tb_mm_tx_env
   logic [CommitSeqW-1:0] pre_request_seq = '0;
   logic [LenW-1:0] pre_request_wire = '0;
   logic [LenW-1:0] pre_request_bytes = '0;
-  logic pre_idle;
+  logic pre_idle = 1;
   logic pre_grant;
   logic pre_valid = 0;
   mac_word_t pre_word = '0;
@@ -75,6 +76,7 @@ module tb_mm_tx_env
       .hold             (hold),
       .verify_seen      (verify_seen),
       .respond_seen     (respond_seen),
+      .rx_link_up       (rx_link_up),
       .exp_request      (exp_request),
       .exp_request_seq  (exp_request_seq),
       .exp_request_wire (exp_request_wire),
@@ -173,9 +175,6 @@ module tb_mm_tx_env
     else exp_queue.push_back(frames.size() - 1);
   endfunction
 
-  assign exp_idle = exp_queue.size() == 0;
-  assign pre_idle = pre_queue.size() == 0;
-
   // Express path: the first word PATH_CYCLES after the grant, then one word at every MAC pull
   byte exp_bytes[$];
   int exp_first_due = -1;
@@ -233,8 +232,13 @@ module tb_mm_tx_env
     end
   end
 
+  // Idle flags follow the queues at the falling edge with the requests. The rising edge pops a
+  // granted frame, and an idle flag that changed there would reach the grant logic in the middle
+  // of the same edge.
   always @(negedge clk) begin
     mac_word_t word;
+    exp_idle = exp_queue.size() == 0;
+    pre_idle = pre_queue.size() == 0;
     exp_request = 0;
     pre_request = 0;
     if (link_up && exp_queue.size() != 0 && frames[exp_queue[0]].ready <= cycle) begin
@@ -638,6 +642,32 @@ module tb_mm_tx_env
     respond_seen = 0;
     repeat (10) @(negedge clk);
     if (status.verify_state != VerifySucceeded || !status.active) fail("not SUCCEEDED");
+
+    // Receive reset: back to INITIAL, and a verify mPacket at once when the receive side is back,
+    // from SUCCEEDED and again in mid-verify
+    verify_seen_count = 0;
+    rx_link_up = 0;
+    repeat (3) @(negedge clk);
+    if (status.verify_state != VerifyInitial || status.active) fail("not INITIAL in a receive reset");
+    rx_link_up = 1;
+    repeat (300) @(negedge clk);
+    if (status.verify_state != VerifyVerifying || verify_seen_count != 1) begin
+      fail("no verify after a receive reset");
+    end
+    rx_link_up = 0;
+    @(negedge clk);
+    rx_link_up = 1;
+    repeat (300) @(negedge clk);
+    if (status.verify_state != VerifyVerifying || verify_seen_count != 2) begin
+      fail("no verify after a receive reset in mid-verify");
+    end
+    respond_seen = 1;
+    @(negedge clk);
+    respond_seen = 0;
+    repeat (10) @(negedge clk);
+    if (status.verify_state != VerifySucceeded || !status.active) begin
+      fail("not SUCCEEDED after a receive reset");
+    end
 
     // A respond for every verify received, between frames
     respond_seen_count = 0;
