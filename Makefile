@@ -108,6 +108,8 @@ $(foreach unit,$(UNITS),$(TEST_DIR)/$(unit).random.result): $(TEST_DIR)/%.random
 # coverage take every fourth length, and make soak runs the whole sweep.
 SHORT.top_sizes := +size_stride=32
 SHORT.top_payload_sizes := +size_stride=16
+SHORT.top_mm_verify := +verify_short
+SHORT.top_payload_mm_verify := +verify_short
 SOAK_TESTS := $(filter $(patsubst SHORT.%,%,$(filter SHORT.%,$(.VARIABLES))),$(TOP_TESTS))
 SOAK_DIR := $(BUILD)/soak
 

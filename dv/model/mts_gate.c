@@ -13,6 +13,7 @@ struct schedule {
   int64_t cycle;
   int length;
   int gates[MTS_GCL_ENTRIES];
+  int op[MTS_GCL_ENTRIES];
   int64_t interval[MTS_GCL_ENTRIES];
 };
 
@@ -29,8 +30,12 @@ void mts_gate_clear(void) {
 
 void mts_gate_entry(int port, int index, int gates, long long interval) {
   admin[port].gates[index] = gates & 0xff;
+  admin[port].op[index] = 0;
   admin[port].interval[index] = interval;
 }
+
+/* Entry operation: 0 SetGateStates, 1 Set-And-Hold-MAC, 2 Set-And-Release-MAC, 3 as 0 */
+void mts_gate_entry_op(int port, int index, int op) { admin[port].op[index] = op & 3; }
 
 void mts_gate_admin(int port, long long base, long long cycle, int length) {
   admin[port].base = base;
@@ -141,6 +146,117 @@ int mts_gate_check(int port, int traffic_class, long long start, long long wire,
   int64_t close = close_time(port, traffic_class, start, start + need + 1);
   if (start + need > close + slack) return 2;
   return 0;
+}
+
+/* Entry running at a time: its index, start and end; -1 without a running list */
+static int entry_at(int port, int64_t time, const struct schedule **running, int64_t *start, int64_t *end) {
+  int64_t until;
+  const struct schedule *active = schedule_at(port, time, &until);
+  *running = active;
+  *start = time;
+  *end = until;
+  if (!active || active->cycle <= 0 || active->length <= 0) return -1;
+  int64_t cycle_start;
+  if (time < active->base)
+    cycle_start = active->base - ((active->base - time + active->cycle - 1) / active->cycle) * active->cycle;
+  else
+    cycle_start = active->base + ((time - active->base) / active->cycle) * active->cycle;
+  int64_t cycle_end = cycle_start + active->cycle;
+  int64_t position = cycle_start;
+  int index = active->length - 1;
+  *start = position;
+  *end = cycle_end;
+  for (int i = 0; i < active->length; i++) {
+    int64_t entry_end = position + active->interval[i];
+    if (entry_end > cycle_end) entry_end = cycle_end;
+    if (time < entry_end) {
+      index = i;
+      *start = position;
+      *end = entry_end;
+      break;
+    }
+    position = entry_end;
+    if (position >= cycle_end) {
+      *start = position;
+      break;
+    }
+  }
+  if (until < *end) *end = until;
+  return index;
+}
+
+/* Entries that the cycle time cuts off take no part in the hold */
+static int entries_in_cycle(const struct schedule *list) {
+  int64_t position = 0;
+  for (int i = 0; i < list->length; i++) {
+    if (position >= list->cycle) return i;
+    position += list->interval[i];
+  }
+  return list->length;
+}
+
+static int hold_of_entry(const struct schedule *list, int index) {
+  int count = entries_in_cycle(list);
+  for (int i = index; i >= 0; i--)
+    if (i < count && (list->op[i] == 1 || list->op[i] == 2)) return list->op[i] == 1;
+  for (int i = count - 1; i > index; i--)
+    if (list->op[i] == 1 || list->op[i] == 2) return list->op[i] == 1;
+  return 0;
+}
+
+/* Hold of the list at a time, before the gate latency */
+int mts_gate_hold(int port, long long time) {
+  const struct schedule *running;
+  int64_t start;
+  int64_t end;
+  int index = entry_at(port, time, &running, &start, &end);
+  if (index < 0) return 0;
+  return hold_of_entry(running, index);
+}
+
+/* Start of the hold run that contains a time, or -1 when the hold is clear there */
+long long mts_gate_hold_since(int port, long long time, long long horizon) {
+  const struct schedule *running;
+  int64_t start;
+  int64_t end;
+  int64_t at = time;
+  if (!mts_gate_hold(port, time)) return -1;
+  while (time - at < horizon) {
+    if (entry_at(port, at, &running, &start, &end) < 0) return at;
+    if (start <= 0 || !mts_gate_hold(port, start - 1)) return start;
+    at = start - 1;
+  }
+  return at;
+}
+
+/* Next time at or after a time at which the hold goes from clear to set, -1 within no horizon */
+long long mts_gate_next_hold(int port, long long time, long long horizon) {
+  const struct schedule *running;
+  int64_t start;
+  int64_t end;
+  int64_t at = time;
+  int held = mts_gate_hold(port, time);
+  while (at < time + horizon) {
+    if (entry_at(port, at, &running, &start, &end) < 0 && end == NEVER) return -1;
+    if (end == NEVER) return -1;
+    at = end;
+    int next = mts_gate_hold(port, at);
+    if (next && !held) return at;
+    held = next;
+  }
+  return -1;
+}
+
+/* Transitions of the hold from clear to set in (from, to] */
+int mts_gate_hold_count(int port, long long from, long long to) {
+  int count = 0;
+  long long at = from;
+  for (;;) {
+    long long next = mts_gate_next_hold(port, at, to - at + 1);
+    if (next < 0 || next > to) return count;
+    count++;
+    at = next;
+  }
 }
 
 /* Earliest time from a given time at which the frame fits in an open window, -1 within no horizon. */

@@ -6,6 +6,9 @@ package mts_tb_latency_pkg;
   realtime worst;
   longint copies;
   longint unmatched;
+  // Ports with frame preemption on, where an express frame may wait behind a preemptible one and
+  // mPackets other than frames start on the line; the preemption tests check these themselves
+  bit skip[8];
 
   function automatic void commit(int port, realtime check_time);
     checked[port].push_back(check_time);
@@ -106,6 +109,10 @@ module mts_tb_egress_latency #(
     realtime check;
     realtime latency;
     on_line[port] = 1;
+    if (skip[port]) begin
+      clear(port);
+      return;
+    end
     if (!checked[port].size()) begin
       unmatched++;
       return;
@@ -152,7 +159,7 @@ module mts_tb_egress_latency #(
   // No copy may wait past the bound on a free line, whether or not it ever starts
   always @(posedge clk)
     for (int port = 0; port < NUM_PORTS; port++)
-    overdue[port] <= checked[port].size() != 0 && !on_line[port] &&
+    overdue[port] <= !skip[port] && checked[port].size() != 0 && !on_line[port] &&
         $realtime - later(checked[port][0], line_free[port]) > LIMIT;
 
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) overdue == '0)

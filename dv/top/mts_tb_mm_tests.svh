@@ -1,4 +1,397 @@
-// Top-level tests of the MAC merge registers, selected by +test=NAME
+// Top-level tests of frame preemption, selected by +test=NAME
+
+localparam int TxEventToSfd = VARIANT == 0 ? 23 : 16;
+localparam int TsReturnMax = 10;
+localparam int GateLatency = 4;
+localparam int MmModeFields = 32'h33;
+// C, the cost of one cut in octet times (mCRC, gap and continuation preamble)
+localparam int CutCost = VARIANT == 0 ? 24 : 32;
+localparam realtime SfdLane = VARIANT == 0 ? 0ns : 7 * 0.8ns;
+
+// Link partner and line checks of every port
+mts_line_check line_check[NumPorts];
+int partner_rx[NumPorts];
+semaphore partner_lock[NumPorts];
+realtime partner_starts[NumPorts][$];
+bit partner_answers[NumPorts];
+bit partner_enabled[NumPorts];
+int partner_frame_count[NumPorts];
+int partner_ignored_resets;
+bit mm_on;
+
+// One mPacket, preamble and SMD included
+class mts_mpacket;
+  byte unsigned octets[$];
+endclass
+
+// Timestamp FIFO entries read back during a test, per port and direction
+typedef struct {
+  int sequence_id;
+  longint ptp_ns;
+  int ptp_fraction;
+  longint residence;
+} mm_stamp_t;
+mm_stamp_t mm_stamps[NumPorts][2][$];
+bit stamp_polling;
+
+// Hold bound: the gate latency, the synchronizer, the commit latency of a granted preemptible
+// frame and B, with three transmit cycles for the clock crossings
+function automatic realtime mm_hold_bound(int add_frag_size);
+  return GateLatency * CorePeriod + (3 + TxEventToSfd + 3) * PortPeriod +
+      mts_mm_blocking_bound(VARIANT, add_frag_size) * ByteTime;
+endfunction
+
+task automatic mm_start();
+  for (int port = 0; port < NumPorts; port++) begin
+    mts_line_check check;
+    if (VARIANT == 0)
+      check = new(port, VARIANT, gmii_monitor[port].pcap, ByteTime, gmii_monitor[port].received);
+    else check = new(port, VARIANT, xgmii_monitor[port].pcap, ByteTime, xgmii_monitor[port].received);
+    check.checks = 1;
+    check.hold_check = 1;
+    check.ptp_offset = scoreboard.ptp_offset;
+    check.hold_bound = mm_hold_bound(0);
+    line_check[port] = check;
+    if (VARIANT == 0) gmii_monitor[port].line = check;
+    else xgmii_monitor[port].line = check;
+    partner_rx[port] = mts_mm_rx_open();
+    if (partner_rx[port] < 0) $fatal(1, "no receive handle left in the merge model");
+    partner_lock[port] = new(1);
+    mts_tb_latency_pkg::skip[port] = 1;
+    scoreboard.mode[port] = ModeInactive;
+  end
+  mm_on = 1;
+endtask
+
+// The link partner answers verify mPackets, and the timestamp poller runs, in processes of their
+// own, so a test's wait fork never waits for them
+for (genvar port = 0; port < NumPorts; port++) begin : g_mm_answer
+  initial begin
+    wait (mm_on);
+    forever begin
+      int seen;
+      line_check[port].verify_seen.get(seen);
+      if (partner_answers[port]) partner_send(port, partner_special(KindRespond));
+    end
+  end
+end
+
+initial
+  forever begin
+    wait (stamp_polling);
+    stamp_poll();
+    #(2us);
+  end
+
+// Transmit resets restart the frame count and the gap on the line
+for (genvar port = 0; port < NumPorts; port++) begin : g_mm_reset
+  always @(negedge tx_rst_n[port]) if (mm_on) line_check[port].reset($realtime);
+  always @(negedge rx_rst_n[port])
+    if (mm_on) begin
+      mts_mm_rx_reset(partner_rx[port]);
+      partner_starts[port].delete();
+    end
+end
+
+// Encoded mPackets of a frame given without its FCS, cut after the frame octets in cuts
+function automatic void partner_encode(int kind, const ref byte unsigned frame[$], input int cuts[$],
+                                       input int frame_count, input int first_frag,
+                                       input bit bad_fcs, ref mts_mpacket packets[$]);
+  int count;
+  packets.delete();
+  mts_mm_enc_clear();
+  foreach (frame[i]) mts_mm_enc_byte(frame[i]);
+  foreach (cuts[i]) mts_mm_enc_cut(cuts[i]);
+  count = mts_mm_enc_build(kind, frame_count, first_frag, bad_fcs);
+  for (int p = 0; p < count; p++) begin
+    mts_mpacket packet = new();
+    for (int i = 0; i < mts_mm_enc_length(p); i++) packet.octets.push_back(8'(mts_mm_enc_octet(p, i)));
+    packets.push_back(packet);
+  end
+endfunction
+
+function automatic mts_mpacket partner_special(int kind);
+  mts_mpacket packets[$];
+  byte unsigned none[$];
+  int cuts[$];
+  partner_encode(kind, none, cuts, 0, 0, 0, packets);
+  return packets[0];
+endfunction
+
+// The frames of a port's receive model, to the reference model and the input pcap file
+task automatic partner_collect(int port, realtime sfd, realtime finish);
+  for (int stream = 0; stream < 2; stream++)
+    while (mts_mm_rx_frames(partner_rx[port], stream) != 0) begin
+      mts_frame frame = new();
+      int length;
+      int status;
+      void'(mts_mm_rx_frame_info(partner_rx[port], stream, length, status));
+      for (int i = 0; i < length; i++)
+        frame.data.push_back(8'(mts_mm_rx_frame_byte(partner_rx[port], stream, i)));
+      mts_mm_rx_frame_pop(partner_rx[port], stream);
+      frame.port = port;
+      frame.stream = stream;
+      frame.error = status == MergeReceiveError;
+      frame.sfd_time = stream == 0 || partner_starts[port].size() == 0 ? sfd :
+          partner_starts[port].pop_front();
+      frame.end_time = finish;
+      for (int i = 0; i < frame.data.size(); i++) mts_pcap_byte(gmii_driver[port].pcap, frame.data[i]);
+      mts_pcap_frame(gmii_driver[port].pcap, longint'(frame.sfd_time), expect_line(frame.data, 0));
+      void'(scoreboard.predict(frame));
+    end
+endtask
+
+// One mPacket from the link partner. The model takes it before it goes out, because the port
+// may end a frame under assembly at the SMD of a continuation.
+task automatic partner_send(int port, mts_mpacket packet, bit line_error = 0, int error_at = -1);
+  mts_frame frame = new();
+  int kind;
+  frame.data = packet.octets;
+  frame.error = line_error;
+  frame.error_at = error_at;
+  partner_lock[port].get();
+  foreach (packet.octets[i]) mts_mm_rx_octet(partner_rx[port], packet.octets[i]);
+  kind = mts_mm_rx_packet(partner_rx[port], line_error);
+  if (VARIANT == 0) gmii_driver[port].send_packet(frame);
+  else xgmii_driver[port].send_packet(frame);
+  if (kind == KindStart && partner_enabled[port]) partner_starts[port].push_back(frame.sfd_time);
+  partner_collect(port, frame.sfd_time, frame.end_time);
+  partner_lock[port].put();
+endtask
+
+// A frame from the link partner, preemptible with SMD-S and cut after the octets in cuts, or
+// express. Express frames may be sent between the fragments by the caller.
+task automatic partner_frame(int port, mts_frame_spec spec, bit preemptible, int cuts[$],
+                             ref mts_mpacket packets[$]);
+  byte unsigned frame[$] = spec.data[0:spec.data.size()-5];
+  partner_encode(preemptible ? KindStart : KindExpress, frame, cuts, partner_frame_count[port], 0,
+                 0, packets);
+  if (preemptible) partner_frame_count[port] = (partner_frame_count[port] + 1) % 4;
+endtask
+
+task automatic partner_whole(int port, mts_frame_spec spec, bit preemptible, int cuts[$]);
+  mts_mpacket packets[$];
+  partner_frame(port, spec, preemptible, cuts, packets);
+  foreach (packets[i]) partner_send(port, packets[i]);
+endtask
+
+// MAC merge configuration of a port, waiting until MM_STATUS reports it
+task automatic mm_config(int port, bit p_enable, bit verify_disable, int add_frag_size,
+                         bit wait_status = 1);
+  logic [31:0] status;
+  int polls = 0;
+  bit active = p_enable && verify_disable;
+  apb_driver.write(switch_config.port_register(port, PortMmControl),
+                   {26'(0), 2'(add_frag_size), 2'(0), verify_disable, p_enable});
+  partner_enabled[port] = p_enable;
+  mts_mm_rx_enable(partner_rx[port], p_enable);
+  partner_collect(port, $realtime, $realtime);
+  if (!wait_status) return;
+  do begin
+    #(200ns);
+    apb_driver.read(switch_config.port_register(port, PortMmStatus), status);
+    if (++polls > 500) begin
+      $error("port %0d: MM_STATUS %08x, expected active %0d and a = %0d", port, status, active,
+             add_frag_size);
+      break;
+    end
+  end while (status[4] != active || (active && status[9:8] != 2'(add_frag_size)));
+  mm_status_taken(port, status);
+endtask
+
+// The line checks and the scoreboard follow what the port reported
+function automatic void mm_status_taken(int port, logic [31:0] status);
+  line_check[port].active = status[4];
+  if (status[4]) line_check[port].frag_size = int'(status[9:8]);
+  line_check[port].hold_bound = mm_hold_bound(line_check[port].frag_size);
+  scoreboard.mode[port] = status[4] ? ModeActive : ModeInactive;
+endfunction
+
+task automatic mm_classes(int port, int mask);
+  apb_driver.write(switch_config.port_register(port, PortMmClassPreempt), mask);
+  scoreboard.class_preempt[port] = mask;
+endtask
+
+task automatic mm_status(int port, output logic [31:0] status);
+  apb_driver.read(switch_config.port_register(port, PortMmStatus), status);
+endtask
+
+// Admin list with entry operations, then ConfigChange
+task automatic gate_list_ops(int port, int gates[$], int ops[$], longint intervals[$], longint base,
+                             longint cycle);
+  logic [31:0] low;
+  logic [31:0] high;
+  mts_gate_admin(port, base, cycle, gates.size());
+  apb_driver.write(switch_config.gcl_register(port, GclAdminIndex), 0);
+  foreach (gates[i]) begin
+    apb_driver.write(switch_config.gcl_register(port, GclAdminGates), {22'(0), 2'(ops[i]), 8'(gates[i])});
+    apb_driver.write(switch_config.gcl_register(port, GclAdminInterval), intervals[i][31:0]);
+    mts_gate_entry(port, i, gates[i], intervals[i]);
+    mts_gate_entry_op(port, i, ops[i]);
+    if (ops[i] == 1) scoreboard.hold_list[port] = 1;
+  end
+  apb_driver.write(switch_config.gcl_register(port, GclAdminBaseLow), base[31:0]);
+  apb_driver.write(switch_config.gcl_register(port, GclAdminBaseHigh), base[63:32]);
+  apb_driver.write(switch_config.gcl_register(port, GclAdminCycle), cycle[31:0]);
+  apb_driver.write(switch_config.gcl_register(port, GclAdminExtension), 0);
+  apb_driver.write(switch_config.gcl_register(port, GclAdminLength), gates.size());
+  apb_driver.write(switch_config.gcl_register(port, GclControl), 1);
+  apb_driver.write(switch_config.gcl_register(port, GclCommand), 1 << GclConfigChange);
+  apb_driver.read(switch_config.gcl_register(port, GclChangeTimeLow), low);
+  apb_driver.read(switch_config.gcl_register(port, GclChangeTimeHigh), high);
+  mts_gate_activate(port, longint'({high, low}));
+endtask
+
+// Timestamp FIFOs of every port, read while the test runs so that none overflows
+task automatic stamp_poll();
+  for (int port = 0; port < NumPorts; port++)
+    for (int transmit = 0; transmit < 2; transmit++)
+      for (int i = 0; i < 8; i++) begin
+        logic [15:0] base = RegStampBase + 16'(port) * RegStampStride + (transmit ? StampTransmit : 16'h0);
+        logic [31:0] info;
+        logic [31:0] high;
+        logic [31:0] low;
+        logic [31:0] fraction;
+        logic [31:0] nanoseconds;
+        mm_stamp_t entry;
+        apb_driver.read(base, info);
+        if (!info[31]) break;
+        apb_driver.read(base + 16'h04, high);
+        apb_driver.read(base + 16'h08, low);
+        apb_driver.read(base + 16'h0C, fraction);
+        apb_driver.read(base + 16'h10, nanoseconds);
+        entry.sequence_id = info[15:0];
+        entry.ptp_ns = longint'({high, low});
+        entry.ptp_fraction = fraction[31:16];
+        entry.residence = {nanoseconds, fraction[15:0]};
+        mm_stamps[port][transmit].push_back(entry);
+      end
+endtask
+
+task automatic stamp_poller_start();
+  stamp_polling = 1;
+endtask
+
+// Every PTP copy sent: its correction equals the two FIFO entries exactly, its transmit stamp
+// stands TX_EVENT_TO_SFD from its SFD or SMD-S like every other copy of its port, and the
+// transmit entries come in the order of the frames on the line, which is the commit order.
+task automatic mm_check_stamps(int expected);
+  realtime ingress_sfd[int];
+  int ingress_port[int];
+  int checked = 0;
+  real tx_low = 1.0e9;
+  real tx_high = -1.0e9;
+  real rx_low = 1.0e9;
+  real rx_high = -1.0e9;
+  real spread = PortPeriod / 1ns + 2 * CorePeriod / 1ns + 1.0;
+  stamp_polling = 0;
+  #(3us);
+  stamp_poll();
+  foreach (scoreboard.ptp_port[k]) begin
+    ingress_sfd[scoreboard.ptp_sequence_id[k]] = scoreboard.ptp_in_sfd[k];
+    ingress_port[scoreboard.ptp_sequence_id[k]] = scoreboard.ptp_ingress[k];
+  end
+  for (int port = 0; port < NumPorts; port++) begin
+    real port_low = 1.0e9;
+    real port_high = -1.0e9;
+    realtime last_sfd = -1;
+    foreach (mm_stamps[port][1][i]) begin
+      mm_stamp_t entry = mm_stamps[port][1][i];
+      int index = -1;
+      int ingress;
+      real offset;
+      bit found = 0;
+      mm_stamp_t received;
+      for (int k = 0; k < scoreboard.ptp_port.size(); k++)
+        if (scoreboard.ptp_port[k] == port && scoreboard.ptp_sequence_id[k] == entry.sequence_id)
+          index = k;
+      if (index < 0 || !ingress_port.exists(entry.sequence_id)) begin
+        $error("port %0d: transmit stamp of sequenceId %0d with no PTP copy sent", port,
+               entry.sequence_id);
+        continue;
+      end
+      ingress = ingress_port[entry.sequence_id];
+      foreach (mm_stamps[ingress][0][j])
+        if (mm_stamps[ingress][0][j].sequence_id == entry.sequence_id) begin
+          received = mm_stamps[ingress][0][j];
+          found = 1;
+        end
+      if (!found) begin
+        $error("port %0d: no receive stamp of sequenceId %0d", ingress, entry.sequence_id);
+        continue;
+      end
+      if (scoreboard.ptp_added[index] != mts_correction(received.residence, entry.residence, 0, 0))
+        $error("port %0d sequenceId %0d: correction added %0h, timestamp FIFOs give %0h", port,
+               entry.sequence_id, scoreboard.ptp_added[index],
+               mts_correction(received.residence, entry.residence, 0, 0));
+      offset = (scoreboard.ptp_out_sfd[index] + SfdLane) / 1ns -
+          (real'(entry.ptp_ns - scoreboard.ptp_offset) + real'(entry.ptp_fraction) / 65536.0);
+      if (offset < port_low) port_low = offset;
+      if (offset > port_high) port_high = offset;
+      if (offset < (TxEventToSfd - TsReturnMax) * PortPeriod / 1ns - spread ||
+          offset > TxEventToSfd * PortPeriod / 1ns + spread)
+        $error("port %0d sequenceId %0d: SFD or SMD-S %0.3f ns after its transmit stamp, TX_EVENT_TO_SFD is %0.1f ns",
+               port, entry.sequence_id, offset, TxEventToSfd * PortPeriod / 1ns);
+      if (scoreboard.ptp_out_sfd[index] < last_sfd)
+        $error("port %0d sequenceId %0d: transmit stamp taken after a later frame's, so frames left out of commit order",
+               port, entry.sequence_id);
+      last_sfd = scoreboard.ptp_out_sfd[index];
+      offset = real'(received.ptp_ns - scoreboard.ptp_offset) + real'(received.ptp_fraction) /
+          65536.0 - (ingress_sfd[entry.sequence_id] + SfdLane) / 1ns;
+      if (offset < rx_low) rx_low = offset;
+      if (offset > rx_high) rx_high = offset;
+      checked++;
+    end
+    if (port_high - port_low > spread)
+      $error("port %0d: transmit stamps spread over %0.3f ns against the line", port,
+             port_high - port_low);
+    if (port_low < tx_low) tx_low = port_low;
+    if (port_high > tx_high) tx_high = port_high;
+  end
+  $display("PTP with preemption: %0d corrections equal to their stamps, SFD or SMD-S minus transmit stamp %0.3f to %0.3f ns, receive stamp minus SFD or SMD-S %0.3f to %0.3f ns",
+           checked, tx_low, tx_high, rx_low, rx_high);
+  if (rx_high - rx_low > spread + 2 * PortPeriod / 1ns)
+    $error("receive stamps spread over %0.3f ns against the line", rx_high - rx_low);
+  if (checked != expected) $error("%0d PTP copies checked against their stamps, %0d sent", checked, expected);
+  for (int port = 0; port < NumPorts; port++) begin
+    mm_stamps[port][0].delete();
+    mm_stamps[port][1].delete();
+  end
+endtask
+
+// MAC merge counters of every port against the merge model and the line
+task automatic mm_check_counters(longint hold_from = -1);
+  for (int port = 0; port < NumPorts; port++) begin
+    logic [31:0] value;
+    longint expected[6];
+    string names[6] = '{"MM_FRAG_TX", "MM_FRAG_RX", "MM_ASSEMBLY_OK", "MM_ASSEMBLY_ERROR",
+                        "MM_SMD_ERROR", "MM_HOLD"};
+    expected[0] = line_check[port].continuations;
+    expected[1] = mts_mm_rx_counter(partner_rx[port], CountFragRx);
+    expected[2] = mts_mm_rx_counter(partner_rx[port], CountAssemblyOk);
+    expected[3] = mts_mm_rx_counter(partner_rx[port], CountAssemblyError);
+    expected[4] = mts_mm_rx_counter(partner_rx[port], CountSmdError);
+    expected[5] = hold_from < 0 ? 0 : mts_gate_hold_count(port, hold_from, ptp_time());
+    for (int i = 0; i < 6; i++) begin
+      apb_driver.read(switch_config.counter_register(port, CounterMmFirst + 16'(4 * i)), value);
+      if (value != 32'(expected[i]))
+        $error("port %0d %0s %0d, expected %0d", port, names[i], value, expected[i]);
+    end
+  end
+endtask
+
+task automatic mm_finish();
+  int line_errors = 0;
+  for (int port = 0; port < NumPorts; port++) begin
+    line_errors += line_check[port].errors;
+    $display("port %0d line: %0d express and %0d preemptible starts, %0d continuations, %0d verify, %0d respond, latest preemptible octet %0.1f ns into a hold",
+             port, line_check[port].express_starts, line_check[port].preemptible_starts,
+             line_check[port].continuations, line_check[port].verifies, line_check[port].responds,
+             line_check[port].hold_worst / 1ns);
+  end
+  if (line_errors != 0) $error("%0d line check errors", line_errors);
+endtask
+
 
 // Reset values, read-back and refused verify times of every port's MAC merge registers, with the
 // ports that the variant lacks reading as zero
@@ -69,10 +462,291 @@ task automatic test_mm_regs();
   end
 endtask
 
+
+// Frames and PTP messages for the preemption tests. Classes 0 to 3 are preemptible and 4 to 7
+// express in most tests, and the frames are tagged so that the PCP gives the class.
+function automatic mts_frame_spec mm_frame(int egress, int length, int traffic_class, int fill);
+  return make_frame(station(egress), length, traffic_class, 1, 8'(fill));
+endfunction
+
+// A PTP Sync of class 5 (tagged) or of the port default class 0 (untagged), padded to a length
+function automatic mts_frame_spec mm_ptp(int egress, bit express, int sequence_id, int length = 0);
+  mts_frame_spec spec = make_ptp(station(egress), 0, express, sequence_id, 64'(sequence_id * 1001));
+  if (length > spec.data.size()) begin
+    spec.data = spec.data[0:spec.data.size()-5];
+    while (spec.data.size() < length - 4) spec.data.push_back(8'(spec.data.size()));
+    append_fcs(spec.data);
+  end
+  return spec;
+endfunction
+
+// Express latency from the ingress end to the SFD on an idle line, per egress port
+realtime calibration_low[NumPorts];
+realtime calibration_high[NumPorts];
+
+task automatic mm_calibrate();
+  int first[NumPorts];
+  for (int port = 0; port < NumPorts; port++) first[port] = scoreboard.out_sfd[port].size();
+  for (int round = 0; round < 4; round++) begin
+    for (int port = 0; port < NumPorts; port++)
+      fork
+        automatic int ingress = port;
+        send(ingress, mm_frame(ingress ^ (NumPorts / 2), 64 + 61 * round, 4 + round, 200 + round));
+      join_none
+    wait fork;
+    #(3us);
+  end
+  drain();
+  for (int port = 0; port < NumPorts; port++) begin
+    calibration_low[port] = 1s;
+    calibration_high[port] = 0;
+    for (int i = first[port]; i < scoreboard.out_sfd[port].size(); i++) begin
+      realtime latency = scoreboard.out_sfd[port][i] - scoreboard.out_ingress_end[port][i];
+      if (latency < calibration_low[port]) calibration_low[port] = latency;
+      if (latency > calibration_high[port]) calibration_high[port] = latency;
+    end
+    $display("port %0d: express latency on an idle line %0.1f to %0.1f ns", port,
+             calibration_low[port] / 1ns, calibration_high[port] / 1ns);
+  end
+endtask
+
+// No express frame waits longer than B behind preemptible traffic. Frames start in commit order,
+// so an express frame may start once it is through the switch (the idle line latency), the
+// express frame ahead of it has left with its gap and the next preamble, and the preemptible
+// frame committed last ahead of it has started, and then within B. Returns the worst wait.
+function automatic realtime mm_check_blocking(int port, int first, ref realtime waits[$]);
+  realtime worst = 0;
+  realtime bound = mts_mm_blocking_bound(VARIANT, line_check[port].frag_size) * ByteTime +
+      3 * PortPeriod;
+  for (int i = first; i < scoreboard.out_sfd[port].size(); i++) begin
+    realtime ready;
+    realtime wait_time;
+    realtime sfd = scoreboard.out_sfd[port][i];
+    if (scoreboard.out_stream[port][i] != 0) continue;
+    ready = scoreboard.out_ingress_end[port][i] + calibration_high[port];
+    for (int j = first; j < scoreboard.out_sfd[port].size(); j++) begin
+      realtime other = scoreboard.out_sfd[port][j];
+      if (other >= sfd || j == i) continue;
+      if (scoreboard.out_stream[port][j] != 0 && other > ready) ready = other;
+      if (scoreboard.out_stream[port][j] == 0 &&
+          scoreboard.out_end[port][j] + (20 + (VARIANT == 0 ? 0 : 7)) * ByteTime > ready)
+        ready = scoreboard.out_end[port][j] + (20 + (VARIANT == 0 ? 0 : 7)) * ByteTime;
+    end
+    wait_time = sfd - ready;
+    if (wait_time < 0) wait_time = 0;
+    waits.push_back(wait_time);
+    if (wait_time > worst) worst = wait_time;
+    if (wait_time > bound)
+      $error("port %0d: express frame %0d of %0d bytes waited %0.1f ns behind preemptible traffic, B allows %0.1f ns",
+             port, i, scoreboard.out_length[port][i], wait_time / 1ns, bound / 1ns);
+  end
+  return worst;
+endfunction
+
+// Wire time of the copies of a port from copy first on against the ideal schedule of the same
+// copies, in order of their ingress ends, each with its wire time and every cut with its cost
+function automatic void mm_throughput(int port, int first, inout real ideal, inout real actual,
+                                      inout int cuts);
+  real ready[$];
+  real wire_ns[$];
+  int order[$];
+  real free_at = 0;
+  real start = -1;
+  real first_start = 1.0e12;
+  real last_end = 0;
+  real cut_time = 0;
+  int copies = scoreboard.out_sfd[port].size();
+  for (int i = first; i < copies; i++) begin
+    ready.push_back(scoreboard.out_ingress_end[port][i] / 1ns);
+    wire_ns.push_back((VARIANT == 0 ? scoreboard.out_length[port][i] + 20 :
+                    payload_wire_bytes(scoreboard.out_length[port][i])) * (ByteTime / 1ns));
+    order.push_back(i - first);
+    cuts += scoreboard.out_fragments[port][i] - 1;
+    cut_time += (scoreboard.out_fragments[port][i] - 1) * CutCost * (ByteTime / 1ns);
+    if (scoreboard.out_sfd[port][i] / 1ns < first_start) first_start = scoreboard.out_sfd[port][i] / 1ns;
+    if (scoreboard.out_end[port][i] / 1ns > last_end) last_end = scoreboard.out_end[port][i] / 1ns;
+  end
+  order.sort(x) with (ready[x]);
+  if ($test$plusargs("mm_dump"))
+    for (int i = first; i < copies; i++)
+      $display("port %0d copy %0d: stream %0d class %0d, %0d bytes in %0d fragments, ingress end %0.1f, SFD %0.1f, end %0.1f ns",
+               port, i, scoreboard.out_stream[port][i], scoreboard.out_class[port][i],
+               scoreboard.out_length[port][i], scoreboard.out_fragments[port][i],
+               scoreboard.out_ingress_end[port][i] / 1ns, scoreboard.out_sfd[port][i] / 1ns,
+               scoreboard.out_end[port][i] / 1ns);
+  foreach (order[k]) begin
+    real at = ready[order[k]] > free_at ? ready[order[k]] : free_at;
+    if (k == 0) start = at;
+    free_at = at + wire_ns[order[k]];
+  end
+  ideal += free_at + cut_time - start;
+  actual += last_end - first_start + 19 * (ByteTime / 1ns);
+endfunction
+
+// Sorted values at a few quantiles, in ns
+function automatic string mm_distribution(realtime values[$]);
+  realtime sorted[$] = values;
+  int count = sorted.size();
+  sorted.sort();
+  if (count == 0) return "none";
+  return $sformatf("min %0.1f, median %0.1f, 90%% %0.1f, 99%% %0.1f, max %0.1f ns over %0d frames",
+                   sorted[0] / 1ns, sorted[count/2] / 1ns, sorted[count*9/10] / 1ns,
+                   sorted[count*99/100] / 1ns, sorted[count-1] / 1ns, count);
+endfunction
+
+// Verify answered on the even ports and ignored on the odd ones, a respond for every verify of
+// the link partner, then frames through both kinds of port
+task automatic test_mm_verify();
+  logic [31:0] status;
+  int fail_port = 1;
+  bit wait_failed = $test$plusargs("verify_failed") && !$test$plusargs("verify_short");
+  mm_start();
+  learn_stations();
+  for (int port = 0; port < NumPorts; port++) begin
+    partner_answers[port] = port % 2 == 0;
+    apb_driver.write(switch_config.port_register(port, PortMmVerifyTime), 1);
+    mm_classes(port, 8'h0F);
+  end
+  for (int port = 0; port < NumPorts; port++) mm_config(port, 1, 0, port % 4, 0);
+  #(20us);
+  for (int port = 0; port < NumPorts; port++) begin
+    mm_status(port, status);
+    if (port % 2 == 0 && (status[2:0] != 3 || !status[4] || status[9:8] != 2'(port % 4)))
+      $error("port %0d: MM_STATUS %08x after an answered verify, expected SUCCEEDED, active, a = %0d",
+             port, status, port % 4);
+    if (port % 2 == 1 && (status[2:0] != 2 || status[4]))
+      $error("port %0d: MM_STATUS %08x with verify unanswered, expected VERIFYING, not active",
+             port, status);
+    if (line_check[port].verifies != 1)
+      $error("port %0d: %0d verify mPackets in the first 20 us, expected 1", port,
+             line_check[port].verifies);
+    mm_status_taken(port, status);
+  end
+
+  // A respond for every verify from the link partner, in any verify state
+  for (int port = 0; port < NumPorts; port++)
+    fork
+      automatic int index = port;
+      partner_send(index, partner_special(KindVerify));
+    join_none
+  wait fork;
+  #(5us);
+  for (int port = 0; port < NumPorts; port++)
+    if (line_check[port].responds != 1)
+      $error("port %0d: %0d respond mPackets for one verify", port, line_check[port].responds);
+
+  // Long class 0 frames cut by class 6 frames where preemption is active, whole elsewhere
+  for (int port = 0; port < NumPorts; port++)
+    fork
+      automatic int ingress = port;
+      for (int i = 0; i < 4; i++) begin
+        send(ingress, mm_frame(ingress ^ 1, 1500, 0, 10 * i + ingress));
+        send(ingress, mm_frame(ingress ^ 1, 64, 6, 10 * i + ingress + 5));
+      end
+    join_none
+  wait fork;
+  drain();
+
+  // FAILED only after three verify times of 1 ms each, which make soak runs and make test leaves
+  // out
+  if (wait_failed) begin
+    #(3.2ms);
+    for (int port = 1; port < NumPorts; port += 2) begin
+      mm_status(port, status);
+      if (status[2:0] != 4 || status[4])
+        $error("port %0d: MM_STATUS %08x three verify times unanswered, expected FAILED", port,
+               status);
+      if (line_check[port].verifies != 3)
+        $error("port %0d: %0d verify mPackets, expected 3", port, line_check[port].verifies);
+    end
+  end
+  mm_check_counters();
+  mm_finish();
+  check_cells_full();
+endtask
+
+// Express and preemptible frames at line rate with frequent cuts on every port, some of them sent
+// preempted by the link partner, and PTP messages in both streams
+task automatic test_mm_traffic();
+  int frames = VARIANT == 0 ? 14 : 60;
+  int first[NumPorts];
+  int ptp_sent = 0;
+  realtime waits[$];
+  realtime latencies[$];
+  realtime worst = 0;
+  real ideal = 0;
+  real actual = 0;
+  int cuts = 0;
+  mm_start();
+  learn_stations();
+  for (int port = 0; port < NumPorts; port++) begin
+    mm_config(port, 1, 1, port % 4);
+    mm_classes(port, 8'h0F);
+  end
+  stamp_poller_start();
+  mm_calibrate();
+  for (int port = 0; port < NumPorts; port++) first[port] = scoreboard.out_sfd[port].size();
+
+  for (int port = 0; port < NumPorts; port++)
+    fork
+      automatic int ingress = port;
+      automatic int egress = port ^ (NumPorts / 2);
+      for (int i = 0; i < frames; i++) begin
+        int length = 300 + (i * 397 + ingress * 131) % 1700;
+        int express_length = 64 + (i * 53 + ingress * 29) % 200;
+        int id = 1000 + 100 * ingress + i;
+        mts_frame_spec preemptible = i % 5 == 4 ? mm_ptp(egress, 0, id, length) :
+            mm_frame(egress, length, i % 4, i);
+        mts_frame_spec express = i % 5 == 2 ? mm_ptp(egress, 1, id + 50) :
+            mm_frame(egress, express_length, 4 + i % 4, i + 100);
+        if (i % 5 == 4) ptp_sent++;
+        if (i % 5 == 2) ptp_sent++;
+        if (ingress % 2 == 0 && length > 400) begin
+          mts_mpacket packets[$];
+          int cut_at[$];
+          cut_at.push_back(mts_mm_min_fragment(0) + (i * 37) % (length - 4 - 124));
+          partner_frame(ingress, preemptible, 1, cut_at, packets);
+          partner_send(ingress, packets[0]);
+          partner_whole(ingress, express, 0, '{});
+          for (int k = 1; k < packets.size(); k++) partner_send(ingress, packets[k]);
+        end else begin
+          send(ingress, preemptible);
+          send(ingress, express);
+        end
+      end
+    join_none
+  wait fork;
+  drain();
+
+  for (int port = 0; port < NumPorts; port++) begin
+    realtime port_worst = mm_check_blocking(port, first[port], waits);
+    if (port_worst > worst) worst = port_worst;
+    mm_throughput(port, first[port], ideal, actual, cuts);
+    for (int i = first[port]; i < scoreboard.out_sfd[port].size(); i++)
+      if (scoreboard.out_stream[port][i] == 0)
+        latencies.push_back(scoreboard.out_sfd[port][i] - scoreboard.out_ingress_end[port][i]);
+  end
+  $display("make test-%0s: %0d cuts, throughput %0.4f of the ideal schedule with the cut costs",
+           test_name, cuts, ideal / actual);
+  $display("express latency, ingress end to SFD: %0s", mm_distribution(latencies));
+  $display("express wait behind preemptible traffic: %0s, B %0d octet times at a = 0",
+           mm_distribution(waits), mts_mm_blocking_bound(VARIANT, 0));
+  if (ideal / actual < 0.999)
+    $error("throughput %0.4f of the ideal schedule with the cut costs, expected at least 0.999",
+           ideal / actual);
+  if (cuts < NumPorts * frames / 4) $error("only %0d cuts in the run", cuts);
+  mm_check_stamps(ptp_sent);
+  mm_check_counters();
+  mm_finish();
+  check_cells_full();
+endtask
+
 task automatic run_mm_test(string name, output bit found);
   found = 1;
   case (name)
     "mm_regs": test_mm_regs();
+    "mm_verify": test_mm_verify();
+    "mm_traffic": test_mm_traffic();
     default:   found = 0;
   endcase
 endtask

@@ -214,6 +214,11 @@ package mts_tb_pkg;
     int error_at = -1;
     bit ignore;
     int start_lane;
+    // Stream and fragments as the MAC merge sublayer sent or received them
+    int stream;
+    int fragments = 1;
+    realtime fragment_start[$];
+    realtime fragment_end[$];
 
     function int length();
       return data.size();
@@ -334,6 +339,21 @@ package mts_tb_pkg;
       mts_pcap_frame(pcap, longint'(frame.sfd_time), expect_line(frame.data, 0));
       sent.put(frame);
     endtask
+
+    // An mPacket of the link partner, preamble and SMD included, with rx_er at error_at if set
+    task send_packet(mts_frame frame);
+      frame.sfd_time = -1;
+      foreach (frame.data[i]) begin
+        @(posedge vif.clk);
+        vif.enable <= 1'b1;
+        vif.data   <= frame.data[i];
+        vif.error  <= frame.error && i == frame.error_at;
+        if (frame.sfd_time < 0 && frame.data[i] != 8'h55) frame.sfd_time = $realtime;
+      end
+      frame.end_time = $realtime;
+      frame.port = port;
+      idle(ifg_bytes);
+    endtask
   endclass
 
   // Expected tshark fields of one frame: length, FCS status, R-TAG sequence, PTP type and id,
@@ -379,6 +399,8 @@ package mts_tb_pkg;
     );
   endfunction
 
+  `include "mts_tb_merge.svh"
+
   // GMII transmit side of one port: frames leaving the switch
   class mts_gmii_monitor;
     virtual mts_gmii_if vif;
@@ -386,6 +408,28 @@ package mts_tb_pkg;
     int pcap;
     mailbox #(mts_frame) received = new();
     int errors;
+    // Set by the preemption tests: every mPacket goes through the merge model instead
+    mts_line_check line;
+    realtime last_end = -1;
+
+    // One mPacket, from the edge that shows its first octet
+    task merge_packet();
+      byte unsigned octets[$];
+      realtime start = $realtime;
+      realtime smd = -1;
+      realtime last = start;
+      bit line_error = 0;
+      int gap = last_end < 0 ? 1 << 20 : int'((start - last_end) / line.byte_time);
+      while (vif.enable === 1'b1) begin
+        if (smd < 0 && vif.data != 8'h55) smd = $realtime;
+        octets.push_back(vif.data);
+        if (vif.error === 1'b1) line_error = 1;
+        last = $realtime;
+        @(posedge vif.clk);
+      end
+      last_end = $realtime;
+      line.packet(octets, start, smd < 0 ? start : smd, last, line_error, gap);
+    endtask
 
     function new(virtual mts_gmii_if vif, int port, int pcap);
       this.vif  = vif;
@@ -400,6 +444,10 @@ package mts_tb_pkg;
         bit started = 0;
         frame.port = port;
         @(posedge vif.clk iff vif.enable === 1'b1);
+        if (line != null) begin
+          merge_packet();
+          continue;
+        end
         while (vif.enable === 1'b1) begin
           if (!started) begin
             if (vif.data == 8'h55) preamble++;
@@ -555,6 +603,68 @@ package mts_tb_pkg;
         end
       join_none
     endtask
+
+    // An mPacket of the link partner, preamble and SMD included, the /S/ in place of its first
+    // octet. A control character /E/ replaces the octet at error_at if error is set.
+    task send_packet(mts_frame frame);
+      byte unsigned lanes[$];
+      int control[$];
+      int lane = -1;
+      busy = 1;
+      @(posedge vif.clk);
+      while (lane < 0) begin
+        int gap = gap_bytes();
+        if (gap >= ifg_bytes) lane = 0;
+        else if (lane4 && gap + 4 >= ifg_bytes) lane = 4;
+        if (lane < 0) begin
+          vif.data <= {8{8'h07}};
+          vif.control <= 8'hFF;
+          @(posedge vif.clk);
+        end
+      end
+      repeat (lane) begin
+        lanes.push_back(8'h07);
+        control.push_back(1);
+      end
+      lanes.push_back(8'hFB);
+      control.push_back(1);
+      for (int i = 1; i < frame.data.size(); i++) begin
+        bit error = frame.error && i == frame.error_at;
+        lanes.push_back(error ? 8'hFE : frame.data[i]);
+        control.push_back(error);
+      end
+      terminate_lane = lanes.size() % 8;
+      lanes.push_back(8'hFD);
+      control.push_back(1);
+      while (lanes.size() % 8) begin
+        lanes.push_back(8'h07);
+        control.push_back(1);
+      end
+      for (int word = 0; word < lanes.size() / 8; word++) begin
+        if (word > 0) @(posedge vif.clk);
+        if (word == 0) frame.sfd_time = $realtime;
+        if (word == 1) period = $realtime - frame.sfd_time;
+        for (int index = 0; index < 8; index++) begin
+          vif.data[8*index+:8] <= lanes[8*word+index];
+          vif.control[index]   <= control[8*word+index][0];
+        end
+      end
+      terminate_time = $realtime;
+      started = 1;
+      frame.start_lane = lane;
+      frame.end_time = $realtime;
+      frame.port = port;
+      busy = 0;
+      fork
+        begin
+          @(posedge vif.clk);
+          if (!busy) begin
+            vif.data <= {8{8'h07}};
+            vif.control <= 8'hFF;
+          end
+        end
+      join_none
+    endtask
   endclass
 
   // XGMII transmit side of one port: frames leaving the switch
@@ -565,6 +675,52 @@ package mts_tb_pkg;
     mailbox #(mts_frame) received = new();
     int errors;
     int min_gap = 1 << 30;
+    // Set by the preemption tests: every mPacket goes through the merge model instead
+    mts_line_check line;
+    byte unsigned merge_octets[$];
+    bit merge_active;
+    bit merge_error;
+    realtime merge_start;
+    realtime merge_smd;
+    int merge_idle = 1 << 20;
+
+    function void merge_end(bit line_error);
+      merge_active = 0;
+      line.packet(merge_octets, merge_start, merge_smd < 0 ? merge_start : merge_smd, $realtime,
+                  line_error, merge_idle);
+      merge_octets.delete();
+      merge_idle = 1;
+    endfunction
+
+    // One word of the line through the merge model. The /S/ stands for the first preamble octet.
+    function void merge_word();
+      for (int lane = 0; lane < 8; lane++) begin
+        byte unsigned value = vif.data[8*lane+:8];
+        bit control = vif.control[lane];
+        if (!merge_active) begin
+          if (control && value == 8'hFB) begin
+            if (lane != 0) line.error($sformatf("/S/ in lane %0d", lane));
+            merge_active = 1;
+            merge_start = $realtime;
+            merge_smd = -1;
+            merge_octets.push_back(8'h55);
+          end else if (control && value == 8'h07) begin
+            merge_idle++;
+          end else if (merge_idle < (1 << 20)) begin
+            line.error($sformatf("%02x (control %0d) between mPackets", value, control));
+          end
+        end else if (control && value == 8'h07) begin
+          // Idles inside an mPacket: a transmit reset cut it
+          merge_end(1);
+        end else if (control) begin
+          if (value == 8'hFD || value == 8'hFE) merge_end(value == 8'hFE);
+          else line.error($sformatf("control %02x inside an mPacket", value));
+        end else begin
+          if (merge_smd < 0 && value != 8'h55) merge_smd = merge_start;
+          merge_octets.push_back(value);
+        end
+      end
+    endfunction
 
     function new(virtual mts_xgmii_if vif, int port, int pcap);
       this.vif  = vif;
@@ -585,6 +741,10 @@ package mts_tb_pkg;
       bit line_up = 0;
       forever begin
         @(posedge vif.clk);
+        if (line != null && !active) begin
+          merge_word();
+          continue;
+        end
         for (int lane = 0; lane < 8; lane++) begin
           byte unsigned value = vif.data[8*lane+:8];
           bit control = vif.control[lane];
@@ -651,6 +811,8 @@ package mts_tb_pkg;
   class mts_apb_driver;
     virtual mts_apb_if vif;
     int max_wait = 100000;
+    // The timestamp poller of the preemption tests shares the bus with the test
+    semaphore lock = new(1);
 
     function new(virtual mts_apb_if vif);
       this.vif = vif;
@@ -659,6 +821,7 @@ package mts_tb_pkg;
     task automatic access (bit write, logic [15:0] address, logic [31:0] wdata,
                            output logic [31:0] rdata, output bit error);
       int waited = 0;
+      lock.get();
       @(posedge vif.clk);
       vif.psel <= 1'b1;
       vif.penable <= 1'b0;
@@ -676,6 +839,7 @@ package mts_tb_pkg;
       error = vif.pslverr;
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
+      lock.put();
     endtask
 
     task automatic write(logic [15:0] address, logic [31:0] data, bit expect_error = 0);
@@ -955,6 +1119,8 @@ package mts_tb_pkg;
     int ptp_sequence_id[$];
     longint ptp_added[$];
     realtime ptp_out_sfd[$];
+    int ptp_ingress[$];
+    realtime ptp_in_sfd[$];
     realtime ignore_before[MaxPorts];
     int ignored;
     bit link_is_down[MaxPorts];
@@ -976,6 +1142,14 @@ package mts_tb_pkg;
     int out_length[MaxPorts][$];
     // Matched copies, taken by the cover points
     mts_expected retired[$];
+    // Frame preemption: the stream that each class must take, the ports with hold operations in
+    // their lists, and the stream, fragments and class of every copy sent
+    int mode[MaxPorts];
+    int class_preempt[MaxPorts];
+    bit hold_list[MaxPorts];
+    int out_stream[MaxPorts][$];
+    int out_fragments[MaxPorts][$];
+    int out_class[MaxPorts][$];
 
     function new(int ports);
       this.ports = ports;
@@ -1038,6 +1212,8 @@ package mts_tb_pkg;
           {copy.data[copy.correction_offset+22], copy.data[copy.correction_offset+23]});
       ptp_added.push_back(seen_field - sent_field);
       ptp_out_sfd.push_back(frame.sfd_time);
+      ptp_ingress.push_back(copy.ingress);
+      ptp_in_sfd.push_back(copy.ingress_sfd);
       if (added < residence - residence_tolerance / 1ns || added > residence + residence_tolerance / 1ns) begin
         $error("port %0d: correction added %0.3f ns, residence on the wire %0.3f ns", frame.port,
                added, residence);
@@ -1094,10 +1270,22 @@ package mts_tb_pkg;
 
     function void retire(mts_expected copy, mts_frame frame);
       realtime latency = frame.sfd_time - copy.ingress_sfd;
+      int port = frame.port;
       if (frame.error) begin
         $error("port %0d: frame aborted on transmit %s", frame.port, frame.describe());
         errors++;
       end
+      if (mode[port] != ModeUnknown) begin
+        int stream = mode[port] == ModeActive ? class_preempt[port] >> copy.traffic_class & 1 : 0;
+        if (frame.stream != stream) begin
+          $error("port %0d class %0d: frame sent in stream %0d, expected %0d", port,
+                 copy.traffic_class, frame.stream, stream);
+          errors++;
+        end
+      end
+      out_stream[port].push_back(frame.stream);
+      out_fragments[port].push_back(frame.fragments);
+      out_class[port].push_back(copy.traffic_class);
       if (copy.correction_offset >= 0) check_correction(copy, frame);
       if (check_gates) check_gate(copy, frame);
       mts_copy_retire(copy.handle, RetireSent);
@@ -1129,6 +1317,17 @@ package mts_tb_pkg;
       int verdict = mts_gate_check(
           port, copy.traffic_class, start_ptp, wire_time, guard_ns[port], 16
       );
+      // A cut preemptible frame may end after its window, and a preemptible frame may wait for a
+      // release, so neither is judged by the time it ends or waits
+      if (frame.fragments > 1 && verdict == 2) verdict = 0;
+      if (frame.stream != 0 && frame.fragments == 1 && hold_list[port]) begin
+        longint hold = mts_gate_next_hold(port, start_ptp, wire_time + guard_ns[port] + 1);
+        if (hold >= 0) begin
+          $error("port %0d class %0d: preemptible frame at PTP %0d ns for %0d ns runs into the hold at %0d ns",
+                 port, copy.traffic_class, start_ptp, wire_time, hold);
+          errors++;
+        end
+      end
       if (verdict != 0) begin
         $error("port %0d class %0d: frame at PTP %0d ns for %0d ns %0s", port, copy.traffic_class,
                start_ptp, wire_time,
@@ -1142,6 +1341,9 @@ package mts_tb_pkg;
           wire_time + guard_ns[port] + egress_floor_ns,
           100_000_000
       );
+      // With preemption active a frame also waits for every frame committed ahead of it, of either
+      // stream, and the preemption tests bound the express wait by B instead
+      if (frame.stream != 0 && hold_list[port] || mode[port] == ModeActive) earliest = -1;
       if (earliest >= 0 && start_ptp > earliest + longint'(hold_tolerance / 1ns)) begin
         $error("port %0d class %0d: frame held back from PTP %0d ns to %0d ns while it fit", port,
                copy.traffic_class, earliest, start_ptp);

@@ -516,6 +516,30 @@ static void test_gates(void) {
   CHECK(mts_gate_check(2, 1, 30100, 1000, 0, 0) == 0);
   CHECK(mts_gate_check(2, 1, 30100, 1001, 0, 0) == 2);
   CHECK(mts_gate_earliest(2, 1, 30200, 1000, 100000) == 40100);
+
+  /* Hold of the specification's example: set in entries 3 and 0, clear in 1 and 2 */
+  static const int ops[4] = {0, 2, 0, 1};
+  for (int i = 0; i < 4; i++) {
+    mts_gate_entry(3, i, 0xff, 3000);
+    mts_gate_entry_op(3, i, ops[i]);
+  }
+  mts_gate_admin(3, 0, 12000, 4);
+  mts_gate_activate(3, 12000);
+  CHECK(!mts_gate_hold(3, 11999));
+  CHECK(mts_gate_hold(3, 12000) && !mts_gate_hold(3, 15000) && !mts_gate_hold(3, 20999));
+  CHECK(mts_gate_hold(3, 21000) && mts_gate_hold(3, 26999) && !mts_gate_hold(3, 27000));
+  CHECK(mts_gate_next_hold(3, 13000, 100000) == 21000);
+  CHECK(mts_gate_next_hold(3, 22000, 100000) == 33000);
+  CHECK(mts_gate_hold_since(3, 25000, 100000) == 21000);
+  CHECK(mts_gate_hold_since(3, 16000, 100000) == -1);
+  CHECK(mts_gate_hold_count(3, 0, 12000) == 1 && mts_gate_hold_count(3, 0, 33000) == 3);
+
+  /* A list without hold or release operations never holds */
+  mts_gate_entry(4, 0, 0xff, 1000);
+  mts_gate_entry_op(4, 0, 3);
+  mts_gate_admin(4, 0, 1000, 1);
+  mts_gate_activate(4, 0);
+  CHECK(!mts_gate_hold(4, 500) && mts_gate_next_hold(4, 0, 100000) == -1);
 }
 
 /* Uncorrectable FDB and stream entries, frames cut by a flush, and the error interrupts */

@@ -1343,8 +1343,10 @@ module tb_port_mm_env
     tx_rst_n = 0;
     expect_active = 0;
 
-    // The core side drops the frames of both streams and keeps its commit sequence
+    // The core side drops the frames of both streams, and its commit sequence starts from 0
+    // again, as the port side expects after its own reset
     repeat (10) @(posedge tx_clk);
+    next_seq = 0;
     start_order.delete();
     express_q.delete();
     preempt_q.delete();
@@ -1383,6 +1385,7 @@ module tb_port_mm_env
     if (transmit) tx_rst_n = 0;
     else rx_rst_n = 0;
     #(200ns);
+    if (transmit) next_seq = 0;
     if (transmit) tx_rst_n = 1;
     else rx_rst_n = 1;
     deadline = $realtime + 30.0e6;
