@@ -6,6 +6,10 @@
     output int index
   );
   import "DPI-C" function int mts_mm_decode_frag(int octet);
+  import "DPI-C" function int mts_mm_smd(
+    int kind,
+    int index
+  );
   import "DPI-C" function int mts_mm_min_fragment(int add_frag_size);
   import "DPI-C" function int mts_mm_blocking_bound(
     int variant,

@@ -741,12 +741,270 @@ task automatic test_mm_traffic();
   check_cells_full();
 endtask
 
+
+// Every port with preemption active at one addFragSize, classes 0 to 3 preemptible
+task automatic mm_all_active(int add_frag_size, int mask = 8'h0F);
+  for (int port = 0; port < NumPorts; port++) begin
+    mm_config(port, 1, 1, add_frag_size);
+    mm_classes(port, mask);
+  end
+endtask
+
+// Frame lengths on the line in octet times, preamble and SFD included
+function automatic realtime mm_line_time(int octets);
+  return octets * ByteTime;
+endfunction
+
+// Finding 15: a preemptible frame of the first fragment and the longest remainder that cannot be
+// cut, cut by one express frame and met by a second express frame near the start of the
+// remainder, at every addFragSize. The second one's wait is checked against B.
+task automatic test_mm_block();
+  int step = VARIANT == 0 ? 4 : 2;
+  int trials = VARIANT == 0 ? 7 : 13;
+  mm_start();
+  learn_stations();
+  mm_all_active(0);
+  mm_calibrate();
+  for (int size = 0; size < 4; size++) begin
+    int first;
+    int length = mts_mm_min_fragment(size) + 123 + 64 * size;
+    realtime waits[$];
+    realtime worst;
+    int cut = 0;
+    mm_all_active(size);
+    first = scoreboard.out_sfd[0].size();
+    for (int trial = 0; trial < trials; trial++) begin
+      int offset = 168 + 64 * size - 8 + step * trial;
+      fork
+        send(1, mm_frame(0, length, 1, trial + 16 * size));
+        begin
+          #(mm_line_time(8 + length - 72) + 40ns);
+          send(2, mm_frame(0, 64, 6, trial + 16 * size));
+        end
+        begin
+          #(mm_line_time(8 + length - 72 + offset));
+          send(3, mm_frame(0, 64, 7, trial + 16 * size));
+        end
+      join
+      #(mm_line_time(8 + length) + 2us);
+    end
+    drain();
+    worst = mm_check_blocking(0, first, waits);
+    for (int i = first; i < scoreboard.out_sfd[0].size(); i++)
+      if (scoreboard.out_stream[0][i] != 0 && scoreboard.out_fragments[0][i] == 2) cut++;
+    $display("addFragSize %0d: %0d of %0d preemptible frames of %0d octets cut once, longest express wait %0.1f ns, B %0.1f ns",
+             size, cut, trials, length, worst / 1ns,
+             mts_mm_blocking_bound(VARIANT, size) * ByteTime / 1ns);
+    if (cut != trials) $error("addFragSize %0d: %0d of %0d frames cut once", size, cut, trials);
+  end
+  mm_check_counters();
+  mm_finish();
+  check_cells_full();
+endtask
+
+// Finding 16: PTP event messages in both streams, preempted, preempting and sent preempted by the
+// link partner, at every addFragSize, each correction exact against the timestamp FIFOs
+task automatic test_mm_ptp();
+  int sent = 0;
+  int id = 2000;
+  mm_start();
+  learn_stations();
+  stamp_poller_start();
+  for (int size = 0; size < 4; size++) begin
+    mm_all_active(size);
+    for (int round = 0; round < 2; round++) begin
+      fork
+        send(1, mm_ptp(0, 0, id, 1200 + 200 * round));
+        begin
+          #(mm_line_time(1208 + 200 * round) + 150ns + round * 30 * ByteTime);
+          send(2, mm_ptp(0, 1, id + 1));
+        end
+        begin
+          mts_mpacket packets[$];
+          int cuts[$];
+          cuts.push_back(mts_mm_min_fragment(size) + 40 * round);
+          partner_frame(3, mm_ptp(0, 0, id + 2, 900), 1, cuts, packets);
+          partner_send(3, packets[0]);
+          partner_whole(3, mm_ptp(0, 1, id + 3), 0, '{});
+          partner_send(3, packets[1]);
+        end
+      join
+      sent += 4;
+      id += 4;
+      #(mm_line_time(1500) + 2us);
+    end
+  end
+  drain();
+  mm_check_stamps(sent);
+  mm_check_counters();
+  mm_finish();
+  check_cells_full();
+endtask
+
+// Hold list of a port: the hold set for the second half of every cycle
+task automatic mm_hold_list(int port, longint cycle, output longint change);
+  int gates[$] = '{8'hFF, 8'hFF, 8'hFF};
+  int ops[$] = '{2, 1, 0};
+  longint intervals[$] = '{cycle / 2, cycle / 4, cycle / 4};
+  logic [31:0] low;
+  logic [31:0] high;
+  gate_list_ops(port, gates, ops, intervals, ptp_time() + 20_000, cycle);
+  apb_driver.read(switch_config.gcl_register(port, GclChangeTimeLow), low);
+  apb_driver.read(switch_config.gcl_register(port, GclChangeTimeHigh), high);
+  change = longint'({high, low});
+endtask
+
+// Finding 17: holds inside the open windows of preemptible classes, with traffic in both streams
+// and PTP messages in both, so the transmit stamps show that frames start in commit order
+task automatic test_mm_hold();
+  longint cycle = VARIANT == 0 ? 40_000 : 10_000;
+  longint change;
+  int frames = VARIANT == 0 ? 12 : 40;
+  int sent = 0;
+  logic [31:0] advance;
+  mm_start();
+  learn_stations();
+  mm_all_active(0);
+  stamp_poller_start();
+  mm_hold_list(0, cycle, change);
+  apb_driver.read(switch_config.port_register(0, 16'h70), advance);
+  $display("MM_HOLD_ADVANCE %0d ns, testbench hold bound %0.1f ns", advance,
+           mm_hold_bound(0) / 1ns);
+  wait_until_ptp(change + 100);
+  fork
+    for (int i = 0; i < frames; i++) begin
+      send(1, i % 4 == 3 ? mm_ptp(0, 0, 3000 + i, 700 + 97 * i % 900) :
+           mm_frame(0, 600 + (i * 211) % 1300, i % 4, i));
+      if (i % 4 == 3) sent++;
+    end
+    for (int i = 0; i < frames; i++) begin
+      send(2, i % 3 == 1 ? mm_ptp(0, 1, 3100 + i) : mm_frame(0, 64 + (i * 37) % 300, 4 + i % 4,
+           i + 50));
+      if (i % 3 == 1) sent++;
+      #(mm_line_time(900));
+    end
+  join
+  drain();
+  mm_check_stamps(sent);
+  mm_check_counters(change - 1);
+  mm_finish();
+  check_cells_full();
+endtask
+
+// Finding 18: the preemption status of loaded class 2 flipped during a hold and in mid-frame,
+// with its frames checked in order
+task automatic test_mm_flip();
+  longint cycle = VARIANT == 0 ? 40_000 : 10_000;
+  longint change;
+  longint hold;
+  mm_start();
+  learn_stations();
+  mm_all_active(0);
+  mm_hold_list(0, cycle, change);
+  wait_until_ptp(change + 100);
+
+  // During a hold: class 2 waits as preemptible, then moves to express
+  hold = mts_gate_next_hold(0, ptp_time(), 10 * cycle);
+  wait_until_ptp(hold + 200);
+  scoreboard.mode[0] = ModeUnknown;
+  for (int i = 0; i < 4; i++) send(1, mm_frame(0, 300 + 100 * i, 2, i));
+  mm_classes(0, 8'h0B);
+  drain();
+
+  // In mid-frame: a class 2 frame on the line as express, then as preemptible under cuts
+  fork
+    for (int i = 0; i < 6; i++) send(1, mm_frame(0, 1500, 2, 10 + i));
+    for (int i = 0; i < 12; i++) send(2, mm_frame(0, 64 + 13 * i, 6, 30 + i));
+    begin
+      #(mm_line_time(1508) + 1us);
+      mm_classes(0, 8'h0F);
+      #(mm_line_time(3000));
+      mm_classes(0, 8'h0B);
+      #(mm_line_time(3000));
+      mm_classes(0, 8'h0F);
+    end
+  join
+  drain();
+  mm_status_taken(0, 32'h13);
+  mm_check_counters(change - 1);
+  mm_finish();
+  check_cells_full();
+endtask
+
+// Finding 19: SMD-S and other mPackets with P_ENABLE clear, rejected and broken starts while
+// assembling, then PTP messages in both streams with exact corrections
+task automatic test_mm_smd();
+  mts_mpacket packets[$];
+  mts_mpacket broken[$];
+  mts_mpacket unknown = new();
+  int cuts[$];
+  int sent = 0;
+  mm_start();
+  learn_stations();
+  stamp_poller_start();
+  mm_config(0, 1, 1, 0);
+  mm_classes(0, 8'h0F);
+
+  // P_ENABLE clear at port 1: every mPacket but SMD-E is an SMD error
+  partner_whole(1, mm_ptp(0, 0, 4000, 200), 1, '{});
+  partner_whole(1, mm_frame(0, 300, 0, 1), 1, '{});
+  cuts.push_back(100);
+  partner_whole(1, mm_frame(0, 400, 0, 2), 1, cuts);
+  partner_send(1, partner_special(KindVerify));
+  partner_whole(1, mm_ptp(0, 1, 4001), 0, '{});
+  sent++;
+  #(5us);
+
+  // P_ENABLE set: a start behind a first fragment, a continuation of the wrong frame count and
+  // one with no frame under assembly, an unknown SMD, each followed by a good frame
+  mm_config(1, 1, 1, 0);
+  partner_frame(1, mm_frame(0, 600, 1, 3), 1, cuts, broken);
+  partner_send(1, broken[0]);
+  partner_whole(1, mm_frame(0, 500, 1, 4), 1, '{});
+  partner_send(1, broken[1]);
+  partner_frame(1, mm_frame(0, 600, 2, 5), 1, cuts, packets);
+  partner_send(1, packets[0]);
+  packets[1].octets[6] = 8'(mts_mm_smd(KindContinue, partner_frame_count[1] + 1));
+  partner_send(1, packets[1]);
+  partner_whole(1, mm_frame(0, 250, 3, 6), 1, '{});
+  repeat (7) unknown.octets.push_back(8'h55);
+  unknown.octets.push_back(8'h12);
+  repeat (64) unknown.octets.push_back(8'h00);
+  partner_send(1, unknown);
+  partner_whole(1, mm_frame(0, 250, 3, 7), 1, '{});
+  #(5us);
+
+  // PTP in both streams, the preemptible ones whole and cut
+  for (int i = 0; i < 4; i++) begin
+    int ptp_cuts[$];
+    if (i % 2 == 1) ptp_cuts.push_back(mts_mm_min_fragment(0) + 17 * i);
+    partner_frame(1, mm_ptp(0, 0, 4010 + i, 300 + 200 * i), 1, ptp_cuts, packets);
+    partner_send(1, packets[0]);
+    if (packets.size() > 1) begin
+      partner_whole(1, mm_ptp(0, 1, 4020 + i), 0, '{});
+      partner_send(1, packets[1]);
+    end else partner_whole(1, mm_ptp(0, 1, 4020 + i), 0, '{});
+    sent += 2;
+    #(3us);
+  end
+  drain();
+  mm_check_stamps(sent);
+  mm_check_counters();
+  mm_finish();
+  check_cells_full();
+endtask
+
 task automatic run_mm_test(string name, output bit found);
   found = 1;
   case (name)
     "mm_regs": test_mm_regs();
     "mm_verify": test_mm_verify();
     "mm_traffic": test_mm_traffic();
+    "mm_block": test_mm_block();
+    "mm_ptp": test_mm_ptp();
+    "mm_hold": test_mm_hold();
+    "mm_flip": test_mm_flip();
+    "mm_smd": test_mm_smd();
     default:   found = 0;
   endcase
 endtask
