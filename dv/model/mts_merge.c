@@ -224,6 +224,12 @@ void mts_mm_line_reset(int handle) {
   line->packet_length = 0;
 }
 
+void mts_mm_line_abort(int handle) {
+  struct line *line = &lines[handle];
+  line->assembling = 0;
+  line->packet_length = 0;
+}
+
 void mts_mm_line_frag_size(int handle, int add_frag_size) { lines[handle].add_frag_size = add_frag_size; }
 
 void mts_mm_line_octet(int handle, int value) {

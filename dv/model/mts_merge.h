@@ -82,6 +82,7 @@ int mts_mm_blocking_bound(int variant, int add_frag_size);
 /* Transmit line check: one handle per line */
 int mts_mm_line_open(int variant);
 void mts_mm_line_reset(int handle);
+void mts_mm_line_abort(int handle);
 void mts_mm_line_frag_size(int handle, int add_frag_size);
 void mts_mm_line_octet(int handle, int value);
 int mts_mm_line_packet(int handle, long long start, int gap, int line_error);

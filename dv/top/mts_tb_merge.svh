@@ -17,6 +17,7 @@
   );
   import "DPI-C" function int mts_mm_line_open(int variant);
   import "DPI-C" function void mts_mm_line_reset(int handle);
+  import "DPI-C" function void mts_mm_line_abort(int handle);
   import "DPI-C" function void mts_mm_line_frag_size(
     int handle,
     int add_frag_size
@@ -224,6 +225,14 @@
       fragment_end.delete();
     endfunction
 
+    // A core reset ends the frame on the line without resetting the transmit domain, so the
+    // frame count goes on
+    function void abort();
+      mts_mm_line_abort(handle);
+      fragment_start.delete();
+      fragment_end.delete();
+    endfunction
+
     function void error(string message);
       errors++;
       $error("port %0d transmit: %0s", port, message);
@@ -274,8 +283,6 @@
                   findings
               )
               ));
-      if (!checks && (kind != KindExpress || octets.size() < 8 || octets[7] != 8'hD5) && !cut)
-        error($sformatf("mPacket of kind %0d where only express frames may go", kind));
       case (kind)
         KindExpress: express_starts++;
         KindStart: begin

@@ -359,6 +359,19 @@ task automatic mm_check_stamps(int expected);
   end
 endtask
 
+// Expected MAC merge counts at the last core reset, which clears the counters
+longint mm_counter_base[NumPorts][6];
+
+function automatic void mm_expected_counts(int port, longint hold_from, output longint expected[6]);
+  expected[0] = line_check[port].continuations;
+  expected[1] = mts_mm_rx_counter(partner_rx[port], CountFragRx);
+  expected[2] = mts_mm_rx_counter(partner_rx[port], CountAssemblyOk);
+  expected[3] = mts_mm_rx_counter(partner_rx[port], CountAssemblyError);
+  expected[4] = mts_mm_rx_counter(partner_rx[port], CountSmdError);
+  expected[5] = hold_from < 0 ? 0 : mts_gate_hold_count(port, hold_from, ptp_time());
+  for (int i = 0; i < 6; i++) expected[i] -= mm_counter_base[port][i];
+endfunction
+
 // MAC merge counters of every port against the merge model and the line
 task automatic mm_check_counters(longint hold_from = -1);
   for (int port = 0; port < NumPorts; port++) begin
@@ -366,12 +379,7 @@ task automatic mm_check_counters(longint hold_from = -1);
     longint expected[6];
     string names[6] = '{"MM_FRAG_TX", "MM_FRAG_RX", "MM_ASSEMBLY_OK", "MM_ASSEMBLY_ERROR",
                         "MM_SMD_ERROR", "MM_HOLD"};
-    expected[0] = line_check[port].continuations;
-    expected[1] = mts_mm_rx_counter(partner_rx[port], CountFragRx);
-    expected[2] = mts_mm_rx_counter(partner_rx[port], CountAssemblyOk);
-    expected[3] = mts_mm_rx_counter(partner_rx[port], CountAssemblyError);
-    expected[4] = mts_mm_rx_counter(partner_rx[port], CountSmdError);
-    expected[5] = hold_from < 0 ? 0 : mts_gate_hold_count(port, hold_from, ptp_time());
+    mm_expected_counts(port, hold_from, expected);
     for (int i = 0; i < 6; i++) begin
       apb_driver.read(switch_config.counter_register(port, CounterMmFirst + 16'(4 * i)), value);
       if (value != 32'(expected[i]))
@@ -994,6 +1002,176 @@ task automatic test_mm_smd();
   check_cells_full();
 endtask
 
+
+// Verify of one port answered by the link partner, until SUCCEEDED
+task automatic mm_verify_port(int port, string when);
+  logic [31:0] status;
+  int polls = 0;
+  partner_answers[port] = 1;
+  mm_config(port, 1, 0, 0, 0);
+  do begin
+    #(500ns);
+    mm_status(port, status);
+  end while (status[2:0] != 3 && ++polls < 100);
+  if (status[2:0] != 3 || !status[4]) $error("port %0d %0s: MM_STATUS %08x, expected SUCCEEDED and active", port, when, status);
+  mm_status_taken(port, status);
+endtask
+
+// Each domain's reset alone with preemption on: the transmit reset of port 0 in mid-fragment,
+// the receive reset of port 2 in mid-reassembly and the core reset under preempted traffic,
+// each with an access in the first cycle after it ends and verify restarting after the port
+// resets
+task automatic test_mm_resets();
+  logic [31:0] value;
+  int verifies;
+  mts_mpacket packets[$];
+  int cuts[$];
+  mm_start();
+  learn_stations();
+  mm_all_active(0);
+  mm_verify_port(0, "before the transmit reset");
+  mm_verify_port(2, "before the receive reset");
+
+  // Transmit reset of port 0 while a preemptible frame is in its continuation
+  verifies = line_check[0].verifies;
+  fork
+    for (int i = 0; i < 3; i++) send(1, mm_frame(0, 1800, i, 1 + i));
+    for (int i = 0; i < 6; i++) begin
+      #(mm_line_time(1300));
+      send(3, mm_frame(0, 64, 6, 10 + i));
+    end
+    begin
+      int seen = line_check[0].continuations;
+      wait (line_check[0].continuations > seen);
+      @(posedge (VARIANT == 0 ? gmii_tx_en[0] : xgmii_txc[0][0]));
+      repeat (40) @(posedge tx_clk[0]);
+      scoreboard.mode[0] = ModeUnknown;
+      scoreboard.tx_reset_begin(0);
+      mts_tx_reset(0, 1);
+      tx_rst_n[0] = 1'b0;
+    end
+  join
+  repeat (2000) @(posedge tx_clk[0]);
+  @(posedge tx_clk[0]);
+  tx_rst_n[0] <= 1'b1;
+  mts_tx_reset(0, 0);
+  mm_status(0, value);
+  if (value[4]) $error("port 0: MM_STATUS %08x active in the first access after the transmit reset", value);
+  #(1us);
+  scoreboard.link_is_down[0] = 0;
+  mm_verify_port(0, "after the transmit reset");
+  if (line_check[0].verifies == verifies)
+    $error("port 0: no verify mPacket after the transmit reset");
+  for (int i = 0; i < 4; i++) begin
+    send(1, mm_frame(0, 900, i, 20 + i));
+    send(3, mm_frame(0, 80, 5, 30 + i));
+  end
+  drain();
+
+  // Receive reset of port 2 in the continuation of a preemptible frame; the frame under assembly
+  // is dropped as a receive error, a frame from the first cycle after the release is ignored, and
+  // the continuation of the lost frame finds no frame under assembly
+  verifies = line_check[2].verifies;
+  cuts.push_back(300);
+  partner_frame(2, mm_frame(0, 1200, 1, 40), 1, cuts, packets);
+  partner_send(2, packets[0]);
+  partner_whole(2, mm_frame(0, 64, 6, 41), 0, '{});
+  fork
+    begin
+      mts_frame frame = new();
+      frame.data = packets[1].octets;
+      if (VARIANT == 0) gmii_driver[2].send_packet(frame);
+      else xgmii_driver[2].send_packet(frame);
+    end
+    begin
+      repeat (100) @(posedge rx_clk[2]);
+      rx_rst_n[2] = 1'b0;
+      mts_rx_cut(2, 0);
+    end
+  join
+  repeat (200) @(posedge rx_clk[2]);
+  @(posedge rx_clk[2]);
+  rx_rst_n[2] <= 1'b1;
+  send(2, mm_frame(0, 64, 6, 42), 0, -1, 1);
+  repeat (100) @(posedge rx_clk[2]);
+  partner_send(2, packets[1]);
+  partner_whole(2, mm_frame(0, 700, 1, 43), 1, cuts);
+  mm_verify_port(2, "after the receive reset");
+  if (line_check[2].verifies == verifies)
+    $error("port 2: no verify mPacket after the receive reset");
+  drain();
+
+  // Core reset under preempted traffic from every link partner
+  fork
+    for (int port = 0; port < NumPorts; port++)
+      fork
+        automatic int ingress = port;
+        for (int i = 0; i < 4; i++) begin
+          int frame_cuts[$];
+          frame_cuts.push_back(200 + 50 * i);
+          partner_whole(ingress, mm_frame(ingress ^ 1, 900, i, 50 + i), 1, frame_cuts);
+          partner_whole(ingress, mm_frame(ingress ^ 1, 70, 7, 60 + i), 0, '{});
+        end
+      join_none
+    begin
+      #(mm_line_time(1500));
+      rst_n = 1'b0;
+      for (int port = 0; port < NumPorts; port++) begin
+        scoreboard.ignore_before[port] = 1s;
+        line_check[port].checks = 0;
+      end
+      scoreboard.predict_after = 1s;
+      repeat (30) @(posedge clk);
+      scoreboard.forget_all();
+      mts_model_core_reset();
+      mts_gate_clear();
+      rst_n <= 1'b1;
+      apb_driver.read(switch_config.port_register(1, PortMmControl), value);
+      if (value != 0) $error("MM_CTRL %08x in the first cycle after the core reset", value);
+    end
+  join
+  wait fork;
+  #(5us);
+  for (int port = 0; port < NumPorts; port++) begin
+    longint counts[6];
+    partner_enabled[port] = 0;
+    mts_mm_rx_enable(partner_rx[port], 0);
+    partner_collect(port, $realtime, $realtime);
+    partner_answers[port] = 0;
+    line_check[port].abort();
+    mm_counter_base[port] = '{0, 0, 0, 0, 0, 0};
+    mm_expected_counts(port, -1, counts);
+    mm_counter_base[port] = counts;
+    mm_status(port, value);
+    if (value != MmVerifyInitial) $error("port %0d: MM_STATUS %08x after the core reset", port, value);
+    mm_status_taken(port, value);
+  end
+  wait_init();
+  for (int port = 0; port < NumPorts; port++) begin
+    scoreboard.ignore_before[port] = $realtime;
+    line_check[port].checks = 1;
+  end
+  scoreboard.predict_after = $realtime;
+  calibrate_ptp();
+  learn_stations();
+  mm_all_active(1);
+  for (int port = 0; port < NumPorts; port++)
+    fork
+      automatic int ingress = port;
+      for (int i = 0; i < 3; i++) begin
+        int frame_cuts[$];
+        frame_cuts.push_back(150 + 70 * i);
+        partner_whole(ingress, mm_frame(ingress ^ 1, 1000, i, 70 + i), 1, frame_cuts);
+        send(ingress, mm_frame(ingress ^ 1, 90, 6, 80 + i));
+      end
+    join_none
+  wait fork;
+  drain();
+  mm_check_counters();
+  mm_finish();
+  check_cells_full();
+endtask
+
 task automatic run_mm_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1005,6 +1183,7 @@ task automatic run_mm_test(string name, output bit found);
     "mm_hold": test_mm_hold();
     "mm_flip": test_mm_flip();
     "mm_smd": test_mm_smd();
+    "mm_resets": test_mm_resets();
     default:   found = 0;
   endcase
 endtask
