@@ -238,7 +238,7 @@ long long mts_gate_next_hold(int port, long long time, long long horizon) {
   int held = mts_gate_hold(port, time);
   while (at < time + horizon) {
     if (entry_at(port, at, &running, &start, &end) < 0 && end == NEVER) return -1;
-    if (end == NEVER) return -1;
+    if (end == NEVER || end >= time + horizon) return -1;
     at = end;
     int next = mts_gate_hold(port, at);
     if (next && !held) return at;

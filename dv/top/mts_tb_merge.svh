@@ -332,8 +332,11 @@
           frame.fragment_start.push_back(smd_time);
           frame.fragment_end.push_back(finish);
         end
-        for (int i = 0; i < frame.data.size(); i++) mts_pcap_byte(pcap, frame.data[i]);
-        mts_pcap_frame(pcap, longint'(frame.sfd_time), expect_line(frame.data, frame.error));
+        // tshark takes a frame under 18 octets, which only a reset leaves, as malformed
+        if (frame.data.size() >= 18) begin
+          for (int i = 0; i < frame.data.size(); i++) mts_pcap_byte(pcap, frame.data[i]);
+          mts_pcap_frame(pcap, longint'(frame.sfd_time), expect_line(frame.data, frame.error));
+        end
         void'(received.try_put(frame));
       end
     endfunction

@@ -870,14 +870,16 @@ task automatic test_mm_hold();
   int frames = VARIANT == 0 ? 12 : 40;
   int sent = 0;
   logic [31:0] advance;
+  logic [31:0] release_advance;
   mm_start();
   learn_stations();
   mm_all_active(0);
   stamp_poller_start();
   mm_hold_list(0, cycle, change);
-  apb_driver.read(switch_config.port_register(0, 16'h70), advance);
-  $display("MM_HOLD_ADVANCE %0d ns, testbench hold bound %0.1f ns", advance,
-           mm_hold_bound(0) / 1ns);
+  apb_driver.read(switch_config.port_register(0, PortMmHoldAdvance), advance);
+  apb_driver.read(switch_config.port_register(0, PortMmReleaseAdvance), release_advance);
+  $display("MM_HOLD_ADVANCE %0d ns, MM_RELEASE_ADVANCE %0d ns, testbench hold bound %0.1f ns",
+           advance, release_advance, mm_hold_bound(0) / 1ns);
   wait_until_ptp(change + 100);
   fork
     for (int i = 0; i < frames; i++) begin
@@ -895,6 +897,10 @@ task automatic test_mm_hold();
   drain();
   mm_check_stamps(sent);
   mm_check_counters(change - 1);
+  // The register gives the worst case from the boundary to the last preemptible octet
+  if (real'(advance) < line_check[0].hold_worst / 1ns || advance == 0)
+    $error("MM_HOLD_ADVANCE %0d ns, but a preemptible octet left %0.1f ns after a hold boundary",
+           advance, line_check[0].hold_worst / 1ns);
   mm_finish();
   check_cells_full();
 endtask
@@ -1121,27 +1127,34 @@ task automatic test_mm_resets();
         line_check[port].checks = 0;
       end
       scoreboard.predict_after = 1s;
+      // MM_CTRL returns to 0, so the port side sees P_ENABLE clear
+      for (int port = 0; port < NumPorts; port++) begin
+        partner_enabled[port] = 0;
+        mts_mm_rx_enable(partner_rx[port], 0);
+        partner_collect(port, $realtime, $realtime);
+        partner_answers[port] = 0;
+      end
       repeat (30) @(posedge clk);
       scoreboard.forget_all();
       mts_model_core_reset();
       mts_gate_clear();
+      for (int port = 0; port < NumPorts; port++) begin
+        longint counts[6];
+        line_check[port].abort();
+        mm_counter_base[port] = '{0, 0, 0, 0, 0, 0};
+        mm_expected_counts(port, -1, counts);
+        mm_counter_base[port] = counts;
+      end
       rst_n <= 1'b1;
       apb_driver.read(switch_config.port_register(1, PortMmControl), value);
       if (value != 0) $error("MM_CTRL %08x in the first cycle after the core reset", value);
+      apb_driver.read(switch_config.port_register(1, PortMmControl), value);
+      if (value != 0) $error("MM_CTRL %08x in the second access after the core reset", value);
     end
   join
   wait fork;
   #(5us);
   for (int port = 0; port < NumPorts; port++) begin
-    longint counts[6];
-    partner_enabled[port] = 0;
-    mts_mm_rx_enable(partner_rx[port], 0);
-    partner_collect(port, $realtime, $realtime);
-    partner_answers[port] = 0;
-    line_check[port].abort();
-    mm_counter_base[port] = '{0, 0, 0, 0, 0, 0};
-    mm_expected_counts(port, -1, counts);
-    mm_counter_base[port] = counts;
     mm_status(port, value);
     if (value != MmVerifyInitial) $error("port %0d: MM_STATUS %08x after the core reset", port, value);
     mm_status_taken(port, value);

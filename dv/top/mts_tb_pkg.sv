@@ -1321,7 +1321,7 @@ package mts_tb_pkg;
       // release, so neither is judged by the time it ends or waits
       if (frame.fragments > 1 && verdict == 2) verdict = 0;
       if (frame.stream != 0 && frame.fragments == 1 && hold_list[port]) begin
-        longint hold = mts_gate_next_hold(port, start_ptp, wire_time + guard_ns[port] + 1);
+        longint hold = mts_gate_next_hold(port, start_ptp, wire_time + guard_ns[port]);
         if (hold >= 0) begin
           $error("port %0d class %0d: preemptible frame at PTP %0d ns for %0d ns runs into the hold at %0d ns",
                  port, copy.traffic_class, start_ptp, wire_time, hold);
