@@ -1246,6 +1246,81 @@ every verify state, every reassembly error kind and the three cut position class
 addFragSize. The verify time is at least 1 ms, so a run of a few hundred microseconds sees only
 the first verify mPacket of each attempt. The retries and the FAILED state are not reached.
 
+Frame preemption at the top level
+---------------------------------
+
+In the preemption tests (top_mm_* and top_payload_mm_*) the wire monitor of every port hands each
+mPacket to the line check of the MAC merge model, which checks the SMD and fragment count order,
+the mCRC and FCS by zlib, the fragment sizes at the addFragSize that MM_STATUS last reported, and
+the gap. The reassembled frames go to the scoreboard and the pcap files. Every other test keeps
+the release 1.0 monitors, so with P_ENABLE clear nothing changes for them. The link partner of
+every port encodes preempted frames, verify and respond mPackets and broken sequences with the
+same model, and its receive half predicts what each stream of the port takes in. A frame that
+leaves a stream goes to the reference model at its last octet.
+
+The rules below are checked at every port while preemption is on.
+
+==============================  ===================================================================
+Rule                            Check
+==============================  ===================================================================
+stream                          every copy leaves in the stream of its class while preemption is
+                                active, and as an express frame while it is not
+express blocking                an express frame starts within B (plus three transmit cycles) of
+                                the latest of its idle-line latency, the end of the express frame
+                                ahead of it with its gap, and the start of the preemptible frame
+                                committed ahead of it
+hold                            no preemptible octet leaves later than the gate latency, three
+                                transmit cycles, ``TX_EVENT_TO_SFD`` and B after a Set-And-Hold-MAC
+                                boundary, while the hold of the gate model is set
+timestamps                      the timestamp FIFOs are read during the run, every correction
+                                equals its two entries, every transmit stamp lies within
+                                ``TX_EVENT_TO_SFD`` of its SFD or SMD-S with one spread per port,
+                                and the transmit entries come in line order
+gates                           only a cut preemptible frame may end after its window, and an
+                                uncut preemptible frame ends before the next hold
+counters                        MM counters against the line and the receive model
+==============================  ===================================================================
+
+Frames start in commit order is seen at the pins through the transmit stamps, which are taken at
+the commit. The release 1.0 probe of ``EGRESS_LATENCY_MAX`` is off in these tests, because an
+express frame may wait behind the preemptible frame committed ahead of it.
+
+=====================  =========================================================================
+Test                   Stimulus
+=====================  =========================================================================
+mm_verify              verify answered on even ports and ignored on odd ones, a respond for
+                       every verify of the partner, frames through both kinds of port; make soak
+                       also waits 3.2 ms for FAILED
+mm_traffic             express and preemptible frames at line rate from every port, half of the
+                       preemptible ones sent cut by the partner, PTP in both streams
+mm_block               a preemptible frame of the first fragment and the longest remainder, cut
+                       by one express frame and met by a second near the start of the remainder,
+                       at every addFragSize (finding 15)
+mm_ptp                 PTP preempted, preempting and received preempted, at every addFragSize
+                       (finding 16)
+mm_hold                a hold in the second half of every cycle with all gates open (finding 17)
+mm_flip                class 2 flipped during a hold and in mid-frame (finding 18)
+mm_smd                 SMD-S, SMD-C and verify with P_ENABLE clear, broken starts, then PTP in
+                       both streams (finding 19)
+mm_resets              transmit reset in a continuation, receive reset in a reassembly, core
+                       reset under preempted traffic, each with an access in the first cycle
+=====================  =========================================================================
+
+Measured in mm_traffic (seed 1), express latency from the ingress end to the SFD and the wait of
+express frames beyond the earliest start allowed above:
+
+==================  ================================  =====================  =====================
+Variant             Throughput against the ideal      Express latency,       Express wait, median
+                    schedule with the cut costs       median / 99% / max     / max
+==================  ================================  =====================  =====================
+bus, 8 ports        1.007 (108 cuts)                  815 / 4,882 / 5,047    254 / 2,648 ns
+                                                      ns
+payload, 4 ports    0.948 (229 cuts), known failure   331 / 764 / 810 ns     53 / 224 ns
+==================  ================================  =====================  =====================
+
+The express latency includes the wait for preemptible frames committed ahead of an express frame,
+which frames may do under the commit order rule, and for express frames ahead of it.
+
 Tests of review findings
 ------------------------
 
