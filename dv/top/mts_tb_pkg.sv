@@ -1323,8 +1323,9 @@ package mts_tb_pkg;
       if (frame.stream != 0 && frame.fragments == 1 && hold_list[port]) begin
         longint hold = mts_gate_next_hold(port, start_ptp, wire_time + guard_ns[port]);
         if (hold >= 0) begin
-          $error("port %0d class %0d: preemptible frame at PTP %0d ns for %0d ns runs into the hold at %0d ns",
-                 port, copy.traffic_class, start_ptp, wire_time, hold);
+          $error(
+              "port %0d class %0d: preemptible frame at PTP %0d ns for %0d ns runs into the hold at %0d ns",
+              port, copy.traffic_class, start_ptp, wire_time, hold);
           errors++;
         end
       end
