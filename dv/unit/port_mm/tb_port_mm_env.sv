@@ -1347,6 +1347,7 @@ module tb_port_mm_env
     // The core side drops the frames of both streams, and its commit sequence starts from 0
     // again, since the port side expects 0 first after its own reset
     repeat (10) @(posedge tx_clk);
+    next_seq = 0;
     start_order.delete();
     express_q.delete();
     preempt_q.delete();
@@ -1386,6 +1387,7 @@ module tb_port_mm_env
     if (transmit) tx_rst_n = 0;
     else rx_rst_n = 0;
     #(200ns);
+    if (transmit) next_seq = 0;
     if (transmit) tx_rst_n = 1;
     else rx_rst_n = 1;
     deadline = $realtime + 30.0e6;
