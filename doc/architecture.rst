@@ -174,6 +174,8 @@ of the MAC's queue, one held word and the frame the MAC is receiving, 12 in all
 frames never pushes an event into a full queue. A shorter queue would not do: 1-word frames at the
 minimum gap behind a slow record could overrun it, and every later frame would then take the
 timestamp of the frame after it.
+The receive FIFO takes its depth (``RX_FIFO_DEPTH`` of ``mts_port``) from ``RxFifoWords`` of the
+same package, and a build that sets it to another value stops at elaboration.
 
 Ingress and lookup
 ~~~~~~~~~~~~~~~~~~

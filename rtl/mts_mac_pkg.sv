@@ -19,8 +19,9 @@ package mts_mac_pkg;
   localparam int unsigned XgmiiRxStartToEvent = 3;
 
   // Receive frames that can have raised their start event before the ingress takes their first
-  // word: one for each word of the receive FIFO (RX_FIFO_DEPTH of mts_port) and of the MAC's own
-  // two-word queue, one for a held tail or abort word, and the frame the MAC is receiving.
+  // word: one for each word of the receive FIFO (RX_FIFO_DEPTH of mts_port, which must equal
+  // RxFifoWords) and of the MAC's own two-word queue, one for a held tail or abort word, and the
+  // frame the MAC is receiving.
   localparam int unsigned RxFifoWords = 8;
   localparam int unsigned RxStampDepth = RxFifoWords + 4;
 

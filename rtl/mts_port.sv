@@ -9,7 +9,7 @@ module mts_port
   import mts_mac_pkg::*;
 #(
     parameter bit XGMII = 1'b0,
-    parameter int unsigned RX_FIFO_DEPTH = 8,
+    parameter int unsigned RX_FIFO_DEPTH = RxFifoWords,
     parameter int unsigned TX_FIFO_DEPTH = 16
 ) (
     // Core side
@@ -45,6 +45,12 @@ module mts_port
 
   localparam int unsigned RxLevelW = $clog2(RX_FIFO_DEPTH) + 1;
   localparam int unsigned TxLevelW = $clog2(TX_FIFO_DEPTH) + 1;
+
+  // The ingress sizes its timestamp pairing queue from RxFifoWords, so a deeper receive FIFO
+  // would let start events overrun it.
+  if (RX_FIFO_DEPTH != RxFifoWords) begin : gen_rx_depth_check
+    $error("RX_FIFO_DEPTH must equal RxFifoWords of mts_mac_pkg");
+  end
 
   // Port domain resets
   logic rx_rst_sync_n;

@@ -181,8 +181,7 @@ weakness found in review, or a feature not yet built.
   Receive gaps below the minimum are tested in the MAC unit tests only.
 - XGMII fragments of at most 3 bytes back to back at the minimum receive gap arrive faster than the
   ingress takes them, so a long run of them fills the receive FIFO, which then cuts frames as the
-  specification states. The receive FIFO depth of the port side and the ingress's pairing queue
-  depth are set apart (`RX_FIFO_DEPTH` and `RxFifoWords`), and nothing checks that they agree.
+  specification states.
 - Bounds never reached in a test: `CELL_RETURN_MAX` (longest 8 of 64 cycles bus, 11 payload,
   `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 43 cycles) and `COPY_BUSY_MAX`
   (longest 4,007 of 15,408 cycles), both `make test-gcl_store`.
