@@ -10,10 +10,11 @@ review of the pipelined release path of the cell manager and the pipelined regis
 Rows 28 to 61 come from the hardening round: independent readings of the RTL of the release
 pipeline, the register read path, the list store's read pipeline and the gate engine's time step
 handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
-protected heads, the minimum receive gap and the specification's bounds. The last column names the
-tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
-known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
-run on the committed design. A test marked planned does not exist yet.
+protected heads, the minimum receive gap and the specification's bounds. Row 62 was found by
+reading the register block after release 1.0. The last column names the tests and runs that exist
+and says whether they pass. A top-level test passes unless it is on the known-failures list
+(dv/known_failures.txt), and the unit tests, make model and make formal were run on the committed
+design. A test marked planned does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -560,3 +561,14 @@ run on the committed design. A test marked planned does not exist yet.
      - low
      - A flush-cut frame that ends in an abort word counts no bytes.
      - ingress_flush_abort and its random start run (pass).
+   * - 62
+     - An APB write whose setup phase fell in a core reset and whose access phase went on after the
+       release completed as a read of address 0, because the setup registers still held their
+       reset values. The write was lost without ``pslverr``, and the specification did not state
+       the outcome.
+     - medium
+     - The register block refuses an access phase that has no setup phase since the release, in
+       the second cycle after the release, with ``pslverr``, zero ``prdata`` and no effect. The
+       specification states this rule and that a domain leaves reset at the second clock edge at
+       which its reset input is high.
+     - csr and its random start run, top_apb_reset (pass).

@@ -85,8 +85,10 @@ Port              Dir  Width        Clock domain  Reset value and notes
 ``xgmii_txc[p]``  out  8 per port   transmit p    0xFF
 ================  ===  ===========  ============  =======================================
 
-Every reset asserts asynchronously and is released through a synchronizer in its own domain. The
-reset of one domain alone is described under Resets.
+Every reset asserts asynchronously and is released through a two-stage synchronizer in its own
+domain. A domain therefore leaves reset at the second rising edge of its clock at which its reset
+input is high, and the first cycle after the release is the cycle that this edge starts. The reset
+of one domain alone is described under Resets.
 
 Registers
 ---------
@@ -116,7 +118,8 @@ running one.
 
 Addresses that are not listed, fields that are not listed and the registers of ports at or above
 ``NUM_PORTS`` read as zero and ignore writes, without an error. ``pslverr`` is raised only for the
-refused gate control list writes described under Scheduled traffic.
+refused gate control list writes described under Scheduled traffic and for transfers cut by a core
+reset (Resets).
 
 ======  =================  ====================================================
 Access  Read returns       Write
@@ -1347,6 +1350,8 @@ A time step during a gate cycle                         Every gate closes until 
                                                         place (Time steps).
 A time step while a frame is queued                     The correction is unchanged.
 A table access during the init sequence                 It waits until INIT_DONE (Registers).
+An APB transfer and a core reset                        A transfer cut by the reset is refused with
+                                                        ``pslverr`` after the release (Resets).
 A stream READ while frames of the stream are recovered  The counters and state are those after every
                                                         frame recovered before the read, and before
                                                         every later one.
@@ -1390,6 +1395,23 @@ transmit of port p  The transmit outputs go to their reset        TX_READY is se
                     receive side, registers and other ports
                     carry on. TX_READY is 0.
 ==================  ============================================  ============================================
+
+A core reset can cut an APB transfer whose master holds the access phase across the release. The
+reset either asserts after the setup phase, or the setup phase itself falls in the reset. In both
+cases the register block has seen no setup phase since the release, so it does not know the address
+or the direction, and it refuses the transfer. The access phase completes in the second cycle after
+the release, or in its first cycle if that is later, with ``pready`` and ``pslverr`` high and
+``prdata`` zero. The transfer has no effect: a write changes no register and starts no command, and
+a read pops no FIFO and captures no counter. ``pready`` stays low during the reset and in the first
+cycle after the release. A transfer whose setup phase is in the first cycle after the release or
+later completes as usual, so a master that waits for the release before it starts a transfer never
+sees this refusal.
+
+For example, number the rising edges of ``clk`` at which ``rst_n`` is high from 1, so the core
+reset ends at edge 2. A write to INT_MASK whose ``psel`` rises after edge 1 and whose ``penable``
+rises after edge 2 has its setup phase in the reset. It completes at edge 4 with ``pslverr``, and
+INT_MASK keeps its reset value. The same write started one cycle later (``psel`` after edge 2,
+``penable`` after edge 3) also completes at edge 4, without ``pslverr``, and writes INT_MASK.
 
 Fixed latencies and bounds
 --------------------------

@@ -1232,3 +1232,15 @@ cycles into the acceptance of a 64-entry change on a port with an oper list. The
 old list's gates for 322 cycles before the swap, until the engine waited in its step state for the
 end of the acceptance. The register port cannot produce this step, because the ConfigChange write
 holds APB until it is accepted.
+
+top_apb_reset holds APB transfers across a core reset on the idle bus variant. A read of ID is cut
+in its wait states, and a write of INT_MASK has its setup phase in the last cycle of the reset. Both
+must see ``pready`` low until the second cycle after the core reset ends, and then ``pslverr`` with
+zero ``prdata``, and INT_MASK must keep its reset value. A write whose setup phase is the first cycle
+after the release must take effect without ``pslverr``, and frames must pass afterwards. The csr
+unit test runs the same cases on the register block alone, and also an FDB_CMD write that waits for
+INIT_DONE when the reset comes and must start no command. Before the fix the read and the write
+completed as reads of address 0, without ``pslverr``. The top-level reset sequence of the testbench
+now waits for the reset synchronizer before its first access, because the accesses in the first
+cycle after a core reset (top_reset_core, top_cover_resets) had their setup phase in the
+synchronizer's last cycle and read ID only because address 0 is ID.

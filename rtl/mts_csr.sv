@@ -153,6 +153,9 @@ module mts_csr
   logic [15:0] addr;
   logic [31:0] wdata;
   logic write;
+  logic released;
+  logic setup_seen;
+  logic stray;
   logic access;
   logic hold;
   logic refuse;
@@ -175,7 +178,22 @@ module mts_csr
     end
   end
 
-  assign access = psel && penable;
+  // A core reset can fall between the two phases of a transfer, and the setup registers then hold
+  // their reset values. Until a setup phase has been seen after the release, an access phase is
+  // refused with pslverr and does nothing. The refusal waits for the second cycle after the
+  // release, because every flop still holds its reset value in the first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released   <= 1'b0;
+      setup_seen <= 1'b0;
+    end else begin
+      released <= 1'b1;
+      if (psel && !penable) setup_seen <= 1'b1;
+    end
+  end
+
+  assign access = psel && penable && setup_seen;
+  assign stray  = psel && penable && released && !setup_seen;
 
   // Read sequence: start, combine the groups, complete
   always_ff @(posedge clk or negedge rst_n) begin
@@ -188,8 +206,8 @@ module mts_csr
   assign rd_combine = rd_phase == 2'(ApbReadWait - 1);
   assign rd_done = rd_phase == 2'(ApbReadWait);
   assign wr_en = access && write && !hold;
-  assign pready = wr_en || rd_done;
-  assign pslverr = wr_en && refuse;
+  assign pready = wr_en || rd_done || stray;
+  assign pslverr = (wr_en && refuse) || stray;
 
   // ---------------------------------------------------------------------------------------------
   // Decode
@@ -672,8 +690,13 @@ module mts_csr
   else $error("pready outside an access phase");
 
   a_pslverr_with_pready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready && write)
-  else $error("pslverr without a completing write");
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready && (write || stray))
+  else $error("pslverr without a completing write or a refused access");
+
+  a_stray_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stray |-> pready && pslverr && prdata == '0 && !rd_start)
+  else $error("access phase without a setup phase since reset was not refused");
 
   a_read_waits :
   assert property (@(posedge clk) disable iff (!rst_n) rd_start |=> !pready ##1 pready)

@@ -247,7 +247,7 @@ task automatic cover_core_reset_idle();
   scoreboard.forget_all();
   mts_model_core_reset();
   mts_gate_clear();
-  rst_n <= 1'b1;
+  release_core_reset();
   apb_driver.read(RegId, value);
   if (value != IdValue) $error("ID read %08x in the first cycle after the core reset", value);
   wait_init();
@@ -256,6 +256,98 @@ task automatic cover_core_reset_idle();
   for (int port = 0; port < NumPorts; port++)
     send(port, make_frame(station((port + 1) % NumPorts), 64 + 100 * port, 0, 0, 8'(port)));
   drain();
+endtask
+
+// APB transfers cut by a core reset, with the switch idle. The master holds each access phase
+// across the release, and the switch refuses it with pslverr and zero prdata in the second cycle
+// after the core reset ends, which is the fourth cycle after rst_n rises.
+task automatic core_reset_for_apb();
+  rst_n = 1'b0;
+  repeat (30) begin
+    @(negedge clk);
+    if (apb.pready !== 1'b0 || apb.pslverr !== 1'b0)
+      $error("APB transfer completed in the core reset");
+  end
+  scoreboard.forget_all();
+  mts_model_core_reset();
+  mts_gate_clear();
+endtask
+
+// Called at the clock edge at which the core reset ends
+task automatic apb_refused_after_release(string what);
+  @(negedge clk);
+  if (apb.pready !== 1'b0) $error("%0s: pready in the first cycle after the core reset", what);
+  @(negedge clk);
+  if (apb.pready !== 1'b1 || apb.pslverr !== 1'b1 || apb.prdata !== '0)
+    $error(
+        "%0s: pready %b pslverr %b prdata %08x in the second cycle after the core reset",
+        what,
+        apb.pready,
+        apb.pslverr,
+        apb.prdata
+    );
+  @(posedge clk);
+  apb.psel <= 1'b0;
+  apb.penable <= 1'b0;
+endtask
+
+task automatic test_apb_reset();
+  logic [31:0] value;
+
+  // A read of ID cut in its wait states
+  drain();
+  @(posedge clk);
+  apb.psel <= 1'b1;
+  apb.penable <= 1'b0;
+  apb.pwrite <= 1'b0;
+  apb.paddr <= RegId;
+  @(posedge clk);
+  apb.penable <= 1'b1;
+  @(posedge clk);
+  core_reset_for_apb();
+  @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (2) begin
+    @(negedge clk);
+    if (apb.pready !== 1'b0) $error("pready while the core reset is being released");
+    @(posedge clk);
+  end
+  apb_refused_after_release("read cut by the core reset");
+  apb_driver.read(RegId, value);
+  if (value != IdValue) $error("ID read %08x after a refused read", value);
+  wait_init();
+
+  // A write of INT_MASK set up in the last cycle of the core reset
+  core_reset_for_apb();
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  apb.psel <= 1'b1;
+  apb.penable <= 1'b0;
+  apb.pwrite <= 1'b1;
+  apb.paddr <= RegIntMask;
+  apb.pwdata <= 32'h7FF;
+  @(posedge clk);
+  apb.penable <= 1'b1;
+  apb_refused_after_release("write set up in the core reset");
+  apb_driver.read(RegIntMask, value);
+  if (value != 0) $error("INT_MASK %08x after a refused write", value);
+
+  // A write set up in the first cycle after the core reset takes effect
+  core_reset_for_apb();
+  release_core_reset();
+  apb_driver.write(RegIntMask, 32'h7FF);
+  apb_driver.read(RegIntMask, value);
+  if (value != 32'h7FF) $error("INT_MASK %08x after a write in the first cycle", value);
+  apb_driver.write(RegIntMask, 0);
+  wait_init();
+
+  calibrate_ptp();
+  learn_stations();
+  for (int port = 0; port < NumPorts; port++)
+    send(port, make_frame(station((port + 1) % NumPorts), 64 + 100 * port, 0, 0, 8'(port)));
+  drain();
+  check_cells_full();
 endtask
 
 task automatic test_cover_resets();
@@ -340,6 +432,7 @@ task automatic run_cover_test(string name, output bit found);
     "cover_frer": test_cover_frer();
     "cover_ptp_messages": test_cover_ptp_messages();
     "cover_resets": test_cover_resets();
+    "apb_reset": test_apb_reset();
     "cover_gate_classes": test_cover_gate_classes();
     default: found = 0;
   endcase

@@ -468,7 +468,7 @@ task automatic core_reset_under_traffic();
       scoreboard.forget_all();
       mts_model_core_reset();
       mts_gate_clear();
-      rst_n <= 1'b1;
+      release_core_reset();
       apb_driver.read(RegId, value);
       if (value != IdValue) $error("ID read %08x in the first cycle after the core reset", value);
       wait_init();

@@ -312,6 +312,15 @@ module tb_top;
     end
   endtask
 
+  // The core leaves reset at the second clock edge at which rst_n is high, and the APB driver sets
+  // up its transfer in the cycle after the edge at which it is called. Returning one edge after
+  // the release puts the next transfer's setup phase in the first cycle after the core reset.
+  task automatic release_core_reset();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
   task automatic reset_all();
     rst_n = 1'b0;
     for (int port = 0; port < NumPorts; port++) begin
@@ -323,7 +332,7 @@ module tb_top;
       rx_rst_n[port] = 1'b1;
       tx_rst_n[port] = 1'b1;
     end
-    rst_n = 1'b1;
+    release_core_reset();
     wait_init();
   endtask
 

@@ -1492,6 +1492,98 @@ task automatic test_reset_mid_traffic();
   apb.expect_read(16'h214, 32'h0, "FDB_STATUS after reset");
 endtask
 
+// Transfers cut by a core reset. The master holds each access phase across the release, and the
+// block refuses it with pslverr in the second cycle after the release, without its effect.
+task automatic hold_across_release(string what);
+  @(posedge clk);
+  rst_n <= 1'b1;
+  apb_bus.penable <= 1'b1;
+  @(negedge clk);
+  check(apb_bus.pready === 1'b0, {what, ": pready in the first cycle after the release"});
+  @(negedge clk);
+  check(apb_bus.pready === 1'b1 && apb_bus.pslverr === 1'b1 && apb_bus.prdata === '0, {
+        what, ": not refused in the second cycle after the release"});
+  @(posedge clk);
+  apb_bus.psel <= 1'b0;
+  apb_bus.penable <= 1'b0;
+endtask
+
+task automatic reset_cycles(int count, string what);
+  repeat (count) begin
+    @(negedge clk);
+    check_reset_outputs(what);
+  end
+endtask
+
+task automatic test_reset_straddle();
+  // A read of ID cut in its wait states. The core holds INIT_DONE low from the reset on.
+  @(posedge clk);
+  apb_bus.psel <= 1'b1;
+  apb_bus.penable <= 1'b0;
+  apb_bus.pwrite <= 1'b0;
+  apb_bus.paddr <= 16'h000;
+  @(posedge clk);
+  apb_bus.penable <= 1'b1;
+  @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b0;
+  core_ready = 1'b0;
+  reset_cycles(3, "read cut by the reset");
+  hold_across_release("read cut by the reset");
+  apb.expect_read(16'h000, 32'h4D54_5300, "ID after a refused read");
+
+  // A write of INT_MASK whose setup phase is the last cycle of the reset
+  @(negedge clk);
+  rst_n = 1'b0;
+  reset_cycles(2, "write set up in the reset");
+  @(posedge clk);
+  apb_bus.psel <= 1'b1;
+  apb_bus.penable <= 1'b0;
+  apb_bus.pwrite <= 1'b1;
+  apb_bus.paddr <= 16'h024;
+  apb_bus.pwdata <= 32'h7FF;
+  @(negedge clk);
+  check_reset_outputs("setup phase in the reset");
+  hold_across_release("write set up in the reset");
+  apb.expect_read(16'h024, 32'h0, "INT_MASK after a refused write");
+
+  // An FDB INSERT waiting for INIT_DONE when the reset comes, refused without the wait
+  @(posedge clk);
+  apb_bus.psel <= 1'b1;
+  apb_bus.penable <= 1'b0;
+  apb_bus.pwrite <= 1'b1;
+  apb_bus.paddr <= 16'h210;
+  apb_bus.pwdata <= 32'd1;
+  @(posedge clk);
+  apb_bus.penable <= 1'b1;
+  repeat (5) begin
+    @(negedge clk);
+    check(apb_bus.pready === 1'b0, "FDB_CMD did not wait for INIT_DONE");
+  end
+  rst_n = 1'b0;
+  reset_cycles(3, "FDB command cut by the reset");
+  hold_across_release("FDB command cut by the reset");
+
+  // A write whose setup phase is the first cycle after the release takes effect at once
+  @(negedge clk);
+  rst_n = 1'b0;
+  reset_cycles(2, "idle reset");
+  @(posedge clk);
+  rst_n <= 1'b1;
+  apb.write(16'h024, 32'h7FF);
+  check(apb.waits == 0, "write in the first cycle after the release waited");
+  apb.expect_read(16'h024, 32'h7FF, "INT_MASK written in the first cycle after the release");
+  apb.write(16'h024, 32'h0);
+
+  // The refused INSERT left no command behind
+  core_ready <= 1'b1;
+  repeat (20) begin
+    @(negedge clk);
+    check(!fdb_cmd_valid, "FDB command after a refused FDB_CMD write");
+  end
+  apb.expect_read(16'h214, 32'h0, "FDB_STATUS after a refused FDB_CMD write");
+endtask
+
 // One event at a cycle offset from the first access cycle of a counter read, then the read again.
 // The event counts in the read when it comes two or more cycles earlier, and at offset -2 the carry
 // into the counter's high half is still pending in the cycle that the read samples.
@@ -1635,6 +1727,7 @@ initial begin
   test_ptp();
   test_injection();
   test_reset_mid_traffic();
+  test_reset_straddle();
 
   repeat (5) @(posedge clk);
   if (errors != 0) $fatal(1, "%0d checks failed", errors);

@@ -169,9 +169,6 @@ weakness found in review, or a feature not yet built.
 - A base time more than 2^63 ns after T0 counts as in the past, as the specification states. The
   resync place after a time step is taken from a 64-bit signed difference, so a step more than
   2^63 ns from the oper list's start finds a wrong place.
-- Found by reading, with no test: an APB transfer whose setup phase falls in a core reset and whose
-  access phase continues after it completes as a read of 0, so such a write is lost with no
-  `pslverr`. The specification does not say which outcome to expect.
 - Model and tests: top_upsets checks blind flips under traffic against the reads seen at the RAM
   pins, because the testbench cannot tell which frame owns such a word. top_scrub_writes checks the
   stream table's corrections as a range. top_frer_burst checks FRER drops per port pair, so the
