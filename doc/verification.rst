@@ -615,9 +615,10 @@ has left the buffer, which on GMII is up to about 1.9 us before the line is free
 about 300 ns, and the backlog already holds that wait, so the fit rule is not affected. The last
 column gives the longest wait measured from the fit check alone.
 
-top_cell_return measured 18 returns of the two senders from three port pairs, the longest 8
-cycles, and top_payload_cell_return 16 returns from one pair, the longest 11 cycles with at most one
-admit or free offered in between, against the 64 cycles of ``CELL_RETURN_MAX``. The probe reads
+top_cell_return measured 18 returns of the two senders from three port pairs, the longest 11
+cycles, and top_payload_cell_return 16 returns from one pair, the longest 10 cycles with at most one
+admit or free offered in between, against the 64 cycles of ``CELL_RETURN_MAX``. Under Verilator the
+same tests measured 18 returns (longest 8 cycles) and 16 returns (longest 10 cycles). The probe reads
 the return from CELLS_USED of the sender, which allocates nothing while its chains return. FREE_CELLS
 also moves with the allocations of the other ports, so its part of the bound is not measured.
 
@@ -835,8 +836,8 @@ unit test read the FIFO model in the time step of the rising edge that took a pu
 it after that edge. top_flush and top_upsets pass under Verilator, and top_upsets_held fails there
 only on the descriptor count given under Upsets, as in the simulator of ``make test``.
 
-cell_mgr and top_frer_burst failed under Verilator only for longer, and the causes were these.
-Both tests now pass under both simulators.
+cell_mgr, top_frer_burst and the two chain return tests failed under Verilator only for longer,
+and the causes were these. These tests now pass under both simulators.
 
 =====================  ======================================================================
 Tests                  Cause and fix
@@ -860,6 +861,12 @@ top_frer_burst         A fourth Verilator defect. Once an event control or a for
                        sent, both still zero. Each side of a pair now sends from a process of
                        its own, waits on the whole clock vector and checks its bit, and meets
                        the other side after every round through a shared event.
+top_cell_return and    The static initializer of the first table, in the chain return probe.
+its payload form       Its sampling block declared the released head, the CELLS_USED sample
+                       and three other locals with initializers, so under Verilator they kept
+                       their values of time 0, CELLS_USED never seemed to fall and no return
+                       was counted. The test's check of the number of returns failed, as it
+                       must when the probe sees nothing. The locals are now automatic.
 =====================  ======================================================================
 
 The minimal cases are in dv/tests/cases/: verilator_partselect_top.sv, verilator_nba_order.sv,
@@ -880,7 +887,8 @@ Results
 The figures below are from one run of ``make coverage`` on commit 39f7b2c, with the list store
 testbench's runs repeated after its fix for Verilator. 194 of the 196 runs passed and were merged.
 The two left out are the known failures top_cell_return and top_payload_cell_return, whose chain
-return probe counts nothing under Verilator.
+return probe counted nothing under Verilator. The probe has been fixed since (Simulator
+differences), and both runs pass under Verilator, but the figures below do not include them.
 
 =======================  ===================  ===================
 RTL file                 Lines                Branches

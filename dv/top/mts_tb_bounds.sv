@@ -168,7 +168,8 @@ endmodule
 
 // Chain returns of the frames of each ingress port, from the offer of the last release (or of the
 // free of a dropped frame) to CELLS_USED of that port showing the cells back. A port is measured
-// only while it allocates nothing, so every drop of its CELLS_USED is a return.
+// only while it allocates nothing, so every drop of its CELLS_USED is a return. The locals of the
+// sampling block are automatic, because a static local runs its initializer only once.
 package mts_tb_return_pkg;
   bit measuring;
   longint returns[8];
@@ -250,7 +251,7 @@ module mts_tb_return_probe
       // Chains built by allocation
       for (int port = 0; port < NUM_PORTS; port++)
       if (alloc_ack[port] === 1'b1 && alloc_ok[port] === 1'b1) begin
-        int allocated = int'(alloc_cell[port]);
+        automatic int allocated = int'(alloc_cell[port]);
         if (alloc_first[port] === 1'b1) begin
           building_head[port] = allocated;
           frame_cells[allocated] = 0;
@@ -271,7 +272,7 @@ module mts_tb_return_probe
           offer_cycle[port] = cycle;
         end
         if (rel_valid[port] === 1'b1 && rel_ready[port] === 1'b1) begin
-          int head = int'(rel_head[port]);
+          automatic int head = int'(rel_head[port]);
           rel_pending[port] = 0;
           if (--copies_left[head] == 0)
             offer_return(frame_port[head], offer_cycle[port], frame_cells[head]);
@@ -289,7 +290,7 @@ module mts_tb_return_probe
 
       // Returns shown in CELLS_USED of ports that allocate nothing
       for (int port = 0; port < NUM_PORTS; port++) begin
-        int used = int'(cells_used[port]);
+        automatic int used = int'(cells_used[port]);
         if (cycle - quiet_since[port] < 8) begin
           skipped[port] += pending[port].size();
           pending[port].delete();
@@ -298,8 +299,8 @@ module mts_tb_return_probe
           returned[port] += used_before[port] - used;
         end
         while (pending[port].size() && returned[port] >= pending[port][0].cells) begin
-          longint took = cycle - pending[port][0].offered;
-          longint between = traffic - pending[port][0].others;
+          automatic longint took = cycle - pending[port][0].offered;
+          automatic longint between = traffic - pending[port][0].others;
           returned[port] -= pending[port][0].cells;
           returns[port]++;
           if (took > worst[port]) worst[port] = took;

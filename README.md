@@ -114,10 +114,6 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 Each line is a test that fails, a target that is missed, a check that does not run in CI, a
 weakness found in review, or a feature not yet built.
 
-- Known test failures (dv/known_failures.txt): top_cell_return and top_payload_cell_return pass
-  in the simulator but fail under Verilator in `make coverage`, where the testbench's chain return
-  probe counts no return of the two senders. The fault is in the probe and is not yet found.
-
 - Not built: 802.1CB latent error detection, frame preemption, cyclic queuing, asynchronous
   shaping and the 25 Gb/s trunk variant.
 - The full-size payload top misses the 533 MHz clock at the slow corner by 2.1 ps at two bits of an
@@ -179,7 +175,7 @@ weakness found in review, or a feature not yet built.
 - XGMII fragments of at most 3 bytes back to back at the minimum receive gap arrive faster than the
   ingress takes them, so a long run of them fills the receive FIFO, which then cuts frames as the
   specification states.
-- Bounds never reached in a test: `CELL_RETURN_MAX` (longest 8 of 64 cycles bus, 11 payload,
+- Bounds never reached in a test: `CELL_RETURN_MAX` (longest 11 of 64 cycles bus, 10 payload,
   `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 43 cycles) and `COPY_BUSY_MAX`
   (longest 4,007 of 15,408 cycles), both `make test-gcl_store`.
 - The frer_messages Murphi model takes 288 s of its 5-minute limit on a loaded machine. `make
