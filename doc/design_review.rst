@@ -12,7 +12,8 @@ pipeline, the register read path, the list store's read pipeline and the gate en
 handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
 protected heads, the minimum receive gap and the specification's bounds. Rows 62 to 66 come from
 an independent reading of the receive side of the MAC merge sublayer, and rows from 67 on from the
-integration of its transmit side. The last column names the
+integration of its transmit side and the readings of the other frame preemption units, except row
+72, which was found by reading the register block after release 1.0. The last column names the
 tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
 known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
 run on the committed design. A test marked planned does not exist yet.
@@ -655,3 +656,14 @@ run on the committed design. A test marked planned does not exist yet.
        while it is down, from any state but DISABLED, and an assertion checks that.
      - The case "verify after a receive reset" of port_mm and port_mm.random (passes), and mm_tx
        (receive reset from SUCCEEDED and in mid-verify) with its random start run (pass).
+   * - 72
+     - An APB write whose setup phase fell in a core reset and whose access phase went on after the
+       release completed as a read of address 0, because the setup registers still held their
+       reset values. The write was lost without ``pslverr``, and the specification did not state
+       the outcome.
+     - medium
+     - The register block refuses an access phase that has no setup phase since the release, in
+       the second cycle after the release, with ``pslverr``, zero ``prdata`` and no effect. The
+       specification states this rule and that a domain leaves reset at the second clock edge at
+       which its reset input is high.
+     - csr and its random start run, top_apb_reset (pass).

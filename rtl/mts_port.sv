@@ -12,7 +12,7 @@ module mts_port
   import mts_mac_pkg::*;
 #(
     parameter bit XGMII = 1'b0,
-    parameter int unsigned RX_FIFO_DEPTH = 8,
+    parameter int unsigned RX_FIFO_DEPTH = RxFifoWords,
     parameter int unsigned TX_FIFO_DEPTH = 16,
     // The preemptible FIFO also holds the words that cover the longest express run on the read
     // slot, see the release level below
@@ -71,8 +71,6 @@ module mts_port
     output logic [ 7:0] phy_txc
 );
 
-
-
   localparam int unsigned RxLevelW = $clog2(RX_FIFO_DEPTH) + 1;
   localparam int unsigned TxLevelW = $clog2(TX_FIFO_DEPTH) + 1;
   localparam int unsigned PreLevelW = $clog2(PRE_TX_FIFO_DEPTH) + 1;
@@ -82,6 +80,12 @@ module mts_port
   // preemptible path never runs dry while express words are read.
   localparam int unsigned ReleaseWords = XGMII ? 8 : 4;
   localparam int unsigned PreReleaseWords = ReleaseWords + TX_FIFO_DEPTH;
+
+  // The ingress sizes its timestamp pairing queue from RxFifoWords, so a deeper receive FIFO
+  // would let start events overrun it.
+  if (RX_FIFO_DEPTH != RxFifoWords) begin : gen_rx_depth_check
+    $error("RX_FIFO_DEPTH must equal RxFifoWords of mts_mac_pkg");
+  end
 
   // Port domain resets
   logic rx_rst_sync_n;

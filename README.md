@@ -114,10 +114,6 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 Each line is a test that fails, a target that is missed, a check that does not run in CI, a
 weakness found in review, or a feature not yet built.
 
-- Known test failures (dv/known_failures.txt): top_cell_return and top_payload_cell_return pass
-  in the simulator but fail under Verilator in `make coverage`, where the testbench's chain return
-  probe counts no return of the two senders. The fault is in the probe and is not yet found.
-
 - Not built: 802.1CB latent error detection, frame preemption, cyclic queuing, asynchronous
   shaping and the 25 Gb/s trunk variant.
 - The full-size payload top misses the 533 MHz clock at the slow corner by 2.1 ps at two bits of an
@@ -169,9 +165,6 @@ weakness found in review, or a feature not yet built.
 - A base time more than 2^63 ns after T0 counts as in the past, as the specification states. The
   resync place after a time step is taken from a 64-bit signed difference, so a step more than
   2^63 ns from the oper list's start finds a wrong place.
-- Found by reading, with no test: an APB transfer whose setup phase falls in a core reset and whose
-  access phase continues after it completes as a read of 0, so such a write is lost with no
-  `pslverr`. The specification does not say which outcome to expect.
 - Model and tests: top_upsets checks blind flips under traffic against the reads seen at the RAM
   pins, because the testbench cannot tell which frame owns such a word. top_scrub_writes checks the
   stream table's corrections as a range. top_frer_burst checks FRER drops per port pair, so the
@@ -181,9 +174,8 @@ weakness found in review, or a feature not yet built.
   Receive gaps below the minimum are tested in the MAC unit tests only.
 - XGMII fragments of at most 3 bytes back to back at the minimum receive gap arrive faster than the
   ingress takes them, so a long run of them fills the receive FIFO, which then cuts frames as the
-  specification states. The receive FIFO depth of the port side and the ingress's pairing queue
-  depth are set apart (`RX_FIFO_DEPTH` and `RxFifoWords`), and nothing checks that they agree.
-- Bounds never reached in a test: `CELL_RETURN_MAX` (longest 8 of 64 cycles bus, 11 payload,
+  specification states.
+- Bounds never reached in a test: `CELL_RETURN_MAX` (longest 11 of 64 cycles bus, 10 payload,
   `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 43 cycles) and `COPY_BUSY_MAX`
   (longest 4,007 of 15,408 cycles), both `make test-gcl_store`.
 - The frer_messages Murphi model takes 288 s of its 5-minute limit on a loaded machine. `make
