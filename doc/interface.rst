@@ -1141,7 +1141,8 @@ respond                7 x 0x55, SMD-R 0x19            60 octets 0x00           
 =====================  ==============================  ===============================  =============
 
 The index of SMD-S and SMD-C is the frame count, which the transmitter advances by one, modulo 4,
-for every preemptible frame it starts, from 0 after its reset. Every fragment of one frame carries
+for every preemptible frame it starts. It starts from 0 after a reset of the transmit domain or of
+the core, because either reset drops the preemptible frame under way. Every fragment of one frame carries
 the same frame count. The fragment count of the first continuation fragment of a frame is 0, and it
 advances by one, modulo 4, with every further continuation fragment.
 
