@@ -1,8 +1,9 @@
 // Projected line times of one port with frame preemption, beside the wire-free time F that the
 // selection keeps. We hold the end of the last express frame (X) and the start and end of the last
 // preemptible frame (S, E) as durations from now in 2^-16 ns, counted down like F, and derive the
-// express start max(T, X, min(E, S + B)) from registered terms over three stages. A commit updates
-// X, E, S and F three cycles later from a snapshot of those stages, which errs late, never early.
+// express start max(T, X, min(E, max(S, T) + B)) from registered terms over three stages. A commit
+// updates X, E and F three cycles later from a snapshot of those stages, which errs late, never
+// early, and a hold that sets while E is later than now charges the cut's cost to E and F once.
 module mts_egress_projection
   import mts_pkg::*;
 #(
@@ -40,8 +41,6 @@ module mts_egress_projection
     output logic        restart
 );
 
-  localparam int unsigned NumFragSizes = 4;
-
   // Octet times of the blocking bound B at each addFragSize, and of a cut
   function automatic logic [31:0] block_time(input int unsigned frag_size);
     int unsigned octets;
@@ -53,7 +52,6 @@ module mts_egress_projection
 
   localparam int unsigned CutBytes = WIRE_ALIGN > 1 ? 32 : 24;
   localparam logic [31:0] CutTime = 32'(CutBytes * BYTE_TIME_Q16);
-  localparam logic [31:0] BlockMax = block_time(NumFragSizes - 1);
 
   // Worse of MM_CTRL and the reported state: not active before active, the larger addFragSize
   logic cfg_enable;
@@ -85,16 +83,12 @@ module mts_egress_projection
     end
   end
 
-  // S is kept as S + BlockMax, so that S + B is S less a constant gap and a change of B needs no
-  // update of the stored time. The floor is whole ns, so floor plus gap needs no carry into the
-  // high half.
-  logic [31:0] gap;
-  logic [32:0] floor_gap;
+  // B of the setting in force
+  logic [31:0] block;
   logic [31:0] negated_increment;
 
   always_ff @(posedge clk) begin
-    gap <= BlockMax - block_time(int'(frag));
-    floor_gap <= {{1'b0, floor_q16[31:16]} + {1'b0, gap[31:16]}, gap[15:0]};
+    block <= block_time(int'(frag));
     negated_increment <= 32'd0 - increment_q16;
   end
 
@@ -103,8 +97,17 @@ module mts_egress_projection
     return left[31:16] > right[31:16] || (left[31:16] == right[31:16] && left[15:0] >= right[15:0]);
   endfunction
 
-  // X and S count down to the floor and E to zero. E and F stand still while the hold is set and
-  // E is later than now, because a held remainder waits for the release.
+  // Post-commit steps in flight, and the cut charge of a hold
+  logic p1_valid;
+  mm_stream_e p1_stream;
+  logic p2_valid;
+  mm_stream_e p2_stream;
+  logic charge;
+
+  // X and S count down to the floor, so S is max(S, T), and E to zero. Like F, none of them
+  // counts down in the cycle of a commit. E and F stand still while the hold is set and E is later
+  // than now, because a held remainder waits for the release. A preemptible commit still in the
+  // post-commit steps counts as an E later than now.
   logic [31:0] express_end;
   logic [31:0] pre_start;
   logic [31:0] pre_end;
@@ -113,10 +116,13 @@ module mts_egress_projection
   logic load_pre_end;
   logic [31:0] express_end_value;
   logic [31:0] pre_end_value;
-  logic [31:0] post_start;
+  logic [31:0] pre_end_addend;
+  logic pre_posting;
   logic pre_later;
 
-  assign pre_later   = pre_end != '0;
+  assign pre_posting = (commit_sent && commit_stream == StreamPreemptible) ||
+      (p1_valid && p1_stream == StreamPreemptible) || (p2_valid && p2_stream == StreamPreemptible);
+  assign pre_later = pre_end != '0 || pre_posting;
   assign free_freeze = preempt_hold && pre_later;
 
   mts_egress_countdown u_express_end (
@@ -128,7 +134,7 @@ module mts_egress_projection
       .grow         (1'b0),
       .load         (load_express_end),
       .load_value   (express_end_value),
-      .freeze       (1'b0),
+      .freeze       (commit_sent),
       .value        (express_end)
   );
 
@@ -140,8 +146,8 @@ module mts_egress_projection
       .addend       (negated_increment),
       .grow         (1'b0),
       .load         (load_pre_start),
-      .load_value   (post_start),
-      .freeze       (1'b0),
+      .load_value   (free_time),
+      .freeze       (commit_sent),
       .value        (pre_start)
   );
 
@@ -150,44 +156,43 @@ module mts_egress_projection
       .rst_n        (rst_n),
       .floor_q16    ('0),
       .increment_q16(increment_q16),
-      .addend       (negated_increment),
-      .grow         (1'b0),
+      .addend       (pre_end_addend),
+      .grow         (charge),
       .load         (load_pre_end),
       .load_value   (pre_end_value),
-      .freeze       (free_freeze),
+      .freeze       (free_freeze || commit_sent),
       .value        (pre_end)
   );
 
-  // Stage A1: S - gap in halves, S + B at least T, and E at least T
+  // Stage A1: max(S, T) + B in halves, and E at least T
   logic [16:0] a1_block_low;
-  logic [15:0] a1_block_high;
-  logic a1_block_ok;
+  logic [16:0] a1_block_high;
   logic [31:0] a1_pre_end;
   logic [31:0] a1_express_end;
 
   always_ff @(posedge clk) begin
-    a1_block_low <= {1'b0, pre_start[15:0]} - {1'b0, gap[15:0]};
-    a1_block_high <= pre_start[31:16] - gap[31:16];
-    a1_block_ok <= {1'b0, pre_start[31:16]} > floor_gap[32:16] ||
-        ({1'b0, pre_start[31:16]} == floor_gap[32:16] && pre_start[15:0] >= floor_gap[15:0]);
+    a1_block_low <= {1'b0, pre_start[15:0]} + {1'b0, block[15:0]};
+    a1_block_high <= {1'b0, pre_start[31:16]} + {1'b0, block[31:16]};
     a1_pre_end <= pre_end[31:16] >= floor_q16[31:16] ? pre_end : floor_q16;
     a1_express_end <= express_end;
   end
 
-  // Stage A2: the borrow into the high half of S + B
+  // Stage A2: the carry into the high half, saturating
   logic [31:0] a2_block_end;
   logic [31:0] a2_pre_end;
   logic [31:0] a2_express_end;
+  logic [17:0] a1_block_top;
+
+  assign a1_block_top = {1'b0, a1_block_high} + 18'(a1_block_low[16]);
 
   always_ff @(posedge clk) begin
-    a2_block_end <= a1_block_ok ?
-        {a1_block_high - 16'(a1_block_low[16]), a1_block_low[15:0]} : floor_q16;
+    a2_block_end <= a1_block_top[17:16] != '0 ? '1 : {a1_block_top[15:0], a1_block_low[15:0]};
     a2_pre_end <= a1_pre_end;
     a2_express_end <= a1_express_end;
   end
 
-  // Stage B: max(X, min(E, S + B)) with the three compares side by side. It meets the backlog of
-  // its own cycle in the fit check.
+  // Stage B: max(X, min(E, max(S, T) + B)) with the three compares side by side. It meets the
+  // backlog of its own cycle in the fit check.
   logic [31:0] b_pre_end;
   logic later_than_end;
   logic later_than_block;
@@ -207,18 +212,12 @@ module mts_egress_projection
   // the preemptible frame, whose end moves by the express wire time plus the cut, and F becomes
   // the later of E and X. The first step adds in halves, the second takes the carries in and
   // saturates, and the third loads.
-  logic p1_valid;
-  mm_stream_e p1_stream;
   logic p1_active;
   logic p1_cut;
   logic [16:0] p1_express_low;
   logic [16:0] p1_express_high;
   logic [17:0] p1_cut_low;
   logic [17:0] p1_cut_high;
-  logic [16:0] p1_start_low;
-  logic [16:0] p1_start_high;
-  logic p2_valid;
-  mm_stream_e p2_stream;
   logic p2_active;
   logic p2_cut;
   logic [31:0] p2_express_end;
@@ -249,57 +248,89 @@ module mts_egress_projection
     p1_cut_low <= {2'b00, b_pre_end[15:0]} + {2'b00, commit_wire[15:0]} + {2'b00, CutTime[15:0]};
     p1_cut_high <= {2'b00, b_pre_end[31:16]} + {2'b00, commit_wire[31:16]} +
         {2'b00, CutTime[31:16]};
-    p1_start_low <= {1'b0, free_time[15:0]} + {1'b0, BlockMax[15:0]};
-    p1_start_high <= {1'b0, free_time[31:16]} + {1'b0, BlockMax[31:16]};
   end
 
   logic [17:0] p1_express_top;
   logic [18:0] p1_cut_top;
-  logic [17:0] p1_start_top;
 
   assign p1_express_top = {1'b0, p1_express_high} + 18'(p1_express_low[16]);
   assign p1_cut_top = {1'b0, p1_cut_high} + 19'(p1_cut_low[17:16]);
-  assign p1_start_top = {1'b0, p1_start_high} + 18'(p1_start_low[16]);
 
   always_ff @(posedge clk) begin
     p2_cut <= p1_cut;
     p2_express_end <= p1_express_top[17:16] != '0 ? '1 : {p1_express_top[15:0], p1_express_low[15:0]};
     p2_cut_end <= p1_cut_top[18:16] != '0 ? '1 : {p1_cut_top[15:0], p1_cut_low[15:0]};
-    post_start <= p1_start_top[17:16] != '0 ? '1 : {p1_start_top[15:0], p1_start_low[15:0]};
   end
 
-  // Loads. A preemptible copy sets S and E from F, which grew by its wire time in the commit.
+  // Cut charge of a hold. A hold that sets while E is later than now adds C to E and F once,
+  // because the held remainder resumes with a continuation. The charge waits until no
+  // post-commit step is in flight, because a load would overwrite it, and the restart at the hold
+  // keeps new commits off until then. Charges are counted, because a hold cleared and set again
+  // in a time step can ask for a second one before the first is made.
+  logic hold_q;
+  logic hold_rise;
+  logic [1:0] charges_due;
+  logic charge_next;
+  logic [16:0] charge_free_low;
+  logic [16:0] charge_free_high;
+  logic [17:0] charge_free_top;
+  logic [31:0] charge_free;
+
+  assign hold_rise   = preempt_hold && !hold_q && pre_later;
+  assign charge_next = charges_due != '0 && !charge && !commit_sent && !p1_valid && !p2_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      charges_due <= '0;
+      charge <= 1'b0;
+    end else begin
+      hold_q <= preempt_hold;
+      if (hold_rise && !charge_next && charges_due != '1) charges_due <= charges_due + 2'd1;
+      else if (!hold_rise && charge_next) charges_due <= charges_due - 2'd1;
+      charge <= charge_next;
+    end
+  end
+
+  // E grows by C in the countdown, and F is loaded with its value of the cycle before plus C
+  always_ff @(posedge clk) begin
+    pre_end_addend   <= charge_next ? CutTime : negated_increment;
+    charge_free_low  <= {1'b0, free_time[15:0]} + {1'b0, CutTime[15:0]};
+    charge_free_high <= {1'b0, free_time[31:16]} + {1'b0, CutTime[31:16]};
+  end
+
+  assign charge_free_top = {1'b0, charge_free_high} + 18'(charge_free_low[16]);
+  assign charge_free = charge_free_top[17:16] != '0 ? '1 :
+      {charge_free_top[15:0], charge_free_low[15:0]};
+
+  // Loads. A preemptible copy sets S from F in its commit, which is P, and E from F once F has
+  // grown by its wire time.
   logic express_post;
   logic pre_post;
+  logic [31:0] post_free;
 
   assign express_post = p2_valid && p2_stream == StreamExpress;
   assign pre_post = p2_valid && p2_stream == StreamPreemptible;
 
   assign load_express_end = express_post;
   assign express_end_value = p2_active ? p2_express_end : free_time;
-  assign load_pre_start = pre_post;
+  assign load_pre_start = commit_sent && commit_stream == StreamPreemptible;
   assign load_pre_end = pre_post || (express_post && p2_active && p2_cut);
   assign pre_end_value = pre_post ? free_time : p2_cut_end;
 
-  assign free_load = express_post && p2_active;
-  assign free_load_value = p2_cut && !at_least(
-      p2_express_end, p2_cut_end
-  ) ? p2_cut_end : p2_express_end;
+  assign post_free = p2_cut && !at_least(p2_express_end, p2_cut_end) ? p2_cut_end : p2_express_end;
+  assign free_load = (express_post && p2_active) || charge;
+  assign free_load_value = charge ? charge_free : post_free;
 
-  // A change of setting, or a hold that stops E, makes every check in flight stale
-  logic hold_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hold_q <= 1'b0;
-    else hold_q <= preempt_hold;
-  end
-
-  assign restart = active_next != active || frag_next != frag ||
-      (preempt_hold && !hold_q && pre_later);
+  // A change of setting, a hold that stops E, or its charge makes every check in flight stale
+  assign restart = active_next != active || frag_next != frag || hold_rise || charge;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) commit_sent |-> !p1_valid && !p2_valid)
   else $error("commit during the post-commit steps");
+
+  assert property (@(posedge clk) disable iff (!rst_n) charge |-> !commit_sent && !p2_valid)
+  else $error("cut charge in the cycle of a commit or a post-commit load");
 `endif
 
 endmodule
