@@ -1,5 +1,6 @@
 // Fit rule with preemption on one variant: the selection against a projection kept here from the
-// rule, with the blocking bound, a cut, the hold limit, a held remainder and the worse setting
+// rule, with the blocking bound, a cut, the hold limit, a held remainder with its cut charge and the
+// worse setting
 module egress_fit_env
   import mts_pkg::*;
 #(
@@ -110,8 +111,11 @@ module egress_fit_env
   endfunction
 
   // Projection from the rule, as durations from now in 2^-16 ns: F, X, S and E. Every cycle
-  // each counts down by the increment, F and X never below T, and while the hold is set and E is
-  // later than now, E and F stand still. In the cycle of a commit they only take the update.
+  // each counts down by the increment, F, X and S never below T, and while the hold is set and E
+  // is later than now, E and F stand still. In the cycle of a commit they only take the update.
+  // When the hold sets while E is later than now, E and F move by C once. A frame chosen in the
+  // cycle in which the hold sets is committed in the next cycle, and it is placed ahead of the
+  // hold, so the charge is made after that commit.
   longint model_free;
   longint model_express_end;
   longint model_pre_start;
@@ -126,6 +130,9 @@ module egress_fit_env
   int commits;
   int express_chain;
   int since_commit;
+  int since_charge;
+  bit hold_last;
+  bit charge_pending;
   bit exact;
   bit now_frozen;
 
@@ -147,6 +154,7 @@ module egress_fit_env
   task automatic model_commit(input int length, input mm_stream_e stream);
     longint wire_time;
     longint start;
+    longint block_end;
     wire_time = octet_time(wire_octets(length));
     last_pre_start = model_pre_start;
     last_pre_end = model_pre_end;
@@ -161,13 +169,8 @@ module egress_fit_env
         model_free = model_express_end;
       end
     end else begin
-      start = max2(
-          Floor,
-          max2(
-              model_express_end,
-              min2(
-                  model_pre_end, model_pre_start + octet_time(block_octets(model_frag()))))
-      );
+      block_end = max2(model_pre_start, Floor) + octet_time(block_octets(model_frag()));
+      start = max2(Floor, max2(model_express_end, min2(model_pre_end, block_end)));
       model_express_end = start + wire_time;
       if (start < model_pre_end) begin
         model_pre_end = model_pre_end + wire_time + octet_time(CutBytes);
@@ -210,18 +213,25 @@ module egress_fit_env
       model_pre_end = max2(0, model_pre_end - Increment);
     end
     model_express_end = max2(Floor, model_express_end - Increment);
-    model_pre_start   = max2(Floor - octet_time(block_octets(3)), model_pre_start - Increment);
+    model_pre_start   = max2(Floor, model_pre_start - Increment);
     // The unit may settle a few cycles after the rule
     if (model_free != Floor || model_pre_end != 0) idle_cycles = 0;
     else if (idle_cycles < 64) idle_cycles++;
     else express_chain = 0;
   endfunction
 
+  function automatic void model_charge();
+    model_pre_end = min2(model_pre_end + octet_time(CutBytes), Saturated);
+    model_free = min2(model_free + octet_time(CutBytes), Saturated);
+    if ($test$plusargs("trace"))
+      $display("%s %0t: hold charge -> pre_end %0d f %0d", NAME, $time, model_pre_end, model_free);
+  endfunction
+
   // The unit may be later than the rule by a few cycles for each express copy it placed while
   // the line was busy, never earlier
   task automatic compare(input string what, input longint actual, input longint rule);
     longint slack;
-    slack = Increment * (4 + 6 * longint'(express_chain));
+    slack = Increment * (4 + 7 * longint'(express_chain));
     if (exact ? actual != rule : actual < rule || actual > rule + slack)
       fail($sformatf("%s %0d (2^-16 ns) against %0d from the rule", what, actual, rule));
   endtask
@@ -230,9 +240,12 @@ module egress_fit_env
     if (!rst_n) begin
       model_free <= Floor;
       model_express_end <= Floor;
-      model_pre_start <= Floor - octet_time(block_octets(3));
+      model_pre_start <= Floor;
       model_pre_end <= 0;
       since_commit <= 0;
+      since_charge <= 0;
+      hold_last <= 1'b0;
+      charge_pending <= 1'b0;
     end else begin
       if (!now_frozen) now_ns <= now_ns + 64'd2;
       if (commit && !commit_discard) begin
@@ -247,18 +260,23 @@ module egress_fit_env
         model_step();
         since_commit <= since_commit + 1;
       end
+      if (charge_pending) model_charge();
+      charge_pending <= preempt_hold && !hold_last && model_pre_end > 0;
+      hold_last <= preempt_hold;
+      if (charge_pending) since_charge <= 0;
+      else since_charge <= since_charge + 1;
     end
   end
 
-  // The unit takes a commit in three cycles; its times are compared once they settle
+  // The unit takes a commit in three cycles and a cut charge in up to five after the hold sets;
+  // its times are compared once they settle
   always @(negedge clk) begin
-    if (rst_n && since_commit >= 4) begin
+    if (rst_n && since_commit >= 4 && since_charge >= 6) begin
       compare("F", longint'(dut.backlog), max2(Floor, model_free));
       if (!exact) begin
         compare("X", longint'(dut.u_projection.express_end), max2(Floor, model_express_end));
         compare("E", longint'(dut.u_projection.pre_end), max2(0, model_pre_end));
-        compare("S + B max", longint'(dut.u_projection.pre_start), max2(
-                Floor, model_pre_start + octet_time(block_octets(3))));
+        compare("S", longint'(dut.u_projection.pre_start), max2(Floor, model_pre_start));
       end
     end
   end
@@ -310,7 +328,7 @@ module egress_fit_env
   endtask
 
   // An express frame that comes one octet after a preemptible frame of 123 + 64a octets starts
-  // when it ends, which is S + B
+  // when it ends, which is S + B and earlier than T + B
   task automatic block_case(input int frag_size);
     int pre_length;
     pre_length   = 123 + 64 * frag_size;
@@ -323,9 +341,9 @@ module egress_fit_env
     enqueue(100, ExpressClass);
     wait_sent("blocking bound");
     if (last_stream != StreamExpress) fail("blocking bound: express frame not last");
-    if (last_start != last_pre_start + octet_time(block_octets(frag_size)))
+    if (last_start != last_pre_end)
       fail($sformatf("blocking bound at a = %0d: start %0d", frag_size, last_start));
-    if (last_pre_end != last_pre_start + octet_time(block_octets(frag_size)))
+    if (wire_octets(pre_length) != block_octets(frag_size))
       fail($sformatf("blocking bound at a = %0d: the frame is not the longest run", frag_size));
     wait_idle();
   endtask
@@ -343,7 +361,7 @@ module egress_fit_env
     while (queue[ExpressClass].size() != 0) cycles(1);
     cycles(1);
     if (last_start != last_pre_start + octet_time(block_octets(0)) || last_start >= last_pre_end)
-      fail("cut: express start not S + B ahead of E");
+      fail("cut: express start not max(S, T) + B ahead of E");
     if (last_pre_end_after != last_pre_end + octet_time(wire_octets(200)) + octet_time(CutBytes))
       fail("cut: E not moved by W + C");
     cycles(10);
@@ -390,7 +408,8 @@ module egress_fit_env
     wait_idle();
   endtask
 
-  // A hold while the remainder of a preemptible frame is due keeps E and F still
+  // A hold while the remainder of a preemptible frame is due charges C to E and F once and then
+  // keeps them still
   task automatic held_case();
     longint end_held;
     longint free_held;
@@ -401,7 +420,7 @@ module egress_fit_env
     while (queue[PreClass].size() != 0) cycles(1);
     cycles(100);
     preempt_hold = 1'b1;
-    cycles(2);
+    cycles(10);
     end_held  = longint'(dut.u_projection.pre_end);
     free_held = longint'(dut.backlog);
     cycles(1000);
@@ -417,6 +436,132 @@ module egress_fit_env
     wait_idle();
   endtask
 
+  // An express frame that becomes ready well after the start of a long preemptible frame waits
+  // up to B from the time it is ready, not from S. Its class closes so that it would fit if it
+  // could start when ready but does not at T + B, so it is refused until the close moves.
+  task automatic late_ready_case();
+    longint block;
+    longint express_wire;
+    longint pre_ns;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    block = octet_time(block_octets(0));
+    express_wire = octet_time(wire_octets(100));
+    enqueue(1500, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    pre_ns = longint'(now_ns);
+    while (longint'(now_ns) < pre_ns + block / 64'h1_0000 + 200) cycles(1);
+    close_ns[ExpressClass] = now_ns + 64'((Floor + express_wire + block / 2) / 64'h1_0000) +
+        64'(GuardNs);
+    enqueue(100, ExpressClass);
+    cycles(100);
+    if (queue[ExpressClass].size() != 1)
+      fail("late ready: express frame taken although it ends after its close at T + B");
+    close_ns[ExpressClass] = Never;
+    wait_sent("late ready");
+    if (last_stream != StreamExpress || last_start >= last_pre_end)
+      fail("late ready: express frame not ahead of E");
+    if (last_start != Floor + block) fail("late ready: express start not T + B");
+    wait_idle();
+  endtask
+
+  // A preemptible frame committed behind a long express frame has not started when the next
+  // express frame is committed, so that frame waits up to B from S
+  task automatic future_start_case();
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    enqueue(1500, ExpressClass);
+    while (queue[ExpressClass].size() != 0) cycles(1);
+    enqueue(1000, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    if (last_stream != StreamPreemptible || last_start <= Floor)
+      fail("future start: preemptible frame starts at T");
+    cycles(2);
+    enqueue(200, ExpressClass);
+    wait_sent("future start");
+    if (last_stream != StreamExpress || last_start != last_pre_start + octet_time(
+            block_octets(0)
+        ) || last_start >= last_pre_end)
+      fail("future start: express start not S + B ahead of E");
+    wait_idle();
+  endtask
+
+  // A hold that sets while a preemptible frame is on the line charges C to E and F once, also
+  // when it sets in the cycle after the commit, before the unit has placed the frame. The unit's
+  // own E and F are taken in the cycle in which the hold sets, because they may be later than the
+  // rule's by a few cycles.
+  task automatic hold_charge_case();
+    longint end_before;
+    longint free_before;
+    longint unit_end;
+    longint unit_free;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    for (int delay = 0; delay < 2; delay++) begin
+      cycles(20);
+      enqueue(1200, PreClass);
+      while (queue[PreClass].size() != 0) cycles(1);
+      if (delay != 0) cycles(300);
+      end_before = model_pre_end;
+      free_before = model_free;
+      // Right after the commit the unit has not loaded E yet, which is F
+      unit_end = delay == 0 ? longint'(dut.backlog) : longint'(dut.u_projection.pre_end);
+      unit_free = longint'(dut.backlog);
+      preempt_hold = 1'b1;
+      cycles(20);
+      if (model_pre_end != end_before + octet_time(
+              CutBytes
+          ) || model_free != free_before + octet_time(
+              CutBytes
+          ))
+        fail($sformatf("hold charge %0d: the rule did not move E and F by C", delay));
+      if (longint'(dut.u_projection.pre_end) != unit_end + octet_time(
+              CutBytes
+          ) || longint'(dut.backlog) != unit_free + octet_time(
+              CutBytes
+          ))
+        fail($sformatf(
+             "hold charge %0d: E %0d and F %0d not moved by C from %0d and %0d",
+             delay,
+             dut.u_projection.pre_end,
+             dut.backlog,
+             unit_end,
+             unit_free
+             ));
+      cycles(500);
+      if (longint'(dut.u_projection.pre_end) != unit_end + octet_time(
+              CutBytes
+          ) || longint'(dut.backlog) != unit_free + octet_time(
+              CutBytes
+          ))
+        fail($sformatf("hold charge %0d: E or F moved during the hold", delay));
+      preempt_hold = 1'b0;
+      wait_idle();
+    end
+    preempt_hold = 1'b1;
+    cycles(20);
+    if (longint'(dut.backlog) != Floor || longint'(dut.u_projection.pre_end) != 0)
+      fail("hold charge: C charged with no preemptible frame due");
+    preempt_hold = 1'b0;
+    cycles(20);
+  endtask
+
+  // Random express and preemptible frames with preemption active, in short bursts
+  task automatic mixed_case();
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    for (int index = 0; index < 200; index++) begin
+      if ($urandom_range(1, 0) == 0) enqueue($urandom_range(1500, 60), PreClass);
+      else enqueue($urandom_range(300, 60), $urandom_range(7, 2));
+      cycles($urandom_range(300, 1));
+      if (index % 4 == 3) wait_idle();
+    end
+    wait_idle();
+  endtask
+
   // A change under way counts with the worse setting: the larger addFragSize, and not active
   task automatic worse_case();
     class_stream = NumTc'(1) << PreClass;
@@ -429,7 +574,7 @@ module egress_fit_env
     enqueue(100, ExpressClass);
     wait_sent("larger addFragSize");
     if (last_start != last_pre_start + octet_time(block_octets(3)))
-      fail("worse setting: express start not S + B at a = 3");
+      fail("worse setting: express start not max(S, T) + B at a = 3");
     wait_idle();
 
     for (int which = 0; which < 2; which++) begin
@@ -478,6 +623,10 @@ module egress_fit_env
     cut_case();
     hold_limit_case();
     held_case();
+    late_ready_case();
+    future_start_case();
+    hold_charge_case();
+    mixed_case();
     worse_case();
     $display("%s: %0d commits, %0d errors", NAME, commits, errors);
     done = 1'b1;
