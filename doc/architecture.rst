@@ -544,24 +544,29 @@ preemptible frame. All four are durations from now in 2^-16 ns, kept by ``mts_eg
 which is the backlog loop of release 1.0 in a module of its own: a low and a high half with the
 carry taken a cycle late, so no chain in the loop is longer than 16 bits. A preemptible class and
 every class while preemption is not active start at F, as in release 1.0. An express class while
-preemption is active starts at max(T, X, min(E, S + B)). We store S + B for the largest addFragSize
-rather than S, so S + B is that value less a constant gap, and a change of addFragSize needs no
-update of the stored time.
+preemption is active starts at max(T, X, min(E, max(S, T) + B)). S counts down to the floor T
+like F and X, so its countdown holds max(S, T) and we only add B, which follows the setting in force.
+None of the four counts down in the cycle of a commit.
 
-The express start comes out of three register stages (S + B in halves, the borrow, then the three
-compares of the maximum side by side), so it meets the backlog of its own cycle in the fit check
-like F does. A preemptible class is checked against its close time and the next hold time in the
-same slack pipeline, the next hold time being a ninth lane beside the eight close times. A commit
-updates the times three cycles later: the first step adds in 16-bit halves, the second takes the
-carries in and saturates, and the third loads X, E, S and F. An express commit with preemption
-active uses the express start and E of the cycle before its choice, so its updates are up to six
-cycles late, which only ever makes the projection later. With preemption active the selection
-therefore waits two more cycles after a commit (nine in all) before it commits again, and it waits
-nine cycles after a change of the setting in force or of a class's stream, and after a hold that
-stops E, so no check in flight uses stale times.
+The express start comes out of three register stages (max(S, T) + B in 16-bit halves, the carry
+with saturation, then the three compares of the maximum side by side), so it meets the backlog of
+its own cycle in the fit check like F does. A preemptible class is checked against its close time
+and the next hold time in the same slack pipeline, the next hold time being a ninth lane beside the
+eight close times. A preemptible commit loads S from F in its commit cycle. Its other updates, and
+those of an express commit, come three cycles later: the first step adds in 16-bit halves, the
+second takes the carries in and saturates, and the third loads X, E and F. An express commit with
+preemption active uses the express start and E of two cycles before its choice, so its updates are
+up to seven cycles late, which only ever makes the projection later. With preemption active the
+selection therefore waits two more cycles after a commit (nine in all) before it commits again,
+and it waits nine cycles after a change of the setting in force or of a class's stream, after a
+hold that stops E, and after that hold's charge, so no check in flight uses stale times.
 
-While the hold is set and E is later than now, E and F stand still. Every class express with
-preemption not active leaves E at zero and X, S unused, so F is the release 1.0 backlog, exactly.
+When the hold sets while E is later than now, or while a preemptible commit is still on its way
+to E, E and F stand still from that cycle on and take the cut's cost C once. E takes it as a grow
+of its countdown and F as a load of F + C, and both wait until no commit update is under way,
+because a load in the same cycle would overwrite the charge. The charge is made two to five cycles
+after the hold sets, and the restart at the hold keeps new commits off meanwhile. Every class express with preemption not
+active leaves E at zero and X, S unused, so F is the release 1.0 backlog, exactly.
 
 The readers share the port's buffer read slot, the frame info and link reads and the release path
 through ``mts_egress_share``. A request goes to the reader whose copy was committed first, and

@@ -603,3 +603,17 @@ run on the committed design. A test marked planned does not exist yet.
        first word.
      - mm_rx_new_start (both variants, at 12 idle octets and at the minimum gap) and the same case
        in mm_rx, each with its random start run (pass).
+   * - 67
+     - B was counted from the preemptible frame's start instead of from the later of that start and
+       the express frame's floor, so an express frame ready late in an uncuttable remainder was
+       projected early and could end after its close. Case: a 1,500-byte preemptible frame cut
+       so that 100 octets remain, and a 64-byte express frame that becomes ready 30 octets into the
+       continuation, with its class closing 160 ns after the end it would have if it started when
+       ready. It was committed and ended 560 ns after its close.
+     - high
+     - The express start is max(T, X, min(E, max(S, T) + B)). S counts down to the floor T, so its
+       countdown holds max(S, T) and B is added to it. A hold that sets while E is later than now
+       also moves E and F by the cut's cost once, because the held remainder resumes with a
+       continuation.
+     - egress_fit_uncut_remainder, and the late ready, future start and hold charge cases of
+       egress_fit (both variants), each with its random start run (pass).

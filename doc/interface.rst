@@ -1409,14 +1409,25 @@ While a change of the active state or of addFragSize is under way (MM_CTRL diffe
 port last reported in MM_STATUS), the core counts with the worse of the two settings: not active
 before active, and the larger addFragSize.
 
-The hardware keeps to this rule with three allowances, each of which can only make a frame later
-or refuse it. Every frame of a preemptible class is checked against the next hold time, also while
-preemption is not active. An express frame committed while preemption is active takes its start
-and the E it compares with from the core cycle before its choice, and its updates of X, E and F
-take effect three cycles after its commit, so each such frame can leave the projection later than
-the rule by up to six core cycles, and these add up while the line stays busy. After a commit while
-preemption is active, after a change of the setting in force or of a class's stream, and when a hold
-stops E, the port commits no frame for nine cycles.
+The hardware keeps to this rule with the following allowances, each of which can only make a frame
+later or refuse it.
+
+* Every frame of a preemptible class is checked against the next hold time, also while preemption
+  is not active.
+* Like F, the times X, S and E are not counted down in the cycle of a commit.
+* An express frame committed while preemption is active takes its start and the E it compares with
+  from two core cycles before its choice, and its updates of X, E and F take effect three cycles
+  after its commit. Each such frame can therefore leave the projection later than the rule by up to
+  seven core cycles, and these add up while the line stays busy.
+* The charge of C for a hold is made two to five cycles after the hold sets, once no update of a
+  commit is under way. If the hold has cleared by then, E and F end one cycle later than the rule.
+  Because E can be later than the rule's, a hold may also stop E and F, and charge C, where the
+  rule would not.
+
+A frame chosen in the cycle in which the hold sets is placed ahead of the hold. After a commit
+while preemption is active, after a change of the setting in force or of a class's stream, when a
+hold stops E, and when its charge of C is made, the port commits no frame for nine cycles, so no
+frame is checked against times that still lack the charge.
 
 =========  ===========================================  ==================================
 Variant    ``B``, octet times                           at a = 0
