@@ -3,6 +3,8 @@
 ../../../rtl/mts_tmr_vote.sv
 ../../../rtl/mts_tmr_copy.sv
 ../../../rtl/mts_tmr_reg.sv
+../../../rtl/mts_egress_countdown.sv
+../../../rtl/mts_egress_projection.sv
 ../../../rtl/mts_egress_select.sv
 ../../../rtl/mts_egress_reader.sv
 ../../../rtl/mts_egress_share.sv
