@@ -332,20 +332,36 @@ module mts_egress
   // when every copy that was in the old stream at the change has ended on the line or was
   // dropped before reaching it. We count the copies per stream rather than per class, so a
   // change may wait for copies of other classes committed before it as well.
+  //
+  // A line end and the drop of a fresh copy can meet in one cycle, so a stream can lose two
+  // copies at once. Ends come in commit order and always count, but a dropped copy is the newest
+  // of its stream and counts for a waiting class only if it was in the reader at the change, so
+  // each class keeps a flag for that copy until it loads its metadata word or is dropped.
+  localparam int unsigned DoneW = 2;
+
   logic [OutstandingW-1:0] outstanding[NumReaders];
   logic [OutstandingW-1:0] outstanding_next[NumReaders];
-  logic [NumReaders-1:0] stream_done;
+  logic [DoneW-1:0] stream_done[NumReaders];
   logic [NumReaders-1:0] stream_commit;
+  logic [NumReaders-1:0] unstarted;
+  logic [NumReaders-1:0] unstarted_next;
   logic [NumTc-1:0] change_pending;
   logic [OutstandingW-1:0] change_wait[NumTc];
+  logic [NumTc-1:0] change_unstarted;
 
   always_comb begin
+    logic [OutstandingW:0] count;
     for (int reader = 0; reader < int'(NumReaders); reader++) begin
       stream_commit[reader] = commit && !commit_discard && commit_stream == mm_stream_e'(reader);
-      stream_done[reader] = tx_frame_end[reader] || rd_evt_vanish[reader];
-      outstanding_next[reader] = outstanding[reader] +
-          OutstandingW'(stream_commit[reader] && outstanding[reader] != '1) -
-          OutstandingW'(stream_done[reader] && outstanding[reader] != '0);
+      stream_done[reader] = DoneW'(tx_frame_end[reader]) + DoneW'(rd_evt_vanish[reader]);
+      unstarted_next[reader] = stream_commit[reader] ||
+          (unstarted[reader] && !meta_load[reader] && !rd_evt_vanish[reader]);
+      count = {1'b0, outstanding[reader]} + (OutstandingW + 1)'(stream_commit[reader]);
+      if (count < (OutstandingW + 1)'(stream_done[reader])) outstanding_next[reader] = '0;
+      else if (count - (OutstandingW + 1)'(stream_done[reader]) > {1'b0, {OutstandingW{1'b1}}})
+        outstanding_next[reader] = '1;
+      else
+        outstanding_next[reader] = OutstandingW'(count - (OutstandingW + 1)'(stream_done[reader]));
     end
   end
 
@@ -353,31 +369,43 @@ module mts_egress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      class_stream   <= '0;
+      class_stream <= '0;
       change_pending <= '0;
+      change_unstarted <= '0;
+      unstarted <= '0;
       for (int reader = 0; reader < int'(NumReaders); reader++) outstanding[reader] <= '0;
       for (int tc = 0; tc < int'(NumTc); tc++) change_wait[tc] <= '0;
     end else if (!tx_link_up) begin
       // The port side drops the copies of both streams while its transmit domain is in reset
-      class_stream   <= class_preempt;
+      class_stream <= class_preempt;
       change_pending <= '0;
+      change_unstarted <= '0;
+      unstarted <= '0;
       for (int reader = 0; reader < int'(NumReaders); reader++) outstanding[reader] <= '0;
       for (int tc = 0; tc < int'(NumTc); tc++) change_wait[tc] <= '0;
     end else begin
+      unstarted <= unstarted_next;
       for (int reader = 0; reader < int'(NumReaders); reader++) begin
         outstanding[reader] <= outstanding_next[reader];
       end
       for (int tc = 0; tc < int'(NumTc); tc++) begin
+        logic [DoneW-1:0] done;
+        done = DoneW'(tx_frame_end[class_stream[tc]]) +
+            DoneW'(rd_evt_vanish[class_stream[tc]] && change_unstarted[tc]);
         if (!class_blocked[tc]) begin
           change_pending[tc] <= 1'b0;
         end else if (!change_pending[tc]) begin
           change_pending[tc] <= 1'b1;
           change_wait[tc] <= outstanding_next[class_stream[tc]];
+          change_unstarted[tc] <= unstarted_next[class_stream[tc]];
         end else if (change_wait[tc] == '0) begin
           class_stream[tc]   <= class_preempt[tc];
           change_pending[tc] <= 1'b0;
-        end else if (stream_done[class_stream[tc]]) begin
-          change_wait[tc] <= change_wait[tc] - 1'b1;
+        end else begin
+          change_wait[tc] <= change_wait[tc] > OutstandingW'(done) ?
+              change_wait[tc] - OutstandingW'(done) : '0;
+          if (meta_load[class_stream[tc]] || rd_evt_vanish[class_stream[tc]])
+            change_unstarted[tc] <= 1'b0;
         end
       end
     end
@@ -408,10 +436,15 @@ module mts_egress
 
   for (genvar reader = 0; reader < NumReaders; reader++) begin : gen_count_check
     assert property (@(posedge clk) disable iff (!rst_n)
-                     tx_link_up && stream_done[reader] |-> outstanding[reader] != '0 ||
-                         stream_commit[reader])
+                     tx_link_up |-> {1'b0, outstanding[reader]} +
+                         (OutstandingW + 1)'(stream_commit[reader]) >=
+                         (OutstandingW + 1)'(stream_done[reader]))
     else $error("port %0d frame end of stream %0d with no copy outstanding", PORT, reader);
 
+    // A dropped copy is the one in the reader, which has not loaded its metadata word
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     tx_link_up && rd_evt_vanish[reader] |-> unstarted[reader])
+    else $error("port %0d stream %0d dropped a copy that had started", PORT, reader);
   end
 `endif
 

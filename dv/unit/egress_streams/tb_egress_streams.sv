@@ -347,8 +347,9 @@ module tb_egress_streams #(
 
   always @(posedge clk) begin
     end_pulse <= '0;
+    // Cleared after the edge, so the egress still samples the pulse that it drives
     if (end_meets_flush && evt_drop_flush) begin
-      end_meets_flush = 1'b0;
+      end_meets_flush <= 1'b0;
       ends_held[1]--;
     end
     if (!rst_n || !tx_link_up) begin
