@@ -277,6 +277,8 @@ module mts_egress_select
   // Choice, express first
   logic [3:0] hold;
   logic [NumTc-1:0] eligible;
+  logic [NumTc-1:0] eligible_unblocked;
+  logic [NumTc-1:0] eligible_top;
   logic [NumTc-1:0] eligible_express;
   logic [NumTc-1:0] eligible_pre;
   logic [NumTc-1:0] eligible_chosen;
@@ -285,12 +287,18 @@ module mts_egress_select
   logic choose_express;
   logic choose_pre;
 
+  // With the link down only the highest head of either stream may go, so the discards run highest
+  // class first, one at a time, and a busy reader of that class's stream waits for nothing lower
   always_comb begin
     for (int tc = 0; tc < int'(NumTc); tc++) begin
       eligible[tc] = head_valid[tc] && (!link_up || (s6_fit[tc] && gate_open[tc]));
     end
-    eligible_express = eligible & ~class_stream & ~class_blocked;
-    eligible_pre = eligible & class_stream & ~class_blocked & {NumTc{!(link_up && preempt_hold)}};
+    eligible_unblocked = eligible & ~class_blocked;
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      eligible_top[tc] = eligible_unblocked[tc] && (link_up || (eligible_unblocked >> (tc + 1)) == '0);
+    end
+    eligible_express = eligible_top & ~class_stream;
+    eligible_pre = eligible_top & class_stream & {NumTc{!(link_up && preempt_hold)}};
   end
 
   assign choose_express = enable && hold == '0 && |eligible_express;
