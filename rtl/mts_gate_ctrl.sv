@@ -331,7 +331,10 @@ module mts_gate_ctrl
     end else begin
       cut_enable <= out.pending;
       cut_ready <= pending_age == 3'd7;
-      enable_close <= enable_early;
+      // Taken beside enable_early, because the close times have one register stage more to go
+      // than the gate states and the hold, and a change of GATE_ENABLE must reach all of them
+      // in one cycle
+      enable_close <= cfg_gate_enable;
       for (int c = 0; c < Lanes; c++) begin
         logic [IntervalW:0] low_sum;
         low_sum = add_run(out.entry_end[31:0], lane_run[c]);

@@ -1289,6 +1289,28 @@ module tb_gate_ctrl
              gates_from, hold_time_from, close_from));
     end
     repeat (3000) @(negedge clk);
+    // And back: every gate opens and every time goes to all ones in one cycle
+    begin
+      int gates_from;
+      int hold_time_from;
+      int close_from;
+      gates_from = -1;
+      hold_time_from = -1;
+      close_from = -1;
+      set_enable(0, 0);
+      for (int k = 0; k < 10; k++) begin
+        @(negedge clk);
+        if (gates_from < 0 && gate_state[0] === 8'hFF) gates_from = k;
+        if (hold_time_from < 0 && hold_ns[0] === Infinite) hold_time_from = k;
+        if (close_from < 0 && close_ns[0][0] === Infinite) close_from = k;
+      end
+      if (gates_from < 0) fail("gates never opened after GATE_ENABLE was cleared");
+      if (hold_time_from != gates_from || close_from != gates_from)
+        fail($sformatf(
+             "after GATE_ENABLE is cleared all gates open from cycle %0d, the next hold time is all ones from %0d and the close times from %0d",
+             gates_from, hold_time_from, close_from));
+    end
+    repeat (1000) @(negedge clk);
   endtask
 
   // Reset while the writer runs a precompute, then a config change in the first cycle after it
