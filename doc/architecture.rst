@@ -535,7 +535,9 @@ reader. A class's stream is its MM_CLASS_PREEMPT bit. When both readers are free
 have a class ready, the express one commits first and the preemptible one a selection later, so the
 port takes at most one copy from the queue manager per cycle, exactly as before, and the queue
 manager needs no second take port. While the MAC merge hold is set, no preemptible class is
-picked.
+picked. While the transmit domain is in reset, only the highest class with a head may go, in
+whichever stream it is, so the discards run highest class first, one at a time, and a busy reader
+makes the lower classes wait.
 
 Both streams share one projection in commit order. The backlog of release 1.0 becomes F, the time
 at which the line is free of every committed frame, and ``mts_egress_projection`` keeps three more
@@ -582,7 +584,11 @@ A change of a class's stream blocks the class at once. The egress counts the cop
 that are in its FIFO or on the line (a commit adds one, a frame end returned by the port side or a
 copy dropped before its metadata word takes one off), takes that count for the old stream at the
 change and counts it down with the old stream's frame ends. The class moves when it reaches zero,
-so its later frames cannot pass its earlier ones. The count is per stream, not per class, so the
+so its later frames cannot pass its earlier ones. A frame end and a dropped copy can come in one
+cycle, and both count. A dropped copy is always the newest of its stream, because it never left
+the reader, so it counts against a waiting class only if it was already in the reader at the
+change. For example, class 2 waits for one preemptible frame on the line, and a class 1 copy
+committed after the change and then flushed leaves class 2 waiting for that frame's end. The count is per stream, not per class, so the
 change may also wait for frames of other classes committed before it. While the transmit domain is
 in reset every count is cleared and a change applies at once, because the port side drops the
 frames of both streams.
@@ -764,7 +770,9 @@ port's MAC merge sublayer with the same latency as the gates. While the engine l
 after a time step it shows the hold set, as it shows the gates closed. The next hold time is built
 in the same two stages as the close times, as a ninth lane whose gate is open in every running entry
 and, for the cut at a pending change, in the new list's entry 0 unless that entry holds. The egress
-uses the next hold time as the limit of its preemptible classes.
+uses the next hold time as the limit of its preemptible classes. GATE_ENABLE reaches the gate
+states, the hold, the close times and the next hold time in the same cycle, so no cycle shows the
+list's gates with the times of a disabled port or the other way round.
 
 A fetched entry goes to every engine copy of every port, which is 24 copies on the bus variant. The
 store sends it straight from its voter, a cycle ahead of its other readers, and each engine copy

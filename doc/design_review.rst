@@ -11,7 +11,8 @@ Rows 28 to 61 come from the hardening round: independent readings of the RTL of 
 pipeline, the register read path, the list store's read pipeline and the gate engine's time step
 handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
 protected heads, the minimum receive gap and the specification's bounds. Rows 62 to 66 come from
-an independent reading of the receive side of the MAC merge sublayer. The last column names the
+an independent reading of the receive side of the MAC merge sublayer, and rows 67 to 71 from one
+of the egress with two readers and of the gate control's hold outputs. The last column names the
 tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
 known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
 run on the committed design. A test marked planned does not exist yet.
@@ -603,3 +604,48 @@ run on the committed design. A test marked planned does not exist yet.
        first word.
      - mm_rx_new_start (both variants, at 12 idle octets and at the minimum gap) and the same case
        in mm_rx, each with its random start run (pass).
+   * - 67
+     - A held preemptible frame end returns in the cycle in which a flush drops a fresh preemptible
+       copy before its metadata word. The egress took the two as one departure, so the stream kept
+       a copy that was gone and a class later moved out of it waited for ever.
+     - high
+     - Both departures count in that cycle, for the stream's count and for the count of a waiting
+       class.
+     - egress_streams_end_drop_meet and its random start run (pass).
+   * - 68
+     - Class 2 waits to move to the express stream for its preemptible frame on the line. A class 1
+       copy committed to the preemptible stream after the change is dropped by a flush before its
+       metadata word and was taken off class 2's count, so class 2 moved while its frame was still
+       on the line.
+     - medium
+     - A dropped copy counts for a waiting class only if it was in the reader at the change. Each
+       class keeps a flag for that copy until it loads its metadata word or is dropped.
+     - egress_streams_later_drop and its random start run (pass).
+   * - 69
+     - With preemption active and the next hold time 6 us ahead, a 1,500-byte preemptible frame
+       (12.2 us) must be refused and a 64-byte one taken. The test folders did not list the
+       projection and countdown modules and did not build.
+     - medium
+     - The file lists of every egress_streams test now hold both modules. The fit rule with
+       preemption was already in the selection and refuses the long frame.
+     - egress_streams_hold_time_fit and its random start run (pass).
+   * - 70
+     - Transmit reset with two 300-byte copies queued in preemptible class 7 and two in express
+       class 1. The two readers discarded their heads side by side, express first, in the order
+       1, 1, 7, 7.
+     - low
+     - With the link down only the highest class with a head may be chosen, whatever its stream,
+       and it waits for its own reader, giving 7, 7, 1, 1.
+     - egress_streams_link_down_order and its random start run (pass).
+   * - 71
+     - GATE_ENABLE set in mid-entry on a port whose list holds. In the first cycle in which the
+       gates and the hold follow the list, every close time and the next hold time were still all
+       ones, so a check in that cycle could take a long frame past its class's close. Clearing
+       GATE_ENABLE mixed the two settings the same way.
+     - low
+     - The close times and the next hold time take GATE_ENABLE one register earlier, since they
+       have one stage more to go, so they change in the same cycle as the gates. A fit check samples the gates and the close times of one cycle and checks the gate again at
+       its choice, so with the cycles aligned a check never mixes the settings. A check that saw
+       a port still disabled, or a close time before the cut at a pending change, is one that the
+       specification allows in that cycle, and only the later gate check can refuse it.
+     - gate_ctrl_enable_close (both directions of GATE_ENABLE) and its random start run (pass).
