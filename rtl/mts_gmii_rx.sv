@@ -249,6 +249,7 @@ module mts_gmii_rx
         last: 1'b1,
         empty: 1'b0,
         status: tail_error ? MacRxError : MacOversize,
+        other_ends: '0,
         bytes_m1: 3'd0,
         data: {56'd0, tail_byte}
     };

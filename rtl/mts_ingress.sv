@@ -24,7 +24,10 @@ module mts_ingress
     // Receive FIFO
     input  logic     rx_valid,
     output logic     rx_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The count of other ends orders the two streams in mts_ingress_port
     input  rx_word_t rx_word,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     rx_link_up,
 
     // Start-of-frame timestamps

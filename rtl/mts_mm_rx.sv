@@ -6,7 +6,9 @@
 // holds back the last four octets of every fragment until its end tells whether they are an mCRC
 // (dropped, the frame goes on) or the FCS (kept, the frame ends). An ended frame moves to a
 // closing buffer that drains ahead of the next frame, so the next mPacket never waits for it.
-// Each mPacket is judged with the pEnable that was in force at its start event.
+// Each mPacket is judged with the pEnable that was in force at its start event. Every last word
+// carries the number of frame ends of the other stream before it, so the core takes the ends of
+// both streams in the order in which they ended here.
 module mts_mm_rx
   import mts_pkg::*;
   import mts_mac_pkg::*;
@@ -149,6 +151,20 @@ module mts_mm_rx
   logic        [      LenW-1:0] written;
   logic                         frame_first;
 
+  // Frame ends in order, counted per stream
+  logic        [OtherEndsW-1:0] express_ends;
+  logic        [OtherEndsW-1:0] pre_ends;
+  logic        [OtherEndsW-1:0] ends_for_pre;
+  logic                         express_end_now;
+  logic                         express_end_held;
+  logic        [OtherEndsW-1:0] express_held_ends;
+  logic                         close_load;
+  logic        [OtherEndsW-1:0] close_ends;
+  logic                         pre_cut_offer;
+  logic                         pre_cut_now;
+  logic                         pre_cut_held;
+  logic        [OtherEndsW-1:0] pre_cut_ends;
+
   // Reassembly rules at the first word of an mPacket
   logic                         in_mpacket;
   action_e                      action;
@@ -275,7 +291,14 @@ module mts_mm_rx
   assign pre_take = word_take && (route == ActPreStart || route == ActPreContinue);
 
   assign express_valid = word_valid && route == ActExpress;
-  assign express_word = mac_word.word;
+
+  always_comb begin
+    express_word = mac_word.word;
+    express_word.other_ends = '0;
+    if (mac_word.word.last) begin
+      express_word.other_ends = express_end_held ? express_held_ends : pre_ends;
+    end
+  end
 
   // Repacker output, the closing buffer first
   logic [ LenW-1:0] cut_room;
@@ -322,6 +345,7 @@ module mts_mm_rx
     if (emit_last || cut_now) begin
       pre_word.last = 1'b1;
       pre_word.status = last_status;
+      pre_word.other_ends = close_busy ? close_ends : pre_cut_held ? pre_cut_ends : ends_for_pre;
       pre_word.empty = last_bytes == '0;
       pre_word.bytes_m1 = last_bytes == '0 ? 3'd0 : 3'(last_bytes - 1'b1);
     end
@@ -393,6 +417,43 @@ module mts_mm_rx
   assign check_good = !check_flag && check_zero_word && int'(check_index) == CheckWords - 1 &&
       mac_word.side.mcrc_ok && !mac_word.word.empty && mac_word.word.bytes_m1 == 3'd7 &&
       mac_word.word.status != MacRxError && mac_word.word.status != MacAborted;
+
+  // Order of frame ends
+  //
+  // An express frame ends when its last word is first offered to its FIFO. A preemptible frame
+  // ends when it moves to the closing buffer, or when its oversize cut is first offered, because
+  // such a frame has no closing buffer. In a cycle with both, the express end comes first. Each
+  // count is held with a last word that waits, so the word stays stable for the FIFO.
+  assign express_end_now = express_valid && mac_word.word.last && !express_end_held;
+  assign close_load = (pre_take && frame_end && !frame_cut) || (kill && !cut && !main_cut_now);
+  assign pre_cut_offer = !close_busy && pre_valid && cut_now;
+  assign pre_cut_now = pre_cut_offer && !pre_cut_held;
+  assign ends_for_pre = express_ends + OtherEndsW'(express_end_now);
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      express_ends <= '0;
+      pre_ends <= '0;
+      express_end_held <= 1'b0;
+      pre_cut_held <= 1'b0;
+    end else if (!link_up) begin
+      express_ends <= '0;
+      pre_ends <= '0;
+      express_end_held <= 1'b0;
+      pre_cut_held <= 1'b0;
+    end else begin
+      express_ends <= ends_for_pre;
+      pre_ends <= pre_ends + OtherEndsW'(close_load || pre_cut_now);
+      express_end_held <= express_valid && mac_word.word.last && !express_ready;
+      pre_cut_held <= pre_cut_offer && !pre_ready;
+    end
+  end
+
+  always_ff @(posedge rx_clk) begin
+    if (express_end_now) express_held_ends <= pre_ends;
+    if (close_load) close_ends <= ends_for_pre;
+    if (pre_cut_now) pre_cut_ends <= ends_for_pre;
+  end
 
   // Sequencing
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
@@ -644,6 +705,19 @@ module mts_mm_rx
     ));
   endproperty
 
+  // One preemptible end a cycle, and the closing buffer's frame ends before a cut is offered
+  property p_one_pre_end;
+    @(posedge rx_clk) disable iff (!rx_rst_n || !link_up) !(close_load && pre_cut_now);
+  endproperty
+
+  property p_close_ends_once;
+    @(posedge rx_clk) disable iff (!rx_rst_n || !link_up) close_load |-> !close_busy || close_done;
+  endproperty
+
+  a_one_pre_end :
+  assert property (p_one_pre_end);
+  a_close_ends_once :
+  assert property (p_close_ends_once);
   a_counts_apart :
   assert property (p_counts_apart);
   a_express_start_owed :

@@ -122,13 +122,20 @@ package mts_pkg;
     PtpUdp  = 2'd2
   } ptp_kind_e;
 
+  // Frame ends of the other stream of a port that came before a frame's end, modulo 16. At most
+  // nine of them can be on their way to the core (a receive FIFO of eight words and the one held
+  // by the MAC merge), so equal counts at both ends never alias.
+  localparam int unsigned OtherEndsW = 4;
+
   // Receive FIFO word, MAC to core. A frame that ends right after its SFD still needs a last
-  // word, so empty marks that word as holding no bytes and bytes_m1 is then 0.
+  // word, so empty marks that word as holding no bytes and bytes_m1 is then 0. The MAC merge sets
+  // other_ends on every last word and leaves it zero elsewhere.
   typedef struct packed {
     logic first;
     logic last;
     logic empty;
     mac_status_e status;
+    logic [OtherEndsW-1:0] other_ends;
     logic [2:0] bytes_m1;
     logic [63:0] data;
   } rx_word_t;

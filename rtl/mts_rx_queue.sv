@@ -58,6 +58,7 @@ module mts_rx_queue
           last: 1'b1,
           empty: 1'b0,
           status: MacAborted,
+          other_ends: '0,
           bytes_m1: 3'd0,
           data: 64'd0
       };
