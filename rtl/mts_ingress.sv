@@ -202,10 +202,17 @@ module mts_ingress
     end
   end
 
+  // A start never meets an owed stamp, so the stamp's source comes from flops alone and only the
+  // load waits for the take, which keeps the wide register off the end of the take path
+  logic stamp_from_queue;
+  logic stamp_load;
+
+  assign stamp_from_queue = stamp_count != '0 && !cur_owed;
+  assign stamp_load = (start && (stamp_count != '0 || ts_valid)) || (ts_valid && cur_owed);
+
   always_ff @(posedge clk) begin
     if (stamp_push) stamp_queue[stamp_wr] <= ts;
-    if (stamp_pop) cur_ts <= stamp_queue[stamp_rd];
-    else if (ts_valid && (start || cur_owed)) cur_ts <= ts;
+    if (stamp_load) cur_ts <= stamp_from_queue ? stamp_queue[stamp_rd] : ts;
   end
 
   // Gearbox to the buffer word; bytes past the end are zero
@@ -634,6 +641,9 @@ module mts_ingress
   assert property (@(posedge clk) disable iff (!rst_n) !(rsp_push && rsp_count == 2'd2 && !rsp_pop));
   assert property (@(posedge clk) disable iff (!rst_n || !rx_link_up)
       ts_valid && stamp_count == (StampW + 1)'(StampDepth) |-> start);
+
+  // A frame's first word waits for the stamp of the frame before
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !cur_owed);
 
   // One answer per request
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> lk_outstanding != '0);

@@ -1,10 +1,12 @@
 // Ingress of one port with frame preemption: an express and a preemptible ingress context, each
 // with its own receive FIFO, timestamp pairing, parser and write staging, behind one set of
 // port requests. Lookups, cell allocation and the write slot go to the express context first,
-// and a request once offered keeps the port until it is taken. End-of-frame records leave in
-// the order in which the two contexts took the ends of their frames, express first in a tie.
+// and a request once offered keeps the port until it is taken. A context takes the last word of
+// a frame only once the other context has taken every end that came before it on the line, as
+// the word's count of other ends says, and the records leave in the order of those takes.
 module mts_ingress_port
   import mts_pkg::*;
+  import mts_mac_pkg::RxFifoWords;
 #(
     parameter  int unsigned PORT        = 0,
     parameter  int unsigned BUF_LANES   = BusBufLanes,
@@ -108,16 +110,62 @@ module mts_ingress_port
   logic        [ ResStampW-1:0] ctx_rxts_res    [Streams];
   logic                         ctx_idle        [Streams];
 
-  assign ctx_rx_valid[StreamExpress] = rx_valid;
-  assign ctx_rx_word[StreamExpress] = rx_word;
+  // Frame ends in line order
+  //
+  // Each last word carries the ends of the other stream that came before it on the line. It
+  // waits in its FIFO until the other context has taken that many last words, so no end is taken
+  // ahead of an earlier one, however long a record holds up either context. The count is compared
+  // a cycle ahead into end_allowed, which keeps the compare off the take path. A last word is
+  // therefore taken a cycle after it reaches the head of its FIFO at the earliest.
+  if (2 ** OtherEndsW <= RxFifoWords + 1) begin : gen_other_ends_check
+    $error("other_ends must count past the ends that a receive FIFO and the MAC merge hold");
+  end
+
+  logic                      raw_valid  [Streams];
+  rx_word_t                  raw_word   [Streams];
+  logic     [OtherEndsW-1:0] ends_taken [Streams];
+  logic                      end_allowed[Streams];
+  logic                      last_taken [Streams];
+
+  assign raw_valid[StreamExpress] = rx_valid;
+  assign raw_word[StreamExpress] = rx_word;
+  assign raw_valid[StreamPreemptible] = pre_rx_valid;
+  assign raw_word[StreamPreemptible] = pre_rx_word;
+  assign rx_ready = ctx_rx_ready[StreamExpress] && (!rx_word.last || end_allowed[StreamExpress]);
+  assign pre_rx_ready = ctx_rx_ready[StreamPreemptible] &&
+      (!pre_rx_word.last || end_allowed[StreamPreemptible]);
+
+  for (genvar stream = 0; stream < Streams; stream++) begin : gen_ends
+    localparam mm_stream_e Other = stream == StreamExpress ? StreamPreemptible : StreamExpress;
+
+    assign ctx_rx_valid[stream] = raw_valid[stream] &&
+        (!raw_word[stream].last || end_allowed[stream]);
+    assign ctx_rx_word[stream] = raw_word[stream];
+    assign last_taken[stream] = ctx_rx_valid[stream] && ctx_rx_ready[stream] &&
+        raw_word[stream].last;
+
+    // The FIFO and the MAC merge restart their counts with the link, and so do we. A last word
+    // that stays at the head keeps its match while the other stream takes no end.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ends_taken[stream]  <= '0;
+        end_allowed[stream] <= 1'b0;
+      end else if (!rx_link_up) begin
+        ends_taken[stream]  <= '0;
+        end_allowed[stream] <= 1'b0;
+      end else begin
+        if (last_taken[stream]) ends_taken[stream] <= ends_taken[stream] + 1'b1;
+        end_allowed[stream] <= raw_valid[stream] && raw_word[stream].last &&
+            raw_word[stream].other_ends == ends_taken[Other] && !last_taken[stream] &&
+            !last_taken[Other];
+      end
+    end
+  end
+
   assign ctx_ts_valid[StreamExpress] = ts_valid;
   assign ctx_ts[StreamExpress] = ts;
-  assign ctx_rx_valid[StreamPreemptible] = pre_rx_valid;
-  assign ctx_rx_word[StreamPreemptible] = pre_rx_word;
   assign ctx_ts_valid[StreamPreemptible] = pre_ts_valid;
   assign ctx_ts[StreamPreemptible] = pre_ts;
-  assign rx_ready = ctx_rx_ready[StreamExpress];
-  assign pre_rx_ready = ctx_rx_ready[StreamPreemptible];
 
   // Ingress contexts
   for (genvar stream = 0; stream < Streams; stream++) begin : gen_context
@@ -276,8 +324,9 @@ module mts_ingress_port
     assign ctx_rec_ready[stream] = rec_ready && rec_pick == mm_stream_e'(stream);
   end
 
-  // End-of-frame order. Each context holds at most two ended frames, one waiting with its
-  // record and one in its output stage, so four places are enough.
+  // End-of-frame order, in which the contexts take their ends. Each context holds at most two
+  // ended frames, one waiting with its record and one in its output stage, so four places are
+  // enough.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_wr <= '0;
@@ -337,6 +386,15 @@ module mts_ingress_port
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_count <= (TagW + 1)'(TagDepth) && !(tag_push && tag_count == (TagW + 1)'(TagDepth)));
   assert property (@(posedge clk) disable iff (!rst_n) tag_pop |-> tag_count != '0);
+
+  // Last words of both streams are never taken in one cycle, because one of them ended first,
+  // and every last word is taken with exactly its count of earlier ends of the other stream
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(last_taken[StreamExpress] && last_taken[StreamPreemptible]));
+  for (genvar stream = 0; stream < Streams; stream++) begin : gen_end_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        last_taken[stream] |-> raw_word[stream].other_ends == ends_taken[Streams-1-stream]);
+  end
 
   // One record at a time reaches the timestamp FIFO, and no record passes an older end
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -130,8 +130,10 @@ module streams_harness
   expect_t items[int];
   int current[NumStreamsPerPort];
   bit receiving[NumStreamsPerPort];
-  // Frames in the order in which the line ended them, express first in one cycle
+  // Frames in the order in which the line ended them, express first in one cycle, and the ends
+  // of each stream on the line since the link came up
   int end_order[$];
+  int line_ends[NumStreamsPerPort];
   int cycle;
   int numbers;
   int ready_rate;
@@ -195,16 +197,27 @@ module streams_harness
     return (frame.bytes.size() + 7) / 8;
   endfunction
 
+  // A word into its receive FIFO. A last word carries the ends of the other stream before it.
+  function automatic void put_word(input frame_t frame, input int word);
+    rx_word_t value = word_of(frame, word);
+    if (value.last) begin
+      value.other_ends = OtherEndsW'(line_ends[frame.stream == StreamExpress ?
+                                               StreamPreemptible : StreamExpress]);
+      line_ends[frame.stream]++;
+      end_order.push_back(frame.number);
+    end
+    line[frame.stream].push_back(value);
+  endfunction
+
   // Line: words of one stream at line pace, the start event with the first word
   task automatic send_words(input frame_t frame, input int from, input int upto);
     for (int word = from; word < upto; word++) begin
       repeat (WORD_CYCLES) @(posedge clk);
-      line[frame.stream].push_back(word_of(frame, word));
+      put_word(frame, word);
       if (word == 0) begin
         events[frame.stream].push_back(frame.number);
         pending_start[frame.stream].push_back(frame);
       end
-      if (word == words_of(frame) - 1) end_order.push_back(frame.number);
     end
   endtask
 
@@ -517,6 +530,7 @@ module streams_harness
     records_by_stream = '{0, 0};
     quota_drops = '{0, 0};
     max_fill = '{0, 0};
+    line_ends = '{0, 0};
     rx_link_up = 1'b1;
     flush_active = 1'b0;
     fast_alloc = 0;
@@ -559,10 +573,8 @@ module streams_harness
           send_words(pre, 0, words_of(pre) - 1);
         join
         repeat (60) @(posedge clk);
-        line[StreamExpress].push_back(word_of(express, words_of(express) - 1));
-        line[StreamPreemptible].push_back(word_of(pre, words_of(pre) - 1));
-        end_order.push_back(express.number);
-        end_order.push_back(pre.number);
+        put_word(express, words_of(express) - 1);
+        put_word(pre, words_of(pre) - 1);
         wait_quiet();
       end
 
@@ -594,6 +606,7 @@ module streams_harness
         @(posedge clk);
         for (int stream = 0; stream < NumStreamsPerPort; stream++) begin
           line[stream].delete();
+          line_ends[stream] = 0;
           pending_start[stream].delete();
           if (!receiving[stream]) fail($sformatf("stream %0d frame not under reception", stream));
           items[current[stream]].cut = 1;
@@ -667,6 +680,7 @@ module streams_harness
         @(posedge clk);
         for (int stream = 0; stream < NumStreamsPerPort; stream++) begin
           line[stream].delete();
+          line_ends[stream] = 0;
           pending_start[stream].delete();
           if (!receiving[stream]) fail($sformatf("stream %0d frame not under reception", stream));
           items[current[stream]].cut = 1;
