@@ -287,8 +287,8 @@ lookup                 express first; a request once offered is held until it is
                        steers each answer back
 cell allocation        express first, held until answered; the request carries its stream
 buffer write slot      express first, held until written
-end-of-frame record    in the order in which the two contexts took the frames' ends, express
-                       first in a tie; a four-entry queue of streams holds that order
+end-of-frame record    in the order in which the frames ended on the line (below); a four-entry
+                       queue of streams holds the order in which the contexts took the ends
 receive stamp push     follows the record, so never two in one cycle
 =====================  ========================================================================
 
@@ -307,6 +307,25 @@ is below the write slot's 1.7 times line rate, so the express priority leaves sl
 preemptible staging. The records leave in end order, so a frame waits only for the record that
 ended before it. The unit test ``ingress_streams`` runs both streams at line rate with the shared
 slot and measures the receive FIFO fill.
+
+The order of the ends is known only on the port side, because the two streams cross in separate
+FIFOs and either context can be held up by its own record. Suppose the admission holds the record
+of express frame E1 while E2 and E3 end in the pause of preemptible frame P. The express context
+then keeps E2's last word in its output stage and leaves E3 in its FIFO, while the preemptible
+context is free to take P's end. Taking ends as they come would settle P ahead of E3.
+
+So ``mts_mm_rx`` counts the frame ends of each stream, and every last word carries in
+``other_ends`` the number of ends of the other stream before it, modulo 16. An express frame ends
+when its last word is first offered to its FIFO, and a preemptible frame when it moves to the
+closing buffer or, if it was cut as oversize, when the cut word is first offered. An express end
+goes first in a cycle with both. ``mts_ingress_port`` counts the last words that each context
+takes, and a last word may be taken only when the other context's count equals its
+``other_ends``. In the example, P's last word carries 3 and waits until the express context has
+taken E3's last word. At most nine ends of one stream are counted and not yet taken (eight in its
+receive FIFO and one held by the MAC merge), so the count of 16 never wraps between the two sides.
+Both counts restart with the link. The compare is made a cycle ahead from flops, to keep it off the
+take path, so a last word waits at least one cycle at the head of its FIFO. The ingress never takes
+the ends of both streams in one cycle, and an assertion checks it.
 
 Admission
 ~~~~~~~~~

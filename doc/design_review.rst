@@ -1,20 +1,21 @@
 Design review
 =============
 
-Before design work started, the plan was worked through concrete cases by reviewers who had no
-part in it: operations that meet on the same state, full queues, errors and resets in mid-operation,
-and the budgets recomputed. Each row below is a fault shown with its failing case, the fix now in
-doc/architecture.rst and doc/interface.rst, and the test or run that covers it. Rows 15 to 18
-come from a second review of the changes that the first one caused, and rows 19 to 27 from a
-review of the pipelined release path of the cell manager and the pipelined register read path.
-Rows 28 to 61 come from the hardening round: independent readings of the RTL of the release
-pipeline, the register read path, the list store's read pipeline and the gate engine's time step
-handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
-protected heads, the minimum receive gap and the specification's bounds. Rows 62 to 66 come from
-an independent reading of the receive side of the MAC merge sublayer. The last column names the
-tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
-known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
-run on the committed design. A test marked planned does not exist yet.
+Before design work started, the plan was worked through concrete cases by reviewers who had no part
+in it: operations that meet on the same state, full queues, errors and resets in mid-operation, and
+the budgets recomputed. Each row below is a fault shown with its failing case, the fix now in
+doc/architecture.rst and doc/interface.rst, and the test or run that covers it. Rows 15 to 18 come
+from a second review of the changes that the first one caused, and rows 19 to 27 from a review of
+the pipelined release path of the cell manager and the pipelined register read path. Rows 28 to 61
+come from the hardening round: independent readings of the RTL of the release pipeline, the register
+read path, the list store's read pipeline and the gate engine's time step handling, of every RTL
+change of the round, and the new top-level tests of uncorrectable errors, protected heads, the
+minimum receive gap and the specification's bounds. Rows 62 to 66 come from an independent reading
+of the receive side of the MAC merge sublayer, and row 67 from one of the ingress of the two receive
+streams. The last column names the tests and runs that exist and says whether they pass. A top-level
+test passes unless it is on the known-failures list (dv/known_failures.txt), and the unit tests,
+make model and make formal were run on the committed design. A test marked planned does not exist
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -603,3 +604,14 @@ run on the committed design. A test marked planned does not exist yet.
        first word.
      - mm_rx_new_start (both variants, at 12 idle octets and at the minimum gap) and the same case
        in mm_rx, each with its random start run (pass).
+   * - 67
+     - The admission holds off the port while a preemptible frame is cut after 10 words, three
+       64-byte express frames end, and the preemptible frame then ends. The express context kept
+       the second frame's last word waiting behind the first frame's record and left the third
+       frame in its FIFO, so the preemptible frame's end was taken first and it was settled ahead
+       of the third express frame.
+     - medium
+     - The MAC merge sublayer marks every last word with the number of earlier ends of the other
+       stream, and the ingress takes a last word only once the other context has taken that many,
+       so the frames of a port are settled in the order in which they ended on the line.
+     - ingress_order and ingress_streams, each with its random start run (pass).

@@ -808,11 +808,22 @@ ended. Frames from different ingress ports are ordered by the cycle in which the
 settled them, and by ascending ingress port within a cycle.
 
 The admission pipeline takes at most one frame of a port in a cycle. The frames of one port, in
-both of its streams (Frame preemption), are settled in the order in which the core took their ends
-from the receive FIFOs: the last word of the frame, or the cut of a receive reset or a flush. When
-the ends of an express and a preemptible frame are taken in the same cycle, the express frame is
-settled first, and the preemptible frame in a later cycle. So the order rules above hold in each
-stream, and an express frame that ends on the line before a preemptible one is settled before it.
+both of its streams (Frame preemption), are settled in the order in which they ended on the line,
+however long the admission holds off either stream. An express frame ends with its last octet, and
+a preemptible frame with the last octet of its final fragment, or where its reassembly ends it with
+an error (a new SMD-S, a wrong SMD-C or the clear of P_ENABLE). A frame under reception when a flush
+starts also ends with its last octet. So the order rules above hold in each stream, and an express
+frame that ends on the line before a preemptible one is settled before it. For example, when a
+preemptible frame is cut, three express frames end in its pause while the admission holds the
+record of the first of them, and then its final fragment ends, the three express frames are settled
+first and the preemptible frame after them.
+
+There are two exceptions. A preemptible frame cut as oversize after 2,001 octets ends when that cut
+is passed on towards the core, which can be later than its 2,001st octet on the line while its
+receive FIFO is full, so an express frame that ends in between may be settled first. The oversize
+frame is dropped in any case. A frame cut by a receive reset ends when the core makes the cut, and
+when one receive reset cuts a frame of each stream in the same cycle, the express frame is settled
+first and the preemptible frame in a later cycle.
 
 Transmission selection
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1686,8 +1697,8 @@ Two frames of one stream in adjacent cycles             They are recovered in ad
                                                         second sees the state left by the first.
 Two admissions in one cycle                             They are settled in ascending ingress port
                                                         order, for queues, recovery and counters.
-An express and a preemptible frame of one port whose    The express frame is settled first and the
-ends are taken in the same cycle                        preemptible one in a later cycle (Admission).
+An express and a preemptible frame of one port cut by   The express frame is settled first and the
+one receive reset in the same cycle                     preemptible one in a later cycle (Admission).
 Cell requests of both streams of one port               One per cycle, the express stream first. Both
                                                         count against the port's PORT_QUOTA and
                                                         CELLS_USED.
