@@ -726,3 +726,14 @@ run on the committed design. A test marked planned does not exist yet.
        a port still disabled, or a close time before the cut at a pending change, is one that the
        specification allows in that cycle, and only the later gate check can refuse it.
      - gate_ctrl_enable_close (both directions of GATE_ENABLE) and its random start run (pass).
+   * - 79
+     - The admission holds off the port while a preemptible frame is cut after 10 words, three
+       64-byte express frames end, and the preemptible frame then ends. The express context kept
+       the second frame's last word waiting behind the first frame's record and left the third
+       frame in its FIFO, so the preemptible frame's end was taken first and it was settled ahead
+       of the third express frame.
+     - medium
+     - The MAC merge sublayer marks every last word with the number of earlier ends of the other
+       stream, and the ingress takes a last word only once the other context has taken that many,
+       so the frames of a port are settled in the order in which they ended on the line.
+     - ingress_order and ingress_streams, each with its random start run (pass).
