@@ -13,7 +13,8 @@ handling, of every RTL change of the round, and the new top-level tests of uncor
 protected heads, the minimum receive gap and the specification's bounds. Rows 62 to 66 come from
 an independent reading of the receive side of the MAC merge sublayer, and rows from 67 on from the
 integration of its transmit side and the readings of the other frame preemption units, except row
-72, which was found by reading the register block after release 1.0. The last column names the
+72, which was found by reading the register block after release 1.0. Rows 80 to 84 come from
+the review of the frame preemption plan before its RTL was written. The last column names the
 tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
 known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
 run on the committed design. A test marked planned does not exist yet.
@@ -737,3 +738,63 @@ run on the committed design. A test marked planned does not exist yet.
        stream, and the ingress takes a last word only once the other context has taken that many,
        so the frames of a port are settled in the order in which they ended on the line.
      - ingress_order and ingress_streams, each with its random start run (pass).
+   * - 80
+     - GMII at addFragSize 0: an express frame becomes ready one octet after a 123-octet
+       preemptible remainder starts. No cut is allowed, so the line stays busy 8 + 123 + 12 = 143
+       octet times (1,144 ns), where the plan had counted 84, and the express frame ended 472 ns
+       past its close whenever the guard margin was smaller. Verify mPackets and the XGMII start in
+       lane 0 were not counted either.
+     - high
+     - B = 8 + (123 + 64a) + 12 octet times on the bus variant and the same rounded up to a multiple
+       of 8 on the payload variant, never less than a verify mPacket with its gap. The fit rule
+       counts B from the later of the express frame's floor and the preemptible frame's start, and
+       while a change is under way it counts with the worse setting.
+     - top_mm_block and top_payload_mm_block (an express frame ready near the start of a remainder of
+       123 + 64a octets at every addFragSize, each wait checked against B), egress_fit and
+       egress_fit_uncut_remainder, mm_tx (pass).
+   * - 81
+     - A 1,000-byte preemptible frame has just sent its SMD-S and an express Sync commits one octet
+       later. If the express editor committed without a grant, its SFD came 608 ns after the time
+       it was stamped with and its correctionField was 608 ns short.
+     - high
+     - Both editors request at their release level and commit only on a grant from mts_mm_tx, which
+       grants so that the SFD or SMD-S comes exactly TX_EVENT_TO_SFD after the commit event, also
+       when the frame cuts another or is cut.
+     - top_mm_ptp and top_payload_mm_ptp (PTP event messages in both streams, preempted and
+       preempting, at every addFragSize, every correctionField checked against the timestamp FIFO
+       entries), mm_tx (pass).
+   * - 82
+     - A preemptible 1,000-byte frame commits at 90 us with its class open until 100 us, and an
+       express frame or a Set-And-Hold-MAC at 95 us holds it, so the whole frame left after its
+       window. With preemption not active an express frame waited behind a whole 2,000-byte
+       preemptible frame that the projection did not count, and a verify restart turned frames
+       committed under the short bound into waits behind whole frames.
+     - high
+     - Frames start on the line in the core's port-wide commit order and preemption only cuts. Both
+       readers share one projection in commit order. A preemptible frame must end before the
+       earlier of its class's close time and the next hold time (a ninth precomputed run per
+       entry), no preemptible class is selected during a hold, and the active state and
+       addFragSize change only between preemptible frames and are reported to the core.
+     - top_mm_hold and top_payload_mm_hold (holds inside open preemptible windows, no preemptible
+       octet after the hold advance), the commit order and gate checks of every preemption test,
+       egress_streams_hold_time_fit, egress_fit, gate_ctrl_hold_edges (see the known failures for
+       the hold tests).
+   * - 83
+     - Class 2 is preemptible and its 200-byte frame F1 has left the reader but is held or was cut
+       after 60 octets. Class 2 is set to express and F2 completed before F1.
+     - medium
+     - The port returns each frame's end on the line per stream, and a class moves to its new stream
+       only when every frame that was in its old stream at the change has ended on the line or was
+       dropped before its metadata word.
+     - top_mm_flip and top_payload_mm_flip (a loaded class flipped during a hold and in mid-frame,
+       order checked), egress_streams and egress_streams_later_drop (see the known failures for
+       top_mm_flip).
+   * - 84
+     - With P_ENABLE clear the link partner sends one SMD-S0 frame. Its start-of-frame event waited
+       in the preemptible pairing queue with no frame, and once P_ENABLE was set every preemptible
+       frame took its predecessor's timestamp.
+     - medium
+     - mts_mm_rx raises the start-of-frame event, with its stream, only for a start it writes into a
+       FIFO (SMD-E or an accepted SMD-S), and an assertion checks one start per event per stream.
+     - top_mm_smd and top_payload_mm_smd (SMD-S frames with P_ENABLE clear, rejected and broken
+       starts while assembling, then PTP frames with exact corrections), mm_rx (pass).
