@@ -1047,10 +1047,14 @@ needs more, such as unmatched state, has its settings in dv/mutants/ID.eqy. The 
 reader rows m09 and m10 were proved again on their present lines, 67 partitions each in about
 two minutes at a load average near 60. slang refuses the select past the end of a vector that
 m10 makes, so the proof reads it as a warning, and the bits past the end read as x, as in the
-simulator. The proof of m04 on its present line, with the feed state unmatched and both sides
-started from reset (dv/mutants/m04.eqy), proved 132 of its 133 partitions. The last one, the PTP
-correction field (ctx_field), was still open in pdr after 28 minutes, so m04 is not yet proved
-again on the present RTL and keeps the status of its earlier proof.
+simulator. m04 is proved with the feed state unmatched and both sides started from reset
+(dv/mutants/m04.eqy). With the PTP correction field of the four contexts (ctx_field) in one
+partition, pdr was still open on it after 28 minutes, while the other 132 partitions passed. The
+job now splits that field into one partition per byte lane, each holding its lane of all four
+contexts, because the contexts share the lane's capture bits. Single bits took about 6 s of CPU
+time each and a byte lane about 20 s, where the 64 bits of one context had not closed in 5 minutes.
+The whole proof of 142 partitions passed in 6 minutes on commit 9df827f, at a load average of 17
+to 27.
 
 Payload variant
 ---------------

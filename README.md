@@ -140,8 +140,6 @@ weakness found in review, or a feature not yet built.
   simulator keeps no build of a design with C code. On a two-core machine the run would take over
   two hours. Each step now prints its wall and CPU minutes, one simulator build thread per test
   and the thinned size sweeps (`make soak` runs them whole) were the changes made.
-- The m04 mutant row keeps its earlier equivalence proof. On its present line `make mutants-prove`
-  proved 132 of its 133 partitions, and `ctx_field` was still open after 28 minutes.
 - Not hardened, as the specification's protection boundary states: configuration and status
   registers, counters, timestamp FIFOs, clock-crossing FIFOs, the MACs and the control flops of the
   ingress, lookup, admission, egress and FRER pipelines. Also single: the queue manager's ring
