@@ -130,12 +130,13 @@ Model sizes and limits
 =================  ================================================  ==========  ========
 model              size                                              states      run time
 =================  ================================================  ==========  ========
-frer_messages.m    modulo 16, H = 4, 3 numbers in flight, 1 rogue    7,713,064   288 s
-frer_pipeline.m    2 streams, modulo 4, H = 2, latency 3             433,140     29 s
+frer_messages.m    modulo 16, H = 4, 3 numbers in flight, 1 rogue    7,713,064   92 s
+frer_pipeline.m    2 streams, modulo 4, H = 2, latency 3             433,140     8 s
 =================  ================================================  ==========  ========
 
-Run times are from one ``make model`` run on 8 threads of a machine shared with other jobs, at a
-load average of about 45. On the machine alone the message model took 34 s. The message model keeps sequence numbers
+Run times are from one ``make model`` run on commit 3bead75, on 8 threads of a machine shared with
+other jobs at a load average of about 20. The same message model took 288 s in an earlier run at a
+load average of about 45, and 34 s on the machine alone. The message model keeps sequence numbers
 relative to the talker's next number, which loses no wrap case because recovery uses only
 differences. With 4 numbers in flight it did not finish within 5 minutes, so reordering beyond 3
 consecutive numbers is left out. It runs the vector and match algorithms as separate start
@@ -156,3 +157,31 @@ and more than 5 minutes on a loaded machine, so it was cut down to what the loop
 
 The cut model still fails as in cases 3 and 4 when the bypass or the watch is set back to the
 rejected choice.
+
+What the models leave out
+-------------------------
+
+The message model was checked again against the recovery stages of the RTL (``mts_frer_recovery``
+and the order flags of ``mts_frer``) after the change that leaves a match stream's history alone.
+Its rules still match them for each algorithm on its own, so it was not extended. These parts of
+the design are in neither model:
+
+* The SequenceHistory of a match stream. No match decision reads it, so the message model leaves
+  it undefined. The RTL clears it on a RESET, at init and when the reset timer runs out, and a
+  match pass leaves it alone, so software reads zero there unless the stream ran as vector before.
+* Changes to the configuration of a stream that is recovering. Each model fixes the algorithm and
+  the history length from the start, so a WRITE that changes MATCH or HISTORY_LENGTH without a
+  RESET is not checked. Note what the RTL does then. A match stream that has passed a frame since
+  its last reset holds TakeAny clear and a history of zero, so after MATCH is turned off the next
+  copy of RecovSeqNum finds its history bit clear and passes a second time, where the vector table
+  above discards it (and the recovery stage's history assertion fires). A longer HISTORY_LENGTH
+  likewise brings zero bits into the window for numbers that were already passed. A RESET after
+  such a WRITE avoids both.
+* Frames without an R-TAG, streams with recovery off, sequence generation and the R-TAG mask.
+* Uncorrectable entries, the answer the FRER gives for them, and their repair by a WRITE.
+* The width of the counters and of the reset timer. The message model counts each frame's
+  increments and lets the timer run out at any moment, or at the latest at the alias gap above.
+* HISTORY_LENGTH values of 0 and over 32, which act as 1 and 32.
+* In the pipeline model, match recovery and the WRITE that keeps the state. Its loop carries any
+  entry update the same way, so the model runs the vector update for frames and a RESET for
+  software writes, with the cuts listed above.

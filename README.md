@@ -102,7 +102,7 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
 | CI on the 8-core machine, clean clone, empty HOME | every step passed but coverage, whose two top-level builds Verilator refused (mended since, and `make coverage` passed on its own afterwards); 37 min wall and 198 CPU minutes without those builds and runs | `.ci/run` |
-| 802.1CB recovery models | both pass: 7.7 M states in 288 s and 0.43 M states in 29 s, on earlier RTL | `make model` |
+| 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
 | full-size synthesis, slow corner, 1,876 ps | bus: worst setup slack +9.7 ps (met), 1,080,424 cells; payload: -2.1 ps at two endpoints (TNS -4.2 ps), 729,105 cells; every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
 | routed gate control, upset sweep | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
@@ -176,8 +176,15 @@ weakness found in review, or a feature not yet built.
 - Bounds never reached in a test: `CELL_RETURN_MAX` (longest 11 of 64 cycles bus, 10 payload,
   `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 43 cycles) and `COPY_BUSY_MAX`
   (longest 4,007 of 15,408 cycles), both `make test-gcl_store`.
-- The frer_messages Murphi model takes 288 s of its 5-minute limit on a loaded machine. `make
-  model` was not run again after the match stream history change, which the models do not hold.
+- The frer_messages Murphi model took 288 s of its 5-minute limit once at a load average of about
+  45 (92 s at about 20), so `make model` can time out on a busier machine. The models leave out
+  the parts listed in doc/frer_recovery.rst, among them a match stream's stored history and
+  configuration changes of a running stream.
+- Found by reading, with no test: a WRITE that turns MATCH off on a stream that has passed a frame,
+  without a RESET, lets the next copy of RecovSeqNum pass a second time, because a match stream
+  keeps a history of zero. A WRITE that lengthens HISTORY_LENGTH can pass a late copy of a number
+  that was passed before in the same way. A RESET after either WRITE avoids both, but the
+  specification does not require it.
 - An error injected into the LINK RAM shows only at the next read of that word, which for a free
   list word can be long after.
 - Every RTL change of this release was read against the specification by an engineer who did not
