@@ -86,7 +86,7 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 195 passed, 0 failed on commit 4c537b4; the three unit tests added after it (six runs) pass alone | `make test` |
+| unit and top-level tests, both variants | 195 passed, 0 failed on commit 4c537b4; the three unit tests added after it (six runs) and top_apb_reset pass alone, and the whole suite was not run again after the change to the testbench's core reset release (19 top-level tests of both variants ran with it and pass) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -193,7 +193,10 @@ weakness found in review, or a feature not yet built.
   in an abort word. Found by reading, with no test: the egress check that a committed copy has a
   valid head no longer sees a head that was already uncorrectable when chosen, and for a head that
   entered an empty queue the flush from an uncorrectable ring word comes at the read-back, up to
-  `NUM_PORTS` + 1 cycles after the take, which may be too late to cut a short copy.
+  `NUM_PORTS` + 1 cycles after the take, which may be too late to cut a short copy. The two RTL
+  changes made after release 1.0 (the refusal of an APB transfer cut by a core reset in
+  `mts_csr`, and the receive FIFO depth check in `mts_port`) have not yet been read by a second
+  engineer.
 - Coverage counts the cover points of dv/top/mts_tb_cover.sv from the counter block's event
   inputs, not from the top's pins and registers, and the FRER outcome points from the stream
   counters, so they show that each outcome happened, not each event. The coverage figures come
