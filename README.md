@@ -86,7 +86,7 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 195 passed, 0 failed on commit 4c537b4; the three unit tests added after it (six runs) pass alone | `make test` |
+| unit and top-level tests, both variants | 195 passed, 0 failed on commit 4c537b4; the three unit tests added after it (six runs) and top_apb_reset pass alone, and the whole suite was not run again after the change to the testbench's core reset release (19 top-level tests of both variants ran with it and pass) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -102,7 +102,7 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
 | CI on the 8-core machine, clean clone, empty HOME | every step passed but coverage, whose two top-level builds Verilator refused (mended since, and `make coverage` passed on its own afterwards); 37 min wall and 198 CPU minutes without those builds and runs | `.ci/run` |
-| 802.1CB recovery models | both pass: 7.7 M states in 288 s and 0.43 M states in 29 s, on earlier RTL | `make model` |
+| 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
 | full-size synthesis, slow corner, 1,876 ps | bus: worst setup slack +9.7 ps (met), 1,080,424 cells; payload: -2.1 ps at two endpoints (TNS -4.2 ps), 729,105 cells; every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
 | routed gate control, upset sweep | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
@@ -140,8 +140,6 @@ weakness found in review, or a feature not yet built.
   simulator keeps no build of a design with C code. On a two-core machine the run would take over
   two hours. Each step now prints its wall and CPU minutes, one simulator build thread per test
   and the thinned size sweeps (`make soak` runs them whole) were the changes made.
-- The m04 mutant row keeps its earlier equivalence proof. On its present line `make mutants-prove`
-  proved 132 of its 133 partitions, and `ctx_field` was still open after 28 minutes.
 - Not hardened, as the specification's protection boundary states: configuration and status
   registers, counters, timestamp FIFOs, clock-crossing FIFOs, the MACs and the control flops of the
   ingress, lookup, admission, egress and FRER pipelines. Also single: the queue manager's ring
@@ -178,8 +176,15 @@ weakness found in review, or a feature not yet built.
 - Bounds never reached in a test: `CELL_RETURN_MAX` (longest 11 of 64 cycles bus, 10 payload,
   `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 43 cycles) and `COPY_BUSY_MAX`
   (longest 4,007 of 15,408 cycles), both `make test-gcl_store`.
-- The frer_messages Murphi model takes 288 s of its 5-minute limit on a loaded machine. `make
-  model` was not run again after the match stream history change, which the models do not hold.
+- The frer_messages Murphi model took 288 s of its 5-minute limit once at a load average of about
+  45 (92 s at about 20), so `make model` can time out on a busier machine. The models leave out
+  the parts listed in doc/frer_recovery.rst, among them a match stream's stored history and
+  configuration changes of a running stream.
+- Found by reading, with no test: a WRITE that turns MATCH off on a stream that has passed a frame,
+  without a RESET, lets the next copy of RecovSeqNum pass a second time, because a match stream
+  keeps a history of zero. A WRITE that lengthens HISTORY_LENGTH can pass a late copy of a number
+  that was passed before in the same way. A RESET after either WRITE avoids both, but the
+  specification does not require it.
 - An error injected into the LINK RAM shows only at the next read of that word, which for a free
   list word can be long after.
 - Every RTL change of this release was read against the specification by an engineer who did not
@@ -188,7 +193,10 @@ weakness found in review, or a feature not yet built.
   in an abort word. Found by reading, with no test: the egress check that a committed copy has a
   valid head no longer sees a head that was already uncorrectable when chosen, and for a head that
   entered an empty queue the flush from an uncorrectable ring word comes at the read-back, up to
-  `NUM_PORTS` + 1 cycles after the take, which may be too late to cut a short copy.
+  `NUM_PORTS` + 1 cycles after the take, which may be too late to cut a short copy. The two RTL
+  changes made after release 1.0 (the refusal of an APB transfer cut by a core reset in
+  `mts_csr`, and the receive FIFO depth check in `mts_port`) have not yet been read by a second
+  engineer.
 - Coverage counts the cover points of dv/top/mts_tb_cover.sv from the counter block's event
   inputs, not from the top's pins and registers, and the FRER outcome points from the stream
   counters, so they show that each outcome happened, not each event. The coverage figures come
