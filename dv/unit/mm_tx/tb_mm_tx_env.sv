@@ -5,7 +5,8 @@ module tb_mm_tx_env
 #(
     parameter bit XGMII = 1'b0,
     // 0: the main run; 1: a flush-cut preemptible copy that an express frame cuts; 2: the verify
-    // time lowered below the time already waited
+    // time lowered below the time already waited; 3: a flush-cut copy that ends past the word of
+    // its second cut
     parameter int SCENARIO = 0
 ) (
     output logic done,
@@ -570,6 +571,7 @@ module tb_mm_tx_env
     repeat (5) @(negedge clk);
     if (SCENARIO == 1) run_flush_cut();
     else if (SCENARIO == 2) run_verify_time();
+    else if (SCENARIO == 3) run_flush_second_cut();
     else run_main();
 
     $display("%s: %0d frames checked, %0d cuts, max express delay %0d cycles, %0d errors",
@@ -811,6 +813,48 @@ module tb_mm_tx_env
     end else if (verify_cycles[1] - change > 2 * 84 / OctetsPerCycle) begin
       fail($sformatf("second verify mPacket %0d cycles after the change", verify_cycles[1] - change
            ));
+    end
+  endtask
+
+  // Two holds cut a preemptible copy of 1,500 octets (metadata) at its minimum fragment, after
+  // frame octets 60 and 120, and a flush has cut the copy after octet 128. The second cut lies in
+  // octets 117 to 124 of the frame, the continuation's word of octets 57 to 64, and the copy ends
+  // past that word. So the second cut is made as usual and a last continuation of octets 121 to
+  // 128 goes out aborted (Frame preemption, Transmit).
+  task automatic run_flush_second_cut();
+    int id;
+    int cuts;
+    int hold_cycles = XGMII ? 60 : 200;
+    cfg.p_enable = 1;
+    cfg.verify_disable = 1;
+    cfg.add_frag_size = 2'd0;
+    repeat (10) @(negedge clk);
+    if (!status.active) fail("not active");
+
+    for (int sent = 125; sent <= 128; sent += 3) begin
+      cuts = cut_count;
+      add_frame(1, 1500, cycle + 5);
+      id = frames.size() - 1;
+      frames[id].sent = sent;
+      wait_grant(id);
+      @(negedge clk);
+      hold = 1;
+      repeat (hold_cycles) @(negedge clk);
+      hold = 0;
+      @(posedge clk iff frag_tx);
+      @(negedge clk);
+      hold = 1;
+      repeat (hold_cycles) @(negedge clk);
+      hold = 0;
+      repeat (400) @(negedge clk);
+      if (cut_count - cuts != 2) begin
+        fail($sformatf("copy of %0d octets: %0d cuts, 2 expected", sent, cut_count - cuts));
+      end
+      if (assembly_id >= 0 || line_order.size() != 0 || pre_bytes.size() != 0) begin
+        fail($sformatf("copy of %0d octets did not end aborted with all its octets", sent));
+        assembly_id = -1;
+        frame_count++;
+      end
     end
   endtask
 
