@@ -695,6 +695,33 @@ module tb_egress_streams #(
     cycles(20);
   endtask
 
+  // While the transmit domain is in reset the port has no frame on the line to wait for, so a
+  // change of a class's stream leaves the discard order alone. Class 7 moves to the preemptible
+  // stream in the cycle in which its heads and those of class 1 appear, and class 7 still goes
+  // first.
+  task automatic link_down_flip_case();
+    int expected[$];
+    for (int tc = 0; tc < int'(NumTc); tc++) gate_open[tc] = 1'b0;
+    tx_link_up = 1'b0;
+    cycles(40);
+    if (!idle) fail("egress not idle before the flip");
+    taken_order.delete();
+    class_preempt = 8'b1000_0000;
+    for (int index = 0; index < 2; index++) begin
+      enqueue(make_frame(300), 1);
+      enqueue(make_frame(300), 7);
+    end
+    expected = '{7, 7, 1, 1};
+    cycles(2);
+    while (!queues_empty() || !idle) cycles(1);
+    cycles(20);
+    if (taken_order != expected)
+      fail($sformatf("classes discarded in the order %p, not %p", taken_order, expected));
+    tx_link_up = 1'b1;
+    for (int tc = 0; tc < int'(NumTc); tc++) gate_open[tc] = 1'b1;
+    cycles(20);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -713,6 +740,7 @@ module tb_egress_streams #(
       2: later_drop_case();
       3: hold_time_fit_case();
       4: link_down_order_case();
+      5: link_down_flip_case();
       default: begin
         mixed_traffic();
         hold_case();
