@@ -114,6 +114,8 @@ package mts_csr_pkg;
   localparam logic [7:0] RegMmVerifyTime = 8'h64;
   localparam logic [7:0] RegMmClassPreempt = 8'h68;
   localparam logic [7:0] RegMmStatus = 8'h6C;
+  localparam logic [7:0] RegMmHoldAdvance = 8'h70;
+  localparam logic [7:0] RegMmReleaseAdvance = 8'h74;
 
   // Gate control list registers, offsets within a port's 0x100
   localparam logic [7:0] RegGclCtrl = 8'h00;
@@ -254,6 +256,48 @@ package mts_csr_pkg;
     logic [TimeNsW-1:0] change_time;
     logic hold;
   } gcl_status_t;
+
+  // Hold and release advance
+  //
+  // Each figure counts from the first core cycle that reaches the boundary: the gate latency in
+  // core cycles, then transmit cycles. We take the core period as 1,877 ps, just above 1/533 MHz,
+  // so the rounding up to whole ns never comes out short.
+  localparam int unsigned GateLatencyCycles = 4;
+  localparam int unsigned CorePeriodPs = 1877;
+  localparam int unsigned GmiiPeriodPs = 8000;
+  localparam int unsigned XgmiiPeriodPs = 6400;
+  localparam int unsigned HoldSyncCycles = 3;
+  localparam int unsigned UncutBaseBytes = 123;
+
+  function automatic logic [31:0] advance_ns(input int unsigned port_cycles,
+                                             input int unsigned period_ps);
+    return 32'((GateLatencyCycles * CorePeriodPs + port_cycles * period_ps + 999) / 1000);
+  endfunction
+
+  // Transmit cycles on the line for a run of frame octets, FCS included, behind its SMD
+  function automatic int unsigned run_cycles(input bit xgmii, input int unsigned octets);
+    return xgmii ? (octets + 7) / 8 : octets;
+  endfunction
+
+  // A preemptible frame granted in the cycle before the hold is seen runs to its SMD and then
+  // for the longest run that cannot be cut, or whole while preemption is not active.
+  function automatic logic [31:0] hold_advance_ns(input bit xgmii, input bit active,
+                                                  input int unsigned add_frag_size);
+    int unsigned to_smd;
+    int unsigned octets;
+    to_smd = xgmii ? mts_mac_pkg::XgmiiTxEventToSfd : mts_mac_pkg::GmiiTxEventToSfd;
+    octets = active ? UncutBaseBytes + mts_mac_pkg::FragUnitBytes * add_frag_size
+        : MaxTxFrameBytes;
+    return advance_ns(HoldSyncCycles + to_smd + 1 + run_cycles(xgmii, octets),
+                      xgmii ? XgmiiPeriodPs : GmiiPeriodPs);
+  endfunction
+
+  // A grant reaches the MAC after the editor path, and its first octet is on the line a cycle
+  // later. A paused fragment restarts sooner, from the MAC's pull in the first released cycle.
+  function automatic logic [31:0] release_advance_ns(input bit xgmii);
+    return advance_ns(HoldSyncCycles + mts_mac_pkg::EditPathCycles + 1,
+                      xgmii ? XgmiiPeriodPs : GmiiPeriodPs);
+  endfunction
 
   /* verilator lint_on UNUSEDPARAM */
 

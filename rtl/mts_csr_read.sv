@@ -89,6 +89,17 @@ module mts_csr_read
     Kind, 4'b0, 8'(QUEUE_DEPTH), 4'b0, 4'(CELL_WORDS), 4'(BUF_LANES), 4'(NUM_PORTS)
   };
 
+  // Hold and release advance in ns, by the active state and addFragSize in force
+  localparam bit Xgmii = BUF_LANES > 1;
+  localparam logic [3:0][31:0] HoldAdvanceActive = {
+    hold_advance_ns(Xgmii, 1'b1, 3),
+    hold_advance_ns(Xgmii, 1'b1, 2),
+    hold_advance_ns(Xgmii, 1'b1, 1),
+    hold_advance_ns(Xgmii, 1'b1, 0)
+  };
+  localparam logic [31:0] HoldAdvanceInactive = hold_advance_ns(Xgmii, 1'b0, 0);
+  localparam logic [31:0] ReleaseAdvance = release_advance_ns(Xgmii);
+
   // ---------------------------------------------------------------------------------------------
   // Decode
 
@@ -206,6 +217,11 @@ module mts_csr_read
               mm_status[index].verify_state
             };
           end
+          RegMmHoldAdvance: begin
+            port_word = mm_status[index].active ? HoldAdvanceActive[mm_status[index].frag_size]
+                : HoldAdvanceInactive;
+          end
+          RegMmReleaseAdvance: port_word = ReleaseAdvance;
           default: begin
             for (int tc = 0; tc < int'(NumTc); tc++) begin
               if (offset == RegPortQueueLimit + 8'(4 * tc)) port_word = 32'(queue_limit[index][tc]);

@@ -288,6 +288,10 @@
 #define MTS_MM_VERIFY_SUCCEEDED 3u
 #define MTS_MM_VERIFY_FAILED 4u
 
+/* Read-only, in ns, following MM_STATUS */
+#define MTS_MM_HOLD_ADVANCE(p) (MTS_PORT_BASE(p) + 0x70u)
+#define MTS_MM_RELEASE_ADVANCE(p) (MTS_PORT_BASE(p) + 0x74u)
+
 /* Gate control lists */
 #define MTS_GCL_BASE(p) (0x2000u + 0x100u * (p))
 
