@@ -229,6 +229,22 @@ long long mts_gate_hold_since(int port, long long time, long long horizon) {
   return at;
 }
 
+/* Latest time at or before a time at which the hold went from set to clear, -1 while the hold is
+   set there or within no horizon */
+long long mts_gate_release_before(int port, long long time, long long horizon) {
+  const struct schedule *running;
+  int64_t start;
+  int64_t end;
+  int64_t at = time;
+  if (mts_gate_hold(port, time)) return -1;
+  while (time - at < horizon) {
+    if (entry_at(port, at, &running, &start, &end) < 0 || start <= 0) return -1;
+    if (mts_gate_hold(port, start - 1)) return start;
+    at = start - 1;
+  }
+  return -1;
+}
+
 /* Next time at or after a time at which the hold goes from clear to set, -1 within no horizon */
 long long mts_gate_next_hold(int port, long long time, long long horizon) {
   const struct schedule *running;

@@ -116,6 +116,11 @@
     longint at,
     longint horizon
   );
+  import "DPI-C" function longint mts_gate_release_before(
+    int port,
+    longint at,
+    longint horizon
+  );
   import "DPI-C" function longint mts_gate_next_hold(
     int port,
     longint at,
@@ -188,13 +193,18 @@
     bit after_reset = 1;
     realtime reset_at = -1;
     int errors;
-    // Hold: PTP ns = simulation ns + ptp_offset, and the longest a preemptible octet may follow
-    // the hold boundary while preemption is active
+    // Hold: PTP ns = simulation ns + ptp_offset, the longest a preemptible octet may follow the
+    // hold boundary while preemption is active, and the longest a paused fragment may wait after
+    // the release while the line is idle
     bit hold_check;
     bit active;
     longint ptp_offset;
     realtime hold_bound;
     realtime hold_worst;
+    realtime release_bound;
+    realtime release_worst;
+    int release_checks;
+    realtime last_finish = -1;
     // Counts of what the line carried
     int express_starts;
     int preemptible_starts;
@@ -221,6 +231,7 @@
       mts_mm_line_reset(handle);
       after_reset = 1;
       reset_at = at;
+      last_finish = -1;
       fragment_start.delete();
       fragment_end.delete();
     endfunction
@@ -257,6 +268,26 @@
         end
         if (now >= finish) return;
       end
+    endfunction
+
+    // A continuation that is the first mPacket after a release, on a line idle since before the
+    // release, waited only for the release
+    function void check_release(realtime start);
+      longint start_ptp;
+      longint idle_ptp;
+      longint release_at;
+      if (!hold_check || !active || last_finish < 0) return;
+      start_ptp = longint'(start / 1ns) + ptp_offset;
+      idle_ptp = longint'((last_finish + 12 * byte_time) / 1ns) + ptp_offset;
+      if (idle_ptp >= start_ptp) return;
+      release_at = mts_gate_release_before(port, start_ptp, start_ptp - idle_ptp);
+      if (release_at < idle_ptp) return;
+      release_checks++;
+      if ((start_ptp - release_at) * 1ns > release_worst) release_worst = (start_ptp - release_at) * 1ns;
+      if ((start_ptp - release_at) * 1ns > release_bound)
+        error($sformatf(
+              "continuation at PTP %0d ns, %0d ns after the release at %0d ns on an idle line, bound %0.1f ns",
+              start_ptp, start_ptp - release_at, release_at, release_bound / 1ns));
     endfunction
 
     // One mPacket from its first preamble octet, with the time of its SMD and of its last octet
@@ -303,7 +334,9 @@
         fragment_start.push_back(start);
         fragment_end.push_back(finish);
         if (!cut) check_hold(start, finish);
+        if (!cut && kind == KindContinue) check_release(start);
       end
+      last_finish = finish;
       collect(smd_time, finish, line_error);
     endfunction
 

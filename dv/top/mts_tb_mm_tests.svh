@@ -34,12 +34,39 @@ typedef struct {
 mm_stamp_t mm_stamps[NumPorts][2][$];
 bit stamp_polling;
 
-// Hold bound: the gate latency, the synchronizer, the commit latency of a granted preemptible
-// frame and B, with three transmit cycles for the clock crossings
-function automatic realtime mm_hold_bound(int add_frag_size);
-  return GateLatency * CorePeriod + (3 + TxEventToSfd + 3) * PortPeriod +
-      mts_mm_blocking_bound(VARIANT, add_frag_size) * ByteTime;
+// holdAdvance and releaseAdvance in whole ns, as Hold and release derives them: the gate latency,
+// three transmit cycles of the synchronizer, and then a frame granted just before the hold runs
+// from its commit event to its SMD and on for the longest run that cannot be cut (a whole frame
+// of 2,006 octets while not active), or a waiting frame's grant reaches the line
+function automatic int mm_hold_advance_spec(bit active, int add_frag_size);
+  int octets = active ? 123 + 64 * add_frag_size : 2006;
+  int run = VARIANT == 0 ? octets : (octets + 7) / 8;
+  return int'($ceil((GateLatency * CorePeriod + (3 + TxEventToSfd + 1 + run) * PortPeriod) / 1ns));
 endfunction
+
+function automatic int mm_release_advance_spec();
+  return int'($ceil((GateLatency * CorePeriod + (3 + 16 + 1) * PortPeriod) / 1ns));
+endfunction
+
+// MM_HOLD_ADVANCE and MM_RELEASE_ADVANCE of a port against the spec for the state that the line
+// check follows, and the register values as its bounds. The bounds allow one core period from
+// the boundary to the first cycle that reaches it, where the figures start, and the release bound
+// one transmit cycle more, because the monitor stamps an mPacket at the edge after its first octet.
+task automatic mm_advance_taken(int port);
+  logic [31:0] hold;
+  logic [31:0] release_value;
+  int expected_hold = mm_hold_advance_spec(line_check[port].active, line_check[port].frag_size);
+  apb_driver.read(switch_config.port_register(port, PortMmHoldAdvance), hold);
+  apb_driver.read(switch_config.port_register(port, PortMmReleaseAdvance), release_value);
+  if (hold !== 32'(expected_hold))
+    $error("port %0d: MM_HOLD_ADVANCE %0d ns, expected %0d ns (active %0d, a = %0d)", port, hold,
+           expected_hold, line_check[port].active, line_check[port].frag_size);
+  if (release_value !== 32'(mm_release_advance_spec()))
+    $error("port %0d: MM_RELEASE_ADVANCE %0d ns, expected %0d ns", port, release_value,
+           mm_release_advance_spec());
+  line_check[port].hold_bound = hold * 1ns + CorePeriod;
+  line_check[port].release_bound = release_value * 1ns + CorePeriod + PortPeriod;
+endtask
 
 task automatic mm_start();
   for (int port = 0; port < NumPorts; port++) begin
@@ -50,7 +77,6 @@ task automatic mm_start();
     check.checks = 1;
     check.hold_check = 1;
     check.ptp_offset = scoreboard.ptp_offset;
-    check.hold_bound = mm_hold_bound(0);
     line_check[port] = check;
     if (VARIANT == 0) gmii_monitor[port].line = check;
     else xgmii_monitor[port].line = check;
@@ -200,12 +226,12 @@ task automatic mm_config(int port, bit p_enable, bit verify_disable, int add_fra
 endtask
 
 // The line checks and the scoreboard follow what the port reported
-function automatic void mm_status_taken(int port, logic [31:0] status);
+task automatic mm_status_taken(int port, logic [31:0] status);
   line_check[port].active = status[4];
   if (status[4]) line_check[port].frag_size = int'(status[9:8]);
-  line_check[port].hold_bound = mm_hold_bound(line_check[port].frag_size);
   scoreboard.mode[port] = status[4] ? ModeActive : ModeInactive;
-endfunction
+  mm_advance_taken(port);
+endtask
 
 task automatic mm_classes(int port, int mask);
   apb_driver.write(switch_config.port_register(port, PortMmClassPreempt), mask);
@@ -420,6 +446,14 @@ task automatic test_mm_regs();
     apb_driver.read(switch_config.port_register(port, PortMmStatus), data);
     if (data !== MmVerifyInitial)
       $error("port %0d MM_STATUS %08x at reset, expected INITIAL, inactive, a = 0", port, data);
+    apb_driver.read(switch_config.port_register(port, PortMmHoldAdvance), data);
+    if (data !== 32'(mm_hold_advance_spec(0, 0)))
+      $error("port %0d MM_HOLD_ADVANCE %0d at reset, expected %0d", port, data,
+             mm_hold_advance_spec(0, 0));
+    apb_driver.read(switch_config.port_register(port, PortMmReleaseAdvance), data);
+    if (data !== 32'(mm_release_advance_spec()))
+      $error("port %0d MM_RELEASE_ADVANCE %0d at reset, expected %0d", port, data,
+             mm_release_advance_spec());
     for (int offset = CounterMmFirst; offset <= CounterMmLast; offset += 4) begin
       apb_driver.read(RegCounterBase + 16'(port) * RegCounterStride + 16'(offset), data);
       if (data !== 0) $error("port %0d counter +%02x %0d at reset, expected 0", port, offset, data);
@@ -461,7 +495,7 @@ task automatic test_mm_regs();
 
   // Ports above the variant's last
   for (int port = NumPorts; port < 8; port++) begin
-    for (int offset = PortMmControl; offset <= PortMmStatus; offset += 4) begin
+    for (int offset = PortMmControl; offset <= PortMmReleaseAdvance; offset += 4) begin
       apb_driver.write(switch_config.port_register(port, 16'(offset)), 32'hFFFF_FFFF);
       apb_driver.write(switch_config.port_register(port, 16'(offset)), 0);
       apb_driver.read(switch_config.port_register(port, 16'(offset)), data);
@@ -878,8 +912,7 @@ task automatic test_mm_hold();
   mm_hold_list(0, cycle, change);
   apb_driver.read(switch_config.port_register(0, PortMmHoldAdvance), advance);
   apb_driver.read(switch_config.port_register(0, PortMmReleaseAdvance), release_advance);
-  $display("MM_HOLD_ADVANCE %0d ns, MM_RELEASE_ADVANCE %0d ns, testbench hold bound %0.1f ns",
-           advance, release_advance, mm_hold_bound(0) / 1ns);
+  $display("MM_HOLD_ADVANCE %0d ns, MM_RELEASE_ADVANCE %0d ns", advance, release_advance);
   wait_until_ptp(change + 100);
   fork
     for (int i = 0; i < frames; i++) begin
@@ -897,10 +930,13 @@ task automatic test_mm_hold();
   drain();
   mm_check_stamps(sent);
   mm_check_counters(change - 1);
-  // The register gives the worst case from the boundary to the last preemptible octet
-  if (real'(advance) < line_check[0].hold_worst / 1ns || advance == 0)
-    $error("MM_HOLD_ADVANCE %0d ns, but a preemptible octet left %0.1f ns after a hold boundary",
-           advance, line_check[0].hold_worst / 1ns);
+  // The line check held every preemptible octet to the register's bound
+  if (advance == 0 || release_advance == 0 || line_check[0].hold_bound < advance * 1ns)
+    $error("MM_HOLD_ADVANCE %0d ns and MM_RELEASE_ADVANCE %0d ns were not the line check's bounds",
+           advance, release_advance);
+  $display("latest preemptible octet %0.1f ns after a hold boundary, %0d continuations after a release on an idle line, the latest %0.1f ns after it",
+           line_check[0].hold_worst / 1ns, line_check[0].release_checks,
+           line_check[0].release_worst / 1ns);
   mm_finish();
   check_cells_full();
 endtask

@@ -345,6 +345,11 @@ module tb_csr;
   mts_mac_pkg::mm_cfg_t small_mm_cfg[SmallPorts];
   mts_mac_pkg::mm_status_t small_mm_status[SmallPorts];
   mts_mac_pkg::mm_count_t small_mm_count[SmallPorts];
+  mts_mac_pkg::mm_status_t small_report = '{
+      verify_state: mts_mac_pkg::VerifyInitial,
+      active: 1'b0,
+      frag_size: 2'd0
+  };
 
   always_comb begin
     for (int port = 0; port < SmallPorts; port++) begin
@@ -353,7 +358,7 @@ module tb_csr;
       small_refusal[port] = '0;
       small_status[port] = '0;
       small_status[port].gates = 8'hFF;
-      small_mm_status[port] = '{
+      small_mm_status[port] = port == 2 ? small_report : '{
           verify_state: mts_mac_pkg::VerifyInitial,
           active: 1'b0,
           frag_size: 2'd0

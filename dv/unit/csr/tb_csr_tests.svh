@@ -65,6 +65,21 @@ logic [15:0] unlisted[$] = '{
     16'hFFFC
 };
 
+// holdAdvance and releaseAdvance in whole ns, from the terms of Hold and release: 4 core cycles
+// of 1/533 MHz, then transmit cycles (8 ns GMII, 6.4 ns XGMII) for the synchronizer (3), the
+// commit event to the SMD (23 GMII, 16 XGMII), the SMD (1) and the run behind it (123 + 64a
+// octets active, 2,006 not active, 8 octets a cycle on XGMII), or the grant of a waiting frame to
+// its first octet on the line (17)
+function automatic logic [31:0] hold_advance_spec(bit xgmii, bit active, int add_frag_size);
+  int octets = active ? 123 + 64 * add_frag_size : 2006;
+  int cycles = 3 + (xgmii ? 16 : 23) + 1 + (xgmii ? (octets + 7) / 8 : octets);
+  return 32'(int'($ceil(4.0 * 1000.0 / 533.0 + cycles * (xgmii ? 6.4 : 8.0))));
+endfunction
+
+function automatic logic [31:0] release_advance_spec(bit xgmii);
+  return 32'(int'($ceil(4.0 * 1000.0 / 533.0 + 20 * (xgmii ? 6.4 : 8.0))));
+endfunction
+
 function automatic void add_reg(logic [15:0] address, access_e access, logic [31:0] reset = 0,
                                 logic [31:0] mask = 0);
   reg_table.push_back('{address, access, reset, mask});
@@ -131,6 +146,8 @@ function automatic void build_table(int ports, logic [31:0] variant, logic [31:0
       add_reg(base + 16'h64, AccRange, 32'd10);
       add_reg(base + 16'h68, AccRW, 0, 32'hFF);
       add_reg(base + 16'h6C, AccRO, 32'h1);
+      add_reg(base + 16'h70, AccRO, hold_advance_spec(variant[31:28] != 0, 0, 0));
+      add_reg(base + 16'h74, AccRO, release_advance_spec(variant[31:28] != 0));
     end
     begin
       logic [15:0] base = 16'(16'h2000 + 16'h100 * port);
@@ -718,6 +735,29 @@ task automatic test_mm();
   apb.expect_read(16'h156C, 32'h0000_0110, "MM_STATUS DISABLED, active, a = 1");
   apb.expect_read(16'h146C, 32'h0000_0001, "MM_STATUS of another port");
   mm_status[5] = '{verify_state: mts_mac_pkg::VerifyInitial, active: 1'b0, frag_size: 2'd0};
+
+  // MM_HOLD_ADVANCE and MM_RELEASE_ADVANCE follow the active state and addFragSize in MM_STATUS
+  for (int active = 0; active < 2; active++) begin
+    for (int size = 0; size < 4; size++) begin
+      mm_status[5] = '{
+          verify_state: mts_mac_pkg::VerifySucceeded,
+          active: 1'(active),
+          frag_size: 2'(size)
+      };
+      small_report = mm_status[5];
+      apb.expect_read(16'h1570, hold_advance_spec(0, 1'(active), size), $sformatf(
+                      "MM_HOLD_ADVANCE bus, active %0d, a = %0d", active, size));
+      apb.expect_read(16'h1574, release_advance_spec(0), $sformatf(
+                      "MM_RELEASE_ADVANCE bus, active %0d, a = %0d", active, size));
+      apb.expect_read(16'h1470, hold_advance_spec(0, 0, 0), "MM_HOLD_ADVANCE of another port");
+      apb_payload.expect_read(16'h1270, hold_advance_spec(1, 1'(active), size), $sformatf(
+                              "MM_HOLD_ADVANCE payload, active %0d, a = %0d", active, size));
+      apb_payload.expect_read(16'h1274, release_advance_spec(1), $sformatf(
+                              "MM_RELEASE_ADVANCE payload, active %0d, a = %0d", active, size));
+    end
+  end
+  mm_status[5] = '{verify_state: mts_mac_pkg::VerifyInitial, active: 1'b0, frag_size: 2'd0};
+  small_report = mm_status[5];
 
   // One pulse of every event counts one, in its own counter only
   for (int port = 0; port < Ports; port++) begin
