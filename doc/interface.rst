@@ -443,8 +443,11 @@ Offset    Register             Bits   Field           Access  Reset        Meani
                                                                            2 VERIFYING, 3 SUCCEEDED, 4 FAILED
 +0x6C     MM_STATUS            4      ACTIVE          RO      0            preemption active
 +0x6C     MM_STATUS            9:8    FRAG_SIZE       RO      0            addFragSize in force
-+0x70     MM_HOLD_ADVANCE      31:0                   RO      derived      holdAdvance in ns
-+0x74     MM_RELEASE_ADVANCE   31:0                   RO      derived      releaseAdvance in ns
++0x70     MM_HOLD_ADVANCE      31:0                   RO      derived      holdAdvance in ns for the
+                                                                           state in MM_STATUS (Hold and
+                                                                           release)
++0x74     MM_RELEASE_ADVANCE   31:0                   RO      derived      releaseAdvance in ns (Hold and
+                                                                           release)
 ========  ===================  =====  ==============  ======  ===========  ==================================
 
 MM_VERIFY_TIME takes a write only if the whole written word is 1 to 128. Any other word completes
@@ -1363,6 +1366,65 @@ of the engine state.
 While the hold is set and preemption is active, no preemptible frame or continuation starts, and a
 preemptible frame on the line is cut at its first allowed octet. The core selects no preemptible
 class during a hold. While preemption is not active, a hold does not cut a frame.
+
+MM_HOLD_ADVANCE and MM_RELEASE_ADVANCE give two worst cases in whole ns. holdAdvance runs from the
+first core cycle whose PTP time reaches a Set-And-Hold-MAC boundary until the line carries no
+preemptible octet, and releaseAdvance from the first core cycle that reaches a Set-And-Release-MAC
+boundary until the first octet of a fragment that waits in the port (a paused continuation, or a
+frame that asks for its start) can be on the line. Both follow the active state and addFragSize
+in MM_STATUS and change only with it. A frame still queued in the core after the release is
+selected as usual and is not covered by releaseAdvance.
+
+The hold reaches the port ``GATE_LATENCY`` after the boundary and crosses into the transmit domain
+through a two-flop synchronizer, which takes up to three transmit cycles. The MAC merge sublayer
+acts in the first transmit cycle that sees the hold, so the worst case is a preemptible frame
+granted in the cycle before. Its commit event comes in that first cycle and its SMD-S
+``TX_EVENT_TO_SFD`` later. While preemption is active, a frame of up to 123 + 64a octets (the run of
+``B`` that cannot be cut) then goes out whole. A longer one is cut after 60 + 64a frame octets and
+its mCRC, and a frame already under way is cut at its next allowed octet, so both end sooner. While
+preemption is not active the port does not act on the hold. The core then keeps preemptible frames
+away from the hold by selecting none during it and by checking every one against the next hold time,
+and the figure allows for one frame of the longest size (2,006 octets) granted just before the hold
+arrives. On release the sublayer restarts a paused fragment, or grants a waiting frame, in the first
+transmit cycle that sees the hold clear. A restart reaches the line one cycle later, and a grant
+after the editor path of 16 cycles and one more, which is the worst case.
+
+==================================  ===============================  ===============================
+Term                                ``mts_switch_bus``               ``mts_switch_payload``
+==================================  ===============================  ===============================
+``GATE_LATENCY`` (G)                4 core cycles                    4 core cycles
+synchronizer (Y)                    3 transmit cycles                3 transmit cycles
+``TX_EVENT_TO_SFD`` (D)             23 transmit cycles               16 transmit cycles
+SMD octet                           1 transmit cycle                 1 transmit cycle
+run behind the SMD, active (R)      123 + 64a transmit cycles        ceil((123 + 64a) / 8) cycles
+run behind the SMD, not active (R)  2,006 transmit cycles            251 transmit cycles
+grant to the line (P)               17 transmit cycles               17 transmit cycles
+transmit cycle (T)                  8 ns                             6.4 ns
+==================================  ===============================  ===============================
+
+With the core period of 1/533 MHz, the figures are:
+
+* holdAdvance = ceil(G x 1.876 ns + (Y + D + 1 + R) x T)
+* releaseAdvance = ceil(G x 1.876 ns + (Y + P) x T)
+
+==============  ==================  ======================
+holdAdvance     ``mts_switch_bus``  ``mts_switch_payload``
+==============  ==================  ======================
+active, a = 0   1,208 ns            238 ns
+active, a = 1   1,720 ns            290 ns
+active, a = 2   2,232 ns            341 ns
+active, a = 3   2,744 ns            392 ns
+not active      16,272 ns           1,742 ns
+==============  ==================  ======================
+
+releaseAdvance is 168 ns on the bus variant and 136 ns on the payload variant, in every state.
+
+For example, on the bus variant with a = 0 the hold shows at the port after 7.5 ns and the
+synchronizer adds up to 24 ns. A frame of 123 octets granted just before then has its SMD-S 184 ns
+later, and its last octet ends 992 ns after the SMD-S starts, so the line is free of preemptible
+octets 1,208 ns after the boundary. Note that a boundary at a PTP time between two core cycles is
+counted from the later cycle, so against the boundary itself a figure can be up to one core period
+short.
 
 Fit rule with preemption
 ~~~~~~~~~~~~~~~~~~~~~~~~
