@@ -681,3 +681,17 @@ run on the committed design. A test marked planned does not exist yet.
        continuation.
      - egress_fit_uncut_remainder, and the late ready, future start and hold charge cases of
        egress_fit (both variants), each with its random start run (pass).
+   * - 74
+     - MM_HOLD_ADVANCE and MM_RELEASE_ADVANCE read 0, so software that schedules a
+       Set-And-Hold-MAC entry that far ahead of an express window leaves no time for the hold. Case:
+       bus variant with preemption active at a = 0, a 123-octet preemptible frame granted in the
+       transmit cycle before the hold is seen, whose last octet leaves 1,208 ns after the boundary.
+     - medium
+     - Both registers read a constant table by the variant and the active state and addFragSize in
+       MM_STATUS. The specification derives every entry from the gate latency, the hold
+       synchronizer, the commit-to-SFD latency and the longest run that cannot be cut, or a whole
+       frame while preemption is not active.
+     - csr and its random start run, top_mm_regs and top_payload_mm_hold (pass), and top_mm_hold.
+       The hold tests bound every preemptible octet after a hold by MM_HOLD_ADVANCE and every
+       continuation after a release on an idle line by MM_RELEASE_ADVANCE. top_mm_hold meets both
+       bounds and stays on the known-failures list for a fault of the fit rule.
