@@ -7,9 +7,13 @@ ZLIB_LIB := $(basename $(abspath $(shell $(CC) -print-file-name=libz.so)))
 # 25.5 s on top_runt).
 SIM_OPTIONS ?= --build-threads 1
 
-# Simulation run: file list, C sources, top module, seed, extra options.
-# C sources are compiled by the simulator and linked with zlib.
-sim_run = poppy sim $(SIM_OPTIONS) -F $(1) $(2) $(if $(strip $(2)),-sv_lib $(ZLIB_LIB)) --top $(3) --seed $(4) $(5)
+# The C code of a run: C sources, which the simulator compiles for each run and links with zlib,
+# or shared libraries (.so) built beforehand, which it loads as they are.
+sim_c_code = $(filter %.c,$(1)) $(if $(filter %.c,$(1)),-sv_lib $(ZLIB_LIB)) \
+  $(foreach library,$(filter %.so,$(1)),-sv_lib $(basename $(abspath $(library))))
+
+# Simulation run: file list, C code (see sim_c_code), top module, seed, extra options.
+sim_run = poppy sim $(SIM_OPTIONS) -F $(1) $(call sim_c_code,$(2)) --top $(3) --seed $(4) $(5)
 
 # Random start state of every instance of the named modules, all else four-state
 sim_random_state = --two-state=random:$(1) $(foreach module,$(2),--two-state-module $(module))
@@ -54,9 +58,9 @@ pnr_flow = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONF
 equiv_run = EQUIV_THREADS=$(PNR_CORES) tools/equiv.sh $(1) $(2) $(3) $(4) '$(5)' $(6)
 EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(foreach macro,$(1),$(ASAP7_LIB_DIR)/$(macro).lib)
 
-# Gate-level run from X: file list, netlist, top, seed, extra options, C sources.
+# Gate-level run from X: file list, netlist, top, seed, extra options, C code (see sim_c_code).
 # The cell models' specify blocks are left out, so the run is zero delay.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-gate_sim_run = poppy sim $(SIM_OPTIONS) -F $(1) $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify $(6) $(if $(strip $(6)),-sv_lib $(ZLIB_LIB)) \
+gate_sim_run = poppy sim $(SIM_OPTIONS) -F $(1) $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify $(call sim_c_code,$(6)) \
   --top $(3) --seed $(4) $(5)
