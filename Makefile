@@ -15,7 +15,7 @@ export TEST_TIMEOUT
 include tools/tools.mk
 
 .DEFAULT_GOAL := help
-.PHONY: help test lint elab model synth pnr gatesim clean FORCE
+.PHONY: help test soak lint elab model synth pnr gatesim clean FORCE
 .DELETE_ON_ERROR:
 
 help:
@@ -37,45 +37,65 @@ LIBRARY_DIRS := +incdir+rtl -y rtl $(if $(MACRO_MODELS),-y dv/macros)
 # Tests
 #
 # Every folder dv/unit/NAME/ is a unit test: testbench tb_NAME.sv with top
-# module tb_NAME, sources in files.f (read with -F), optional DPI-C files
-# *.c linked with zlib. It runs twice, as NAME (four-state, from X) and as
-# NAME.random (the DUT starts from a random two-state value). The DUT
-# modules are the words of dv/unit/NAME/dut, or mts_NAME where that file is
-# missing.
+# module tb_NAME and sources in files.f (read with -F). It runs twice, as NAME
+# (four-state, from X) and as NAME.random (the DUT starts from a random
+# two-state value). The DUT modules are the words of dv/unit/NAME/dut, or
+# mts_NAME where that file is missing. The random start only counts if they
+# are declared in rtl/, because the simulator ignores a module it does not find.
 #
-# dv/top/tests.list holds the top-level tests, one per line as
-#   NAME ARGUMENT...
-# and blank lines and lines starting with # are skipped. Each test compiles
-# dv/top/files.f with top module tb_top and the C files of dv/top/ and
-# dv/model/, and passes its arguments (plusargs such as +frames=200, or
-# parameters such as -GVARIANT=1) to the simulator.
+# dv/top/tests.list holds the top-level tests, one per line as NAME ARGUMENT...
+# (blank lines and lines starting with # are skipped). Each runs dv/top/files.f
+# with top module tb_top and passes its arguments (plusargs such as +test=runt,
+# or parameters such as -GVARIANT=1) to the simulator. A test named in a
+# SHORT.NAME variable gets those arguments too, which thin a long sweep; make
+# soak runs these tests again without them, outside CI.
 #
-# A test named in a SHORT.NAME variable gets those arguments too, which thin a
-# long sweep. make soak runs these tests again without them, outside CI.
+# The C files of a testbench (dv/unit/NAME/*.c, or dv/top/*.c and dv/model/*.c
+# for the top) are compiled once into a shared library linked with zlib,
+# BUILD/lib/unit/NAME.so or BUILD/lib/top.so, which every run of it loads.
 #
 # Every test runs from the repository root with seed SEED and assertions on,
 # gets +out_dir=BUILD/test/NAME for files it writes, and passes when the
 # simulator exits 0 and the log BUILD/test/NAME.log has a line starting with
 # TEST PASSED. dv/known_failures.txt lists tests known to fail, one per line
 # as NAME REASON. They still run and are reported, but do not fail the target.
-#
-# The test model builds and runs the reference model's own C tests, which end
-# with a line N passed, N failed. It passes when that line shows at least one
-# pass and no failure.
+# The test model runs the reference model's own C tests, and passes when their
+# last line shows at least one pass and no failure.
 UNITS := $(sort $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/))))
 TOP_LIST := dv/top/tests.list
 TOP_TESTS := $(if $(wildcard $(TOP_LIST)),$(shell awk 'NF && substr($$1, 1, 1) != "\043" { print $$1 }' $(TOP_LIST)))
 MODEL_TESTS := $(if $(wildcard dv/model/Makefile),model)
-TESTS := $(strip $(foreach unit,$(UNITS),$(unit) $(unit).random) $(TOP_TESTS) $(MODEL_TESTS))
+TESTS := $(strip $(TOP_TESTS) $(foreach unit,$(UNITS),$(unit) $(unit).random) $(MODEL_TESTS))
 KNOWN_FAILURES := dv/known_failures.txt
 TEST_DIR := $(BUILD)/test
+SOAK_DIR := $(BUILD)/soak
 
 dut_of = $(or $(strip $(file < dv/unit/$(1)/dut)),mts_$(1))
+RTL_DECLARED := $(shell sed -nE 's/^[[:space:]]*module[[:space:]]+([[:alnum:]_$$]+).*/\1/p' rtl/*.sv 2> /dev/null)
+missing_dut = $(filter-out $(RTL_DECLARED),$(call dut_of,$(1)))
 top_args = $(shell awk -v name=$(1) '$$1 == name { $$1 = ""; print }' $(TOP_LIST))
-test_out = +out_dir=$(TEST_DIR)/$(1)
+
+# The size sweeps repeat the same states for every length, so make test and
+# coverage take every fourth length, and make soak runs the whole sweep.
+SHORT.top_sizes := +size_stride=32
+SHORT.top_payload_sizes := +size_stride=16
+SOAK_TESTS := $(filter $(patsubst SHORT.%,%,$(filter SHORT.%,$(.VARIABLES))),$(TOP_TESTS))
+
+TOP_LIB := $(if $(wildcard dv/top/*.c dv/model/*.c),$(BUILD)/lib/top.so)
+unit_lib = $(if $(wildcard dv/unit/$(1)/*.c),$(BUILD)/lib/unit/$(1).so)
+UNIT_LIBS := $(foreach unit,$(UNITS),$(call unit_lib,$(unit)))
+
+$(TOP_LIB) $(UNIT_LIBS):
+	@mkdir -p $(@D)
+	$(CC) -O1 -fPIC -shared -o $@ $(filter %.c,$^) -lz
+$(TOP_LIB): $(wildcard dv/top/*.c dv/model/*.c dv/top/*.h dv/model/*.h)
+$(foreach unit,$(UNITS),$(eval $(call unit_lib,$(unit)): $(wildcard dv/unit/$(unit)/*.[ch])))
 
 test: $(foreach test,$(TESTS),$(TEST_DIR)/$(test).result)
 	@scripts/test_summary.sh $(TEST_DIR) $(KNOWN_FAILURES) $(TESTS)
+
+soak: $(foreach test,$(SOAK_TESTS),$(SOAK_DIR)/$(test).result)
+	@scripts/test_summary.sh $(SOAK_DIR) $(KNOWN_FAILURES) $(SOAK_TESTS)
 
 define test_target
 test-$(1): $(foreach test,$(2),$(TEST_DIR)/$(test).result)
@@ -86,41 +106,24 @@ $(foreach unit,$(UNITS),$(eval $(call test_target,$(unit),$(unit) $(unit).random
 $(foreach unit,$(UNITS),$(eval $(call test_target,$(unit).random,$(unit).random)))
 $(foreach test,$(TOP_TESTS) $(MODEL_TESTS),$(eval $(call test_target,$(test),$(test))))
 
-$(foreach unit,$(UNITS),$(TEST_DIR)/$(unit).result): $(TEST_DIR)/%.result: FORCE
-	@scripts/run_test.sh $* $(TEST_DIR) $(call sim_run,dv/unit/$*/files.f,$(wildcard dv/unit/$*/*.c),tb_$*,$(SEED),$(call test_out,$*))
+# Run: result file, name, file list, C library, top module, options
+define sim_test
+$(1): $(4) FORCE
+	@scripts/run_test.sh $(2) $$(@D) $$(call sim_run,$(3),$(4),$(5),$(SEED),+out_dir=$$(@D)/$(2) $(6))
+endef
+unit_test = $(call sim_test,$(TEST_DIR)/$(1).result,$(1),dv/unit/$(2)/files.f,$(call unit_lib,$(2)),tb_$(2),$(3))
+top_test = $(call sim_test,$(2)/$(1).result,$(1),dv/top/files.f,$(TOP_LIB),tb_top,$$(call top_args,$(1)) $(3))
+DUTLESS := $(foreach unit,$(UNITS),$(if $(call missing_dut,$(unit)),$(unit)))
 
-# The random start only counts if the DUT modules exist, because the
-# simulator ignores a module name that it does not find.
-$(foreach unit,$(UNITS),$(TEST_DIR)/$(unit).random.result): $(TEST_DIR)/%.random.result: FORCE
-	@mkdir -p $(TEST_DIR)
-	@missing=; \
-	for module in $(call dut_of,$*); do \
-	  grep -qsE "^[[:space:]]*module[[:space:]]+$$module\b" rtl/*.sv || missing="$$missing $$module"; \
-	done; \
-	if [ -z "$$missing" ]; then \
-	  scripts/run_test.sh $*.random $(TEST_DIR) $(call sim_run,dv/unit/$*/files.f,$(wildcard dv/unit/$*/*.c),tb_$*,$(SEED),$(call test_out,$*.random) $(call sim_random_state,$(SEED),$(call dut_of,$*))); \
-	else \
-	  echo "FAIL $*.random, DUT module not in rtl/:$$missing" | tee $(TEST_DIR)/$*.random.log; \
-	  echo "fail (no DUT module)" > $@; \
-	fi
+$(foreach unit,$(UNITS),$(eval $(call unit_test,$(unit),$(unit))))
+$(foreach unit,$(filter-out $(DUTLESS),$(UNITS)),$(eval $(call unit_test,$(unit).random,$(unit),$(call sim_random_state,$(SEED),$(call dut_of,$(unit))))))
+$(foreach test,$(TOP_TESTS),$(eval $(call top_test,$(test),$(TEST_DIR),$(SHORT.$(test)))))
+$(foreach test,$(SOAK_TESTS),$(eval $(call top_test,$(test),$(SOAK_DIR))))
 
-# The size sweeps repeat the same states for every length, so make test and
-# coverage take every fourth length, and make soak runs the whole sweep.
-SHORT.top_sizes := +size_stride=32
-SHORT.top_payload_sizes := +size_stride=16
-SOAK_TESTS := $(filter $(patsubst SHORT.%,%,$(filter SHORT.%,$(.VARIABLES))),$(TOP_TESTS))
-SOAK_DIR := $(BUILD)/soak
-
-$(foreach test,$(TOP_TESTS),$(TEST_DIR)/$(test).result): $(TEST_DIR)/%.result: FORCE
-	@scripts/run_test.sh $* $(TEST_DIR) $(call sim_run,dv/top/files.f,$(wildcard dv/top/*.c dv/model/*.c),tb_top,$(SEED),$(call test_out,$*) $(call top_args,$*) $(SHORT.$*))
-
-# Soak: the long forms of the shortened tests, outside continuous integration
-.PHONY: soak
-soak: $(foreach test,$(SOAK_TESTS),$(SOAK_DIR)/$(test).result)
-	@scripts/test_summary.sh $(SOAK_DIR) $(KNOWN_FAILURES) $(SOAK_TESTS)
-
-$(foreach test,$(SOAK_TESTS),$(SOAK_DIR)/$(test).result): $(SOAK_DIR)/%.result: FORCE
-	@scripts/run_test.sh $* $(SOAK_DIR) $(call sim_run,dv/top/files.f,$(wildcard dv/top/*.c dv/model/*.c),tb_top,$(SEED),+out_dir=$(SOAK_DIR)/$* $(call top_args,$*))
+$(DUTLESS:%=$(TEST_DIR)/%.random.result): $(TEST_DIR)/%.random.result: FORCE
+	@mkdir -p $(@D)
+	@echo "FAIL $*.random, DUT module not in rtl/: $(call missing_dut,$*)" | tee $(TEST_DIR)/$*.random.log
+	@echo "fail (no DUT module)" > $@
 
 $(foreach test,$(MODEL_TESTS),$(TEST_DIR)/$(test).result): FORCE
 	@scripts/run_test.sh model $(TEST_DIR) bash -c 'set -o pipefail; \
@@ -481,11 +484,11 @@ gatesim-slice: $(call sweep_dir,$(UPSET_SWEEP))/slice$(UPSET_SLICE).result
 GATE_DIR = $(BUILD)/gatesim
 gate_top_test = $(if $(filter mts_switch_payload,$(1)),top_payload_smoke,top_smoke)
 
-$(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result): $(GATE_DIR)/%.result: FORCE
+$(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result): $(GATE_DIR)/%.result: $(TOP_LIB) FORCE
 	@mkdir -p $(@D)
 	@test -f $(BUILD)/synth/$*/$*.v || $(MAKE) --no-print-directory synth TOP=$* > $(@D)/$*.synth.log 2>&1 \
 	  || { echo "fail (synthesis)" > $@; echo "FAIL gatesim $*, synthesis failed, see $(@D)/$*.synth.log"; }
-	@test -f $@ || scripts/run_test.sh $* $(@D) $(call gate_sim_run,dv/gate/top.f,$(BUILD)/synth/$*/$*.v,tb_top,$(SEED),+out_dir=$(@D)/$* $(call top_args,$(call gate_top_test,$*)),$(wildcard dv/top/*.c dv/model/*.c))
+	@test -f $@ || scripts/run_test.sh $* $(@D) $(call gate_sim_run,dv/gate/top.f,$(BUILD)/synth/$*/$*.v,tb_top,$(SEED),+out_dir=$(@D)/$* $(call top_args,$(call gate_top_test,$*)),$(TOP_LIB))
 	@if grep -qx pass $@ && ! grep -qE '^control outputs known for [1-9]' $(@D)/$*.log; then \
 	  echo "fail (no reset check)" > $@; echo "FAIL gatesim $*, control outputs not checked"; \
 	fi
