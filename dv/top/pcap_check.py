@@ -1,11 +1,39 @@
 #!/usr/bin/env python3
-"""Dissect every pcap of a test run with tshark and compare it with the testbench's expectations."""
+"""Dissect every pcap of a test run with tshark and compare it with the testbench's expectations.
+
+tshark starts slowly, so the files are joined into one pcap for a single tshark run, and its
+lines are dealt back to the files by their frame counts."""
 import glob
+import os
+import struct
 import subprocess
 import sys
+import tempfile
 
 FIELDS = ["frame.number", "frame.len", "eth.fcs.status", "rtag.seqno",
           "ptp.v2.messagetype", "ptp.v2.sequenceid", "udp.checksum", "_ws.malformed"]
+HEADER = 24
+RECORD = 16
+
+
+def records(path):
+    """The global header and the records of one pcap file."""
+    with open(path, "rb") as handle:
+        data = handle.read()
+    if len(data) < HEADER:
+        raise ValueError(f"{path}: no pcap header")
+    frames = []
+    offset = HEADER
+    while offset < len(data):
+        if offset + RECORD > len(data):
+            raise ValueError(f"{path}: cut record header at byte {offset}")
+        length = struct.unpack_from("<I", data, offset + 8)[0]
+        end = offset + RECORD + length
+        if end > len(data):
+            raise ValueError(f"{path}: cut record at byte {offset}")
+        frames.append(data[offset:end])
+        offset = end
+    return data[:HEADER], frames
 
 
 def dissect(path):
@@ -23,19 +51,16 @@ def number(text):
     return int(text, 0) if text else -1
 
 
-def check(path):
+def check(path, lines, expected):
     errors = []
-    with open(path + ".expect") as handle:
-        expected = [line.split() for line in handle if line.strip()]
-    lines = dissect(path)
     if len(lines) != len(expected):
         return [f"{path}: tshark gave {len(lines)} frames, testbench wrote {len(expected)}"]
-    for line, expect in zip(lines, expected):
+    for index, (line, expect) in enumerate(zip(lines, expected), 1):
         fields = line.split("|")
         if len(fields) != len(FIELDS):
             errors.append(f"{path}: unparsed line '{line}'")
             continue
-        index, length, fcs, sequence, message, sequence_id, checksum, malformed = fields
+        _, length, fcs, sequence, message, sequence_id, checksum, malformed = fields
         length_want, fcs_want, sequence_want, message_want, id_want, checksum_want = (
             int(value, 0) for value in expect)
         seen = (number(length), number(fcs), number(sequence), number(message),
@@ -58,14 +83,41 @@ def main():
         print(f"pcap check: no pcap files in {folder}")
         return 1
     errors = []
-    frames = 0
+    expected = {}
+    joined = []
+    header = None
     for path in paths:
         try:
-            errors += check(path)
-        except (OSError, RuntimeError, ValueError) as error:
+            with open(path + ".expect") as handle:
+                expected[path] = [line.split() for line in handle if line.strip()]
+            file_header, frames = records(path)
+            if header is not None and file_header != header:
+                raise ValueError(f"{path}: pcap header differs from {paths[0]}")
+            header = file_header
+            joined.append((path, frames))
+        except (OSError, ValueError) as error:
             errors.append(str(error))
-        with open(path + ".expect") as handle:
-            frames += sum(1 for line in handle if line.strip())
+    if joined:
+        with tempfile.NamedTemporaryFile(suffix=".pcap", delete=False) as handle:
+            handle.write(header)
+            for _, frames in joined:
+                handle.write(b"".join(frames))
+        try:
+            lines = dissect(handle.name)
+        except (OSError, RuntimeError) as error:
+            errors.append(str(error))
+            lines = None
+        finally:
+            os.unlink(handle.name)
+        if lines is not None and len(lines) != sum(len(frames) for _, frames in joined):
+            errors.append(f"tshark gave {len(lines)} frames for the "
+                          f"{sum(len(frames) for _, frames in joined)} records of the files")
+        elif lines is not None:
+            start = 0
+            for path, frames in joined:
+                errors += check(path, lines[start:start + len(frames)], expected[path])
+                start += len(frames)
+    frames = sum(len(lines) for lines in expected.values())
     for error in errors[:20]:
         print(f"pcap check: {error}")
     print(f"pcap check: {len(paths)} files, {frames} frames, {len(errors)} errors")
