@@ -9,6 +9,9 @@ bmc: mode bmc
 bmc: depth 42
 cover: mode cover
 cover: depth 42
+# Reaching each cover point is the check; its VCD trace took minutes to write, so a cover
+# task writes none (the witness and the testbench of each trace are still written)
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -12,6 +12,9 @@ cover: mode cover
 cover: depth 21
 four: mode bmc
 four: depth 14
+# Reaching each cover point is the check; its VCD trace took minutes to write, so a cover
+# task writes none (the witness and the testbench of each trace are still written)
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

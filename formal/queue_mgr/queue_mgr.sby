@@ -8,6 +8,9 @@ cover
 bmc: mode bmc
 cover: mode cover
 depth 45
+# Reaching each cover point is the check; its VCD trace took minutes to write, so a cover
+# task writes none (the witness and the testbench of each trace are still written)
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
