@@ -48,7 +48,7 @@ module mts_mm_tx
     output logic                       pre_grant,
     input  logic                       pre_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The editor's first flag and mPacket fields are replaced by ours
+    // The editor's mPacket fields are replaced by ours, and its first flag is only checked
     input  mac_word_t                  pre_word,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                       pre_pull,
@@ -303,12 +303,24 @@ module mts_mm_tx
       acc_done <= 1'b0;
       acc_abort <= 1'b0;
     end else if (!link_up) begin
+      // A core reset drops the frame under way exactly as a transmit reset does, so nothing of
+      // it (held octets, cut, pause or counts) can reach the line inside a later frame.
       pre_state <= PreIdle;
+      pre_wait <= '0;
+      frag_time <= '0;
+      frag_base <= '0;
+      frag_words <= '0;
+      frame_left <= '0;
+      frame_count <= '0;
+      frag_count <= '0;
+      pre_smd_start <= 1'b0;
       cut_set <= 1'b0;
+      cut_word <= '0;
+      cut_bytes <= '0;
+      acc <= '0;
       acc_count <= '0;
       acc_done <= 1'b0;
       acc_abort <= 1'b0;
-      frame_count <= '0;
     end else begin
       if (pre_wait != '0) pre_wait <= pre_wait - time_t'(1);
       if (frag_time < time_t'(2 ** (TimeW - 2))) frag_time <= frag_time + time_t'(1);
@@ -323,6 +335,7 @@ module mts_mm_tx
         frag_count <= '0;
         pre_smd_start <= active;
         cut_set <= 1'b0;
+        acc <= '0;
         acc_count <= '0;
         acc_done <= 1'b0;
         acc_abort <= 1'b0;
@@ -401,10 +414,15 @@ module mts_mm_tx
       last_verify_disable <= 1'b0;
     end else if (!link_up) begin
       verify_state <= VerifyInitial;
+      attempts <= '0;
+      prescale <= '0;
+      elapsed_ms <= '0;
       timing <= 1'b0;
       verify_pending <= 1'b0;
       respond_pending <= '0;
       mpkt_busy <= 1'b0;
+      mpkt_respond <= 1'b0;
+      mpkt_index <= '0;
       last_p_enable <= 1'b0;
       last_verify_disable <= 1'b0;
     end else begin
@@ -592,6 +610,52 @@ module mts_mm_tx
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) pre_take |-> pre_available;
   endproperty
 
+  // A frame's first word on the MAC side is the first word that its editor offered after the
+  // grant, with no octet held over from an earlier frame
+  logic pre_first_due;
+
+  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) pre_first_due <= 1'b0;
+    else if (!link_up) pre_first_due <= 1'b0;
+    else if (pre_grant) pre_first_due <= 1'b1;
+    else if (pre_take) pre_first_due <= 1'b0;
+  end
+
+  function automatic logic [63:0] byte_mask(input logic [2:0] bytes_m1);
+    logic [63:0] mask;
+    for (int i = 0; i < 8; i++) mask[8*i+:8] = 3'(i) <= bytes_m1 ? 8'hFF : 8'h00;
+    return mask;
+  endfunction
+
+  logic [2:0] first_bytes_m1;
+  logic [63:0] first_mask;
+  logic first_data_same;
+  assign first_bytes_m1 = pre_word.last ? pre_word.bytes_m1 : 3'd7;
+  assign first_mask = byte_mask(first_bytes_m1);
+  assign first_data_same = ((mac_word.data ^ pre_word.data) & first_mask) == '0;
+
+  property p_exp_first_word;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      exp_grant |-> ##PATH_CYCLES exp_valid && exp_word.first && mac_word == exp_word;
+  endproperty
+
+  property p_pre_first_word;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      pre_take && pre_first_due |-> pre_pull && pre_word.first && acc_count == '0 && !acc_done
+          && mac_word.first && mac_word.bytes_m1 == first_bytes_m1 && first_data_same;
+  endproperty
+
+  property p_pre_first_only_at_start;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      pre_pull && !pre_first_due |-> !pre_word.first;
+  endproperty
+
+  a_exp_first_word :
+  assert property (p_exp_first_word);
+  a_pre_first_word :
+  assert property (p_pre_first_word);
+  a_pre_first_only_at_start :
+  assert property (p_pre_first_only_at_start);
   a_grant_in_order :
   assert property (p_grant_in_order);
   a_pre_grant_in_order :

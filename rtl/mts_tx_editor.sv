@@ -193,6 +193,9 @@ module mts_tx_editor
     end else if (!link_up) begin
       gap_timer <= '0;
       feeding <= 1'b0;
+      feed_index <= '0;
+      feed_words <= '0;
+      feed_timer <= '0;
       feed_drop <= 1'b0;
       commit_event <= 1'b0;
     end else begin

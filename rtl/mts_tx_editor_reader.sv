@@ -280,8 +280,11 @@ module mts_tx_editor_reader
       comp_appended <= '0;
     end else if (!link_up) begin
       read_state <= ReadMeta;
+      stored_index <= '0;
+      frame_bad <= 1'b0;
       acc <= '0;
       acc_count <= '0;
+      comp_first <= 1'b0;
       comp_stored_done <= 1'b1;
       comp_total <= '0;
       comp_appended <= '0;

@@ -264,7 +264,8 @@ module tb_mm_tx_env
     end
     pre_valid = pre_bytes.size() != 0;
     if (pre_valid) begin
-      load_word(pre_bytes, word, 1'b0);
+      // As the editor does, the first word of a frame carries its first flag
+      load_word(pre_bytes, word, pre_current >= 0 && pre_bytes.size() == frames[pre_current].sent);
       word.aborted = word.last && pre_current >= 0
           && frames[pre_current].sent < frames[pre_current].data.size();
       pre_word = word;
