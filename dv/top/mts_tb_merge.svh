@@ -187,6 +187,9 @@
     int frag_size;
     bit after_reset = 1;
     realtime reset_at = -1;
+    // The mPacket cut by a reset ends after it and must not carry its frame count over, so the
+    // count starts again with the first mPacket that starts after the reset
+    realtime count_restart_at = -1;
     int errors;
     // Hold: PTP ns = simulation ns + ptp_offset, and the longest a preemptible octet may follow
     // the hold boundary while preemption is active
@@ -221,14 +224,16 @@
       mts_mm_line_reset(handle);
       after_reset = 1;
       reset_at = at;
+      count_restart_at = at;
       fragment_start.delete();
       fragment_end.delete();
     endfunction
 
-    // A core reset ends the frame on the line without resetting the transmit domain, so the
-    // frame count goes on
+    // A core reset ends the frame on the line, and the frame count starts from 0 again as after
+    // a transmit reset
     function void abort();
       mts_mm_line_abort(handle);
+      count_restart_at = $realtime;
       fragment_start.delete();
       fragment_end.delete();
     endfunction
@@ -266,6 +271,10 @@
       int findings;
       int kind;
       bit cut = reset_at >= 0 && start <= reset_at && finish >= reset_at - 2 * byte_time;
+      if (count_restart_at >= 0 && start > count_restart_at) begin
+        mts_mm_line_reset(handle);
+        count_restart_at = -1;
+      end
       foreach (octets[i]) mts_mm_line_octet(handle, octets[i]);
       mts_mm_line_frag_size(handle, frag_size);
       findings = mts_mm_line_packet(handle, longint'(start / 1ns), after_reset ? -1 : gap,

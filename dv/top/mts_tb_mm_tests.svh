@@ -1029,6 +1029,7 @@ endtask
 // resets
 task automatic test_mm_resets();
   logic [31:0] value;
+  bit refused;
   int verifies;
   mts_mpacket packets[$];
   int cuts[$];
@@ -1146,8 +1147,11 @@ task automatic test_mm_resets();
         mm_counter_base[port] = counts;
       end
       rst_n <= 1'b1;
-      apb_driver.read(switch_config.port_register(1, PortMmControl), value);
-      if (value != 0) $error("MM_CTRL %08x in the first cycle after the core reset", value);
+      // Its setup phase falls in the core reset, so the read is refused (Resets)
+      apb_driver.access(0, switch_config.port_register(1, PortMmControl), 0, value, refused);
+      if (!refused || value != 0)
+        $error("MM_CTRL %08x, pslverr %0d in the first access after the core reset", value,
+               refused);
       apb_driver.read(switch_config.port_register(1, PortMmControl), value);
       if (value != 0) $error("MM_CTRL %08x in the second access after the core reset", value);
     end
