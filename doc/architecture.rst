@@ -652,7 +652,9 @@ full, which the XGMII MAC needs. The continuation starts when the line is idle, 
 next and the port is not held.
 
 The chosen cut is dropped at every preemptible grant, frame end and link down, so it never outlives
-its frame. A flush-cut copy can end ahead of its cut, and one that ends inside the cut's word ends
+its frame. A link down of either transmit FIFO, which is how a core reset reaches the port side,
+clears the preemptible frame exactly as a transmit reset does (realigner, cut, pause, frame and
+fragment counts), and the MAC ends the mPacket on the line aborted when its next word is missing. A flush-cut copy can end ahead of its cut, and one that ends inside the cut's word ends
 there, aborted, at its end or the cut, whichever is first. A runt continuation would break the size
 rules, and the whole word could still be on the line when the express frame's first word arrives.
 

@@ -667,3 +667,20 @@ run on the committed design. A test marked planned does not exist yet.
        specification states this rule and that a domain leaves reset at the second clock edge at
        which its reset input is high.
      - csr and its random start run, top_apb_reset (pass).
+   * - 73
+     - top_mm_resets: the core reset in mid-traffic with preemption active, then traffic again at
+       addFragSize 1. Whole 1,000-octet preemptible frames left every port with their first four
+       octets ORed with octets of an earlier frame (``4e 4d 54 5b 00 02`` for ``0a 00 00 00 00
+       02``) under a good FCS. The realigner of ``mts_mm_tx`` kept the bytes past its count across
+       a cut, a frame end and the link down of the transmit FIFOs, and ORed them into the next
+       frame's first word.
+     - high
+     - The realigner masks every byte past its count and is cleared at each preemptible grant. A
+       link down of either transmit FIFO (a core reset) now clears the realigner, the cut, the
+       pause and every count of the preemptible frame exactly as a transmit reset does, and the
+       editors clear their feed and composer state. An assertion checks that the first word of
+       every frame on the MAC side is the first word that its editor offered after the grant.
+     - mm_tx (link down in mid-fragment on both variants) and its random start run, port_mm,
+       tx_editor and top_payload_mm_resets (pass). With the mask and the clears taken out, mm_tx
+       fails on the new assertion. top_mm_resets shows no corrupted frame and no frame count error
+       any more, but still fails on a later case after the core reset (known failures list).
