@@ -829,3 +829,14 @@ run on the committed design. A test marked planned does not exist yet.
        tx_editor and top_payload_mm_resets (pass). With the mask and the clears taken out, mm_tx
        fails on the new assertion. top_mm_resets shows no corrupted frame and no frame count error
        any more, but still fails on a later case after the core reset (known failures list).
+   * - 87
+     - A preemptible copy of 1,500 octets by its metadata, cut by a flush after octet 125 or 128,
+       with two holds cutting it after frame octets 60 and 120, on both variants at addFragSize 0.
+       The copy ended past the word of its second cut, but the realigner still held octets of the
+       first cut's word, so the copy was taken to end in the cut word. The second fragment ended
+       aborted at octet 120 and no continuation followed.
+     - low
+     - A copy counts as ending in its cut word only when the realigner's octets and the last word
+       together fit in that word. Otherwise it is cut as usual and its last continuation goes out
+       aborted, as the specification states under Frame preemption, Transmit.
+     - mm_tx_flush_second_cut and its random start run, mm_tx_flush_cut (pass).

@@ -216,7 +216,9 @@ module mts_mm_tx
     // whichever comes first. Cutting it would leave a runt continuation, and sending the whole
     // word could end it later than the line model has promised to the express grant.
     cut_here  = cut_set && frag_words == cut_word;
-    cut_abort = cut_here && comb_last && comb_abort;
+    // After an earlier cut the realigner can hold more than a word, so the end lies in the cut
+    // word only when the combined count fits in it
+    cut_abort = cut_here && comb_last && comb_abort && comb_count <= 5'd8;
     out_cut   = cut_here && !cut_abort;
     out_last  = cut_here || (comb_last && comb_count <= 5'd8);
     if (out_cut || (cut_abort && {1'b0, cut_bytes} < comb_count)) out_bytes = {1'b0, cut_bytes};
