@@ -1444,14 +1444,16 @@ The fit check of release 1.0 (Transmission selection) projects when each committ
 ends on the line. With preemption both streams of a port share one projection, kept in commit order
 in the same units, and the core holds four times for it: F, when the line is free of every committed
 frame; X, the end of the last committed express frame; and S and E, the start and end of the last
-committed preemptible frame. T is the release 1.0 floor (now plus the path latency). A frame of wire
-time W is projected as follows, and is refused by the fit check, as in release 1.0, when its end plus
+committed preemptible frame. T is the release 1.0 floor (now plus the path latency), and T_P, the
+floor of a preemptible frame, is T plus ``PRE_RELEASE_EXTRA``, the longest time the port's read slot
+takes to bring the words by which the preemptible editor's release level exceeds the express one. A
+frame of wire time W is projected as follows, and is refused by the fit check, as in release 1.0, when its end plus
 PORT_GUARD is later than its limit.
 
 =========================  ===========================================  ==========================
 Frame                      Projected start P                            Limit
 =========================  ===========================================  ==========================
-preemptible                max(T, F)                                    the earlier of its class's
+preemptible                max(T_P, F)                                  the earlier of its class's
                                                                         close time and the next
                                                                         hold time
 express, preemption        max(T, X, min(E, max(S, T) + B))             its class's close time
@@ -1469,7 +1471,9 @@ at the line (T) and the start of the preemptible frame ahead of it (S), because 
 123 + 64a octets may not be cut however long the preemptible frame is. When the hold sets while E
 is later than the present time, the held remainder will resume with a continuation, so E and F move
 by C once, and while the hold is set they move forward with the time, because the remainder waits
-for the release. The projection is never earlier than
+for the release. An express frame committed in that time goes ahead of the held remainder, so E
+moves to the later of E and P + W, plus C, and F becomes the later of F, the new E and X. The
+projection is never earlier than
 the line really becomes free, so a frame that fits never overruns its limit. It may be later,
 because consecutive express frames that share one cut each count C.
 
