@@ -5,8 +5,9 @@
 // free. A model of the line (free_count) says when the MAC can take the next first word. While
 // preemption is active, an express request cuts the preemptible fragment on the line at the
 // latest octet that keeps the express grant on time, within the size rules, and the rest of the
-// frame resumes as a continuation once no express frame waits. Verify and respond mPackets are
-// made here and go out only between frames.
+// frame resumes as a continuation once no express frame waits. A preemptible frame can be granted
+// while the one before is still on the line, so waiting frames leave back to back. Verify and
+// respond mPackets are made here and go out only between frames.
 module mts_mm_tx
   import mts_pkg::*;
   import mts_mac_pkg::*;
@@ -70,6 +71,10 @@ module mts_mm_tx
   localparam int unsigned VerifyWords = (VerifyDataBytes + 7) / 8;
   localparam int unsigned ExpressStream = 0;
   localparam int unsigned PreemptStream = 1;
+  // Frames granted behind the preemptible frame on the line. Two cover the shortest frames on
+  // XGMII, whose wire time is less than the path.
+  localparam int unsigned NextDepth = 2;
+  localparam int unsigned NextCountW = $clog2(NextDepth + 1);
 
   typedef logic signed [TimeW-1:0] time_t;
 
@@ -133,6 +138,14 @@ module mts_mm_tx
   logic mpkt_busy;
   logic resume;
   logic pre_start_now;
+  logic [NextDepth-1:0] next_granted;
+  logic pre_direct;
+  logic next_push;
+  logic next_pop;
+  logic [NextCountW-1:0] next_free;
+  logic pre_early;
+  logic pre_ending;
+  logic cut_set;
 
   // A request is next when it carries the next sequence number, or when the other stream holds
   // no frame at all, which keeps a source that does not number its frames going.
@@ -141,8 +154,16 @@ module mts_mm_tx
   assign line_soon = free_count <= time_t'(PATH_CYCLES);
   assign line_now = free_count == '0;
 
+  // Early grant: the next preemptible frame is granted for the projected end of the one on the
+  // line once only the hold could still cut that one. While a grant is held we cut nothing, because
+  // the granted frame's SMD-S time is fixed and it must not start while a frame is paused. A
+  // waiting mPacket or setting change still gets its gap.
+  assign pre_early = (pre_state == PreStarting || pre_state == PreLive) && !cut_set
+      && !next_granted[NextDepth-1] && !mpkt_pending && active == active_target
+      && frag_size == cfg.add_frag_size;
+
   assign exp_grant = link_up && exp_in_order && line_soon && !mpkt_start && !resume;
-  assign pre_grant = link_up && pre_in_order && !exp_grant && line_soon && !pre_busy
+  assign pre_grant = link_up && pre_in_order && !exp_grant && line_soon && (!pre_busy || pre_early)
       && !holding && !mpkt_start && !resume;
 
   always_ff @(posedge tx_clk or negedge tx_rst_n) begin
@@ -171,9 +192,10 @@ module mts_mm_tx
   logic [1:0] frame_count;
   logic [1:0] frag_count;
   logic pre_smd_start;
-  logic cut_set;
   time_t cut_word;
   logic [3:0] cut_bytes;
+  time_t next_wait[NextDepth];
+  time_t next_bytes[NextDepth];
 
   // Realigner: bytes taken from the editor and not yet handed to the MAC
   logic [127:0] acc;
@@ -259,7 +281,7 @@ module mts_mm_tx
   assign cut_min = min_fragment > (words_after <<< 3) ? min_fragment
       : (words_after <<< 3) + time_t'(1);
   assign cut_max = frag_base - time_t'(MinRemainderBytes);
-  assign cut_wanted = active && !cut_set && !exp_grant
+  assign cut_wanted = active && !cut_set && !exp_grant && !pre_grant && next_granted == '0
       && (pre_state == PreStarting || pre_state == PreLive) && (exp_in_order || hold);
   assign cut_allowed = cut_min <= cut_max;
 
@@ -285,6 +307,17 @@ module mts_mm_tx
   assign pre_start_now = pre_state == PreStarting && pre_wait == '0;
 
   assign pre_pull = pre_take && need_input;
+  assign pre_ending = pre_take && out_last && !out_cut;
+  assign next_pop = pre_ending && next_granted[0];
+  assign pre_direct = pre_grant && (!pre_busy || (pre_ending && !next_granted[0]));
+  assign next_push = pre_grant && !pre_direct;
+
+  // Entry that a pushed grant takes, after the shift of a pop
+  always_comb begin
+    next_free = '0;
+    for (int i = 0; i < NextDepth; i++) if (next_granted[i]) next_free = NextCountW'(i + 1);
+    if (next_pop) next_free = next_free - 1'b1;
+  end
 
   always_ff @(posedge tx_clk or negedge tx_rst_n) begin
     if (!tx_rst_n) begin
@@ -300,6 +333,9 @@ module mts_mm_tx
       cut_set <= 1'b0;
       cut_word <= '0;
       cut_bytes <= '0;
+      next_granted <= '0;
+      next_wait <= '{default: '0};
+      next_bytes <= '{default: '0};
       acc <= '0;
       acc_count <= '0;
       acc_done <= 1'b0;
@@ -319,28 +355,35 @@ module mts_mm_tx
       cut_set <= 1'b0;
       cut_word <= '0;
       cut_bytes <= '0;
+      next_granted <= '0;
+      next_wait <= '{default: '0};
+      next_bytes <= '{default: '0};
       acc <= '0;
       acc_count <= '0;
       acc_done <= 1'b0;
       acc_abort <= 1'b0;
     end else begin
       if (pre_wait != '0) pre_wait <= pre_wait - time_t'(1);
+      for (int i = 0; i < NextDepth; i++) begin
+        if (next_wait[i] != '0) next_wait[i] <= next_wait[i] - time_t'(1);
+      end
       if (frag_time < time_t'(2 ** (TimeW - 2))) frag_time <= frag_time + time_t'(1);
 
-      if (pre_grant) begin
-        pre_state <= PreStarting;
-        pre_wait <= time_t'(PATH_CYCLES - 1);
-        frag_time <= time_t'(1);
-        frag_base <= time_t'(pre_request_bytes);
-        frame_left <= time_t'(pre_request_bytes);
-        frag_words <= '0;
-        frag_count <= '0;
-        pre_smd_start <= active;
-        cut_set <= 1'b0;
-        acc <= '0;
-        acc_count <= '0;
-        acc_done <= 1'b0;
-        acc_abort <= 1'b0;
+      // Held grants, oldest in entry 0. A push never finds the last entry taken.
+      if (next_pop) begin
+        for (int i = 0; i < NextDepth - 1; i++) begin
+          next_granted[i] <= next_granted[i+1];
+          next_wait[i] <= next_wait[i+1] - time_t'(next_wait[i+1] != '0);
+          next_bytes[i] <= next_bytes[i+1];
+        end
+        next_granted[NextDepth-1] <= 1'b0;
+      end
+      for (int i = 0; i < NextDepth; i++) begin
+        if (next_push && next_free == NextCountW'(i)) begin
+          next_granted[i] <= 1'b1;
+          next_wait[i] <= time_t'(PATH_CYCLES - 1);
+          next_bytes[i] <= time_t'(pre_request_bytes);
+        end
       end
 
       if (cut_wanted && cut_allowed) begin
@@ -369,6 +412,32 @@ module mts_mm_tx
           if (pre_smd_start) frame_count <= frame_count + 2'd1;
         end
         if (resume) frag_count <= frag_count + 2'd1;
+      end
+
+      // New frame, from a grant now or from one held for the end of the frame before. The held
+      // grant keeps its timing, so frag_time still counts from the grant.
+      if (pre_direct) begin
+        pre_state  <= PreStarting;
+        pre_wait   <= time_t'(PATH_CYCLES - 1);
+        frag_time  <= time_t'(1);
+        frag_base  <= time_t'(pre_request_bytes);
+        frame_left <= time_t'(pre_request_bytes);
+      end else if (next_pop) begin
+        pre_state  <= PreStarting;
+        pre_wait   <= next_wait[0] - time_t'(1);
+        frag_time  <= time_t'(PATH_CYCLES) - next_wait[0] + time_t'(1);
+        frag_base  <= next_bytes[0];
+        frame_left <= next_bytes[0];
+      end
+      if (pre_direct || next_pop) begin
+        frag_words <= '0;
+        frag_count <= '0;
+        pre_smd_start <= active;
+        cut_set <= 1'b0;
+        acc <= '0;
+        acc_count <= '0;
+        acc_done <= 1'b0;
+        acc_abort <= 1'b0;
       end
     end
   end
@@ -552,7 +621,7 @@ module mts_mm_tx
   end
 
   assign frame_end[ExpressStream] = link_up && exp_valid && mac_ready && exp_word.last;
-  assign frame_end[PreemptStream] = pre_take && out_last && !out_cut;
+  assign frame_end[PreemptStream] = pre_ending;
   assign frag_tx = pre_take && resume;
 
 `ifndef SYNTHESIS
@@ -613,16 +682,8 @@ module mts_mm_tx
   endproperty
 
   // A frame's first word on the MAC side is the first word that its editor offered after the
-  // grant, with no octet held over from an earlier frame
-  logic pre_first_due;
-
-  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
-    if (!tx_rst_n) pre_first_due <= 1'b0;
-    else if (!link_up) pre_first_due <= 1'b0;
-    else if (pre_grant) pre_first_due <= 1'b1;
-    else if (pre_take) pre_first_due <= 1'b0;
-  end
-
+  // grant, with no octet held over from an earlier frame, and it leaves exactly PATH_CYCLES after
+  // the grant, also when the grant came while the frame before was on the line
   function automatic logic [63:0] byte_mask(input logic [2:0] bytes_m1);
     logic [63:0] mask;
     for (int i = 0; i < 8; i++) mask[8*i+:8] = 3'(i) <= bytes_m1 ? 8'hFF : 8'h00;
@@ -643,13 +704,38 @@ module mts_mm_tx
 
   property p_pre_first_word;
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
-      pre_take && pre_first_due |-> pre_pull && pre_word.first && acc_count == '0 && !acc_done
-          && mac_word.first && mac_word.bytes_m1 == first_bytes_m1 && first_data_same;
+      pre_grant |-> ##PATH_CYCLES pre_take && pre_pull && pre_word.first && acc_count == '0
+          && !acc_done && mac_word.first && mac_word.bytes_m1 == first_bytes_m1
+          && first_data_same;
   endproperty
+
+  // Grants of the last PATH_CYCLES cycles, newest in bit 0
+  logic [PATH_CYCLES-1:0] grant_history;
+
+  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) grant_history <= '0;
+    else if (!link_up) grant_history <= '0;
+    else grant_history <= {grant_history[PATH_CYCLES-2:0], pre_grant};
+  end
 
   property p_pre_first_only_at_start;
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
-      pre_pull && !pre_first_due |-> !pre_word.first;
+      pre_pull && pre_word.first |-> grant_history[PATH_CYCLES-1];
+  endproperty
+
+  // A frame granted ahead of the end of the one before finds that one ended, never cut, by its
+  // start, so no start overtakes a paused frame
+  property p_next_in_time;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) next_granted[0] |-> next_wait[0] != '0;
+  endproperty
+
+  property p_next_uncut;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      next_granted != '0 |-> !cut_set && (pre_state == PreStarting || pre_state == PreLive);
+  endproperty
+
+  property p_next_room;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) next_push |-> !next_granted[NextDepth-1];
   endproperty
 
   a_exp_first_word :
@@ -658,6 +744,12 @@ module mts_mm_tx
   assert property (p_pre_first_word);
   a_pre_first_only_at_start :
   assert property (p_pre_first_only_at_start);
+  a_next_in_time :
+  assert property (p_next_in_time);
+  a_next_uncut :
+  assert property (p_next_uncut);
+  a_next_room :
+  assert property (p_next_room);
   a_grant_in_order :
   assert property (p_grant_in_order);
   a_pre_grant_in_order :

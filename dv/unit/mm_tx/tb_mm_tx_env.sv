@@ -182,6 +182,7 @@ module tb_mm_tx_env
   int exp_path[$];
   byte pre_bytes[$];
   int pre_current = -1;
+  int pre_path[$];
 
   task automatic load_word(inout byte source[$], output mac_word_t word, input bit first);
     int count = source.size() > 8 ? 8 : source.size();
@@ -199,6 +200,7 @@ module tb_mm_tx_env
       exp_first_due = -1;
       exp_path = {};
       pre_current = -1;
+      pre_path = {};
     end else begin
       if (exp_valid && mac_ready) begin
         for (int i = 0; i < 8 && exp_bytes.size() != 0; i++) void'(exp_bytes.pop_front());
@@ -211,6 +213,11 @@ module tb_mm_tx_env
       end
       if (pre_pull) begin
         for (int i = 0; i < 8 && pre_bytes.size() != 0; i++) void'(pre_bytes.pop_front());
+      end
+      // The preemptible path is a queue: a frame granted behind another follows its last word
+      if (pre_bytes.size() == 0 && pre_path.size() != 0) begin
+        pre_current = pre_path.pop_front();
+        pre_bytes = frames[pre_current].data[0:frames[pre_current].sent-1];
       end
       if (exp_grant) begin
         automatic int id = exp_queue.pop_front();
@@ -227,8 +234,12 @@ module tb_mm_tx_env
         automatic int id = pre_queue.pop_front();
         frames[id].grant = cycle;
         line_order.push_back(id);
-        pre_bytes = frames[id].data[0:frames[id].sent-1];
-        pre_current = id;
+        if (pre_bytes.size() == 0) begin
+          pre_bytes = frames[id].data[0:frames[id].sent-1];
+          pre_current = id;
+        end else begin
+          pre_path.push_back(id);
+        end
       end
     end
   end
@@ -249,8 +260,9 @@ module tb_mm_tx_env
       exp_request_wire = LenW'(wire_of(frames[id].data.size()));
       if (frames[id].request < 0) frames[id].request = cycle;
     end
+    // The editor can ask for its next frame while the one before is still being pulled
     if (link_up && pre_queue.size() != 0 && frames[pre_queue[0]].ready <= cycle
-        && pre_bytes.size() == 0) begin
+        && pre_path.size() < 2) begin
       automatic int id = pre_queue[0];
       pre_request = 1;
       pre_request_seq = CommitSeqW'(id);
@@ -453,6 +465,19 @@ module tb_mm_tx_env
     end
   endtask
 
+  // Start, frame octets and end (mCRC or not) of every mPacket, for the gap checks
+  int mpacket_start[$];
+  int mpacket_octets[$];
+  bit mpacket_cut[$];
+
+  task automatic log_packet();
+    int cuts = cut_count;
+    check_packet();
+    mpacket_start.push_back(packet_start);
+    mpacket_octets.push_back(packet.size() - 12);
+    mpacket_cut.push_back(cut_count != cuts);
+  endtask
+
   always @(posedge clk) begin
     if (!monitor_on || !link_up) begin
       in_packet = 0;
@@ -466,7 +491,7 @@ module tb_mm_tx_env
           start_held = hold_since >= 0 ? cycle - hold_since : -1;
         end else if (in_packet && txc[i]) begin
           in_packet = 0;
-          check_packet();
+          log_packet();
           last_end = cycle;
         end else if (in_packet) begin
           packet.push_back(byte'(txd[8*i+:8]));
@@ -482,7 +507,7 @@ module tb_mm_tx_env
         packet.push_back(byte'(txd[7:0]));
       end else if (in_packet) begin
         in_packet = 0;
-        check_packet();
+        log_packet();
         packet   = {};
         last_end = cycle;
       end
@@ -511,7 +536,7 @@ module tb_mm_tx_env
     int guard = 0;
     while ((exp_queue.size() != 0 || pre_queue.size() != 0 || line_order.size() != 0
             || assembly_id >= 0 || exp_bytes.size() != 0 || pre_bytes.size() != 0
-            || exp_path.size() != 0)
+            || exp_path.size() != 0 || pre_path.size() != 0)
            && guard < 2_000_000) begin
       @(posedge clk);
       guard++;
@@ -561,6 +586,82 @@ module tb_mm_tx_env
     end
   endtask
 
+  // Frames that all wait for the line leave back to back: every mPacket that ends with its FCS is
+  // followed by the next one exactly its wire time later (Transmit). The gap after a fragment
+  // that ends with an mCRC depends on where the cut fell and is not checked here.
+  task automatic back_to_back(input bit preemptible[$], input int lengths[$], input string name);
+    int first = mpacket_start.size();
+    int at = cycle + 5;
+    foreach (lengths[i]) add_frame(preemptible[i], lengths[i], at);
+    wait_drained();
+    if (mpacket_start.size() - first < lengths.size()) begin
+      fail($sformatf("%s: mPackets missing", name));
+    end
+    for (int k = first; k + 1 < mpacket_start.size(); k++) begin
+      if (!mpacket_cut[k] && mpacket_start[k+1] - mpacket_start[k] != wire_of(mpacket_octets[k]))
+      begin
+        fail($sformatf(
+             "%s: mPacket %0d of %0d octets, next one %0d cycles after its start, %0d expected",
+             name,
+             k - first,
+             mpacket_octets[k],
+             mpacket_start[k+1] - mpacket_start[k],
+             wire_of(mpacket_octets[k])
+             ));
+      end
+    end
+  endtask
+
+  task automatic run_back_to_back();
+    // Two and three preemptible frames, short ones in every end lane, with and without preemption
+    for (int active = 0; active < 2; active++) begin
+      cfg.p_enable = 1'(active);
+      cfg.verify_disable = 1;
+      cfg.add_frag_size = 2'd0;
+      repeat (10) @(negedge clk);
+      if (status.active != 1'(active)) fail("active state not taken");
+      for (int length = 60; length < 68; length++) begin
+        back_to_back('{1, 1}, '{length, 200}, "two preemptible");
+      end
+      back_to_back('{1, 1}, '{1500, 1500}, "two long preemptible");
+      back_to_back('{1, 1, 1}, '{1000, 60, 301}, "three preemptible");
+      back_to_back('{1, 1, 1}, '{61, 62, 63}, "three short preemptible");
+      // An express frame between: the first frame cannot be cut at 100 octets
+      back_to_back('{1, 0, 1}, '{100, 200, 300}, "express between");
+      back_to_back('{1, 0, 1, 1}, '{119, 64, 65, 1500}, "express between, then two");
+    end
+
+    // An express frame between that cuts the first frame: its continuation and the next
+    // preemptible frame still follow back to back
+    cut_count = 0;
+    back_to_back('{1, 0, 1}, '{1500, 64, 300}, "express cut between");
+    if (cut_count != 1) begin
+      fail($sformatf("%0d cuts by the express frame between, 1 expected", cut_count));
+    end
+
+    // A hold seen after the second frame's grant: the first frame ends whole, the second starts
+    // at its granted time and is cut at its first allowed octet
+    for (int length = 200; length <= 1500; length += 1300) begin
+      int id;
+      int first = mpacket_start.size();
+      cut_count = 0;
+      add_frame(1, length, cycle + 5);
+      add_frame(1, 1500, cycle + 5);
+      id = frames.size() - 1;
+      wait_grant(id);
+      hold = 1;
+      repeat (400) @(negedge clk);
+      hold = 0;
+      wait_drained();
+      if (cut_count != 1 || mpacket_start.size() - first != 3 || mpacket_cut[first]
+          || mpacket_octets[first+1] != 60) begin
+        fail($sformatf("hold after the next grant behind %0d octets: %0d cuts, %0d mPackets",
+                       length, cut_count, mpacket_start.size() - first));
+      end
+    end
+    cut_count = 0;
+  endtask
+
   initial begin
     errors = 0;
     done = 0;
@@ -581,6 +682,11 @@ module tb_mm_tx_env
   end
 
   task automatic run_main();
+    run_back_to_back();
+    cfg.p_enable = 0;
+    cfg.verify_disable = 0;
+    repeat (10) @(negedge clk);
+
     // Preemption off: both streams whole as express frames in commit order
     random_traffic(200, 50);
     if (cut_count != 0) fail("cut while preemption was off");
