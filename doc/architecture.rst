@@ -669,6 +669,25 @@ its words. The preemptible editor's path is a queue that the merge sublayer pull
 cut the pulls come at the MAC's own pace, so the frame leaves as if the path were fixed, and after a
 cut the queue, then the edit buffer and the FIFO simply fill up.
 
+Waiting preemptible frames leave back to back, so the next one is granted while the frame before
+is still on the line, timed by the line model like any grant. This is safe once nothing but the
+hold can cut the frame on the line. An express frame that comes earlier in commit order than the
+next preemptible frame has been granted already, and a later one cannot start ahead of it. So we
+grant early only while the frame on the line has no cut chosen and no verify or respond mPacket
+or change of the active state or addFragSize waits. Those still get their gap between frames. Up
+to two grants are held (``NextDepth``), since a 64-octet frame on XGMII takes 11 cycles against the
+16-cycle path. A held grant keeps its own count to the first word and takes over the frame state
+in the cycle in which the frame before hands its last word to the MAC, so its SMD-S still comes
+``TX_EVENT_TO_SFD`` after its commit event. While a grant is held we cut nothing. The hold then
+lets the frame on the line end whole, which happens within 16 cycles and before the granted frame
+starts, and cuts the granted frame at its first allowed octet. Cutting the frame on the line would
+let the granted frame start while a frame is paused, and holdAdvance does not change, because the
+last frame granted before the hold is still the last one on the line.
+
+For example, three preemptible frames of 64 octets that wait on XGMII are granted 11 cycles apart.
+The third grant comes while the first frame is still on the line and the second is held, and each
+/S/ follows the one before by 11 cycles.
+
 When an express frame is next in order while a preemptible fragment is on the line, the merge
 sublayer picks the cut at once. The fragment's mCRC, the 12 idle octets and the express frame's
 path fix the latest octet that still lets the express frame be granted in the next cycle. On GMII

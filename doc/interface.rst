@@ -1225,6 +1225,14 @@ up and advances by one with every frame committed in either stream. A frame is g
 carries the next number, or when the other stream holds no frame at all. With every class express,
 a source that leaves the number at 0 therefore sees the timing of release 1.0.
 
+Frames of both streams that wait for the line leave back to back as under Transmit, each mPacket
+starting exactly its wire time after the start of the one before, also after a continuation. For
+that, the next preemptible frame is granted while the preemptible frame before it is still on the
+line. This is not done while a cut is chosen in the frame on the line, while a verify or respond
+mPacket waits, or while a change of the active state or addFragSize waits. The next frame is then
+granted once the frame before has ended, and it starts up to ``TX_EVENT_TO_SFD`` later than back
+to back, which leaves the mPacket or the change its gap.
+
 A preemptible frame is released to the line only when its editor holds at least
 ``PRE_RELEASE_WORDS`` transmit FIFO words of it, or all of it, against ``RELEASE_WORDS`` for an
 express frame (see the fixed latency table). The preemptible transmit FIFO holds
@@ -1378,6 +1386,13 @@ While the hold is set and preemption is active, no preemptible frame or continua
 preemptible frame on the line is cut at its first allowed octet. The core selects no preemptible
 class during a hold. While preemption is not active, a hold does not cut a frame.
 
+A frame granted before the hold was seen still starts, because its SMD-S time is fixed by its
+commit event. If it was granted while the frame before it was still on the line (see Transmit under
+Frame preemption), the hold does not cut that frame. It goes out whole and ends before the granted
+frame starts, and the granted frame is cut at its first allowed octet instead. Cutting the frame
+before would make the granted frame start while a frame is paused, which a receiver takes as an
+assembly error.
+
 MM_HOLD_ADVANCE and MM_RELEASE_ADVANCE give two worst cases in whole ns. holdAdvance runs from the
 first core cycle whose PTP time reaches a Set-And-Hold-MAC boundary until the line carries no
 preemptible octet, and releaseAdvance from the first core cycle that reaches a Set-And-Release-MAC
@@ -1392,13 +1407,14 @@ acts in the first transmit cycle that sees the hold, so the worst case is a pree
 granted in the cycle before. Its commit event comes in that first cycle and its SMD-S
 ``TX_EVENT_TO_SFD`` later. While preemption is active, a frame of up to 123 + 64a octets (the run of
 ``B`` that cannot be cut) then goes out whole. A longer one is cut after 60 + 64a frame octets and
-its mCRC, and a frame already under way is cut at its next allowed octet, so both end sooner. While
-preemption is not active the port does not act on the hold. The core then keeps preemptible frames
-away from the hold by selecting none during it and by checking every one against the next hold time,
-and the figure allows for one frame of the longest size (2,006 octets) granted just before the hold
-arrives. On release the sublayer restarts a paused fragment, or grants a waiting frame, in the first
-transmit cycle that sees the hold clear. A restart reaches the line one cycle later, and a grant
-after the editor path of 16 cycles and one more, which is the worst case.
+its mCRC, and a frame already under way is cut at its next allowed octet, so both end sooner. A
+frame that goes on whole because the next one was granted behind it ends before that one starts.
+While preemption is not active the port does not act on the hold. The core then keeps preemptible
+frames away from the hold by selecting none during it and by checking every one against the next
+hold time, and the figure allows for one frame of the longest size (2,006 octets) granted just
+before the hold arrives. On release the sublayer restarts a paused fragment, or grants a waiting
+frame, in the first transmit cycle that sees the hold clear. A restart reaches the line one cycle
+later, and a grant after the editor path of 16 cycles and one more, which is the worst case.
 
 ==================================  ===============================  ===============================
 Term                                ``mts_switch_bus``               ``mts_switch_payload``
