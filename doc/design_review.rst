@@ -840,3 +840,18 @@ run on the committed design. A test marked planned does not exist yet.
        together fit in that word. Otherwise it is cut as usual and its last continuation goes out
        aborted, as the specification states under Frame preemption, Transmit.
      - mm_tx_flush_second_cut and its random start run, mm_tx_flush_cut (pass).
+   * - 88
+     - Two or three preemptible frames that wait for the line, with or without an express frame
+       between, on XGMII at any addFragSize or with preemption not active. A preemptible frame was
+       granted only once the preemptible frame before it had handed its last word to the MAC, and
+       then took the 16-cycle editor path, so 120 to 128 octet times passed from the end of one to
+       the /S/ of the next (top_payload_mm_traffic reached 0.948 of the ideal schedule). On GMII
+       the last word is taken more than 16 cycles before the line is free, so the gap was right.
+     - medium
+     - The next preemptible frame is granted while the one before is on the line, for its
+       projected end, when no cut is chosen in it and no mPacket or setting change waits, with up
+       to two grants held. While a grant is held the frame on the line is not cut, and the hold
+       cuts the granted frame at its first allowed octet instead, as the specification states
+       under Frame preemption, Transmit and Hold and release.
+     - mm_tx and its random start run (back-to-back cases on both variants, and a hold after the
+       next grant), top_payload_mm_traffic, top_mm_traffic and top_payload_mm_hold (pass).
