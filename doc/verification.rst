@@ -1293,6 +1293,13 @@ gates                           only a cut preemptible frame may end after its w
 counters                        MM counters against the line and the receive model
 ==============================  ===================================================================
 
+The gate check of release 1.0 also fails a copy that waits while its class is open and it would
+fit. A class that is preemptible while the hold is set cannot be selected, so when MM_CLASS_PREEMPT
+then makes it express, we count the wait of its copies from the later of their arrival and the
+class's move. The scoreboard takes the move as the write, or the end on the line of the last
+preemptible frame that arrived before the write if that is later, plus the nine cycles in which
+the port commits nothing after a change of a class's stream.
+
 Frames start in commit order is seen at the pins through the transmit stamps, which are taken at
 the commit. The release 1.0 probe of ``EGRESS_LATENCY_MAX`` is off in these tests, because an
 express frame may wait behind the preemptible frame committed ahead of it.

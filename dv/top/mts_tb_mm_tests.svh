@@ -235,7 +235,7 @@ endtask
 
 task automatic mm_classes(int port, int mask);
   apb_driver.write(switch_config.port_register(port, PortMmClassPreempt), mask);
-  scoreboard.class_preempt[port] = mask;
+  scoreboard.class_preempt_written(port, mask);
 endtask
 
 task automatic mm_status(int port, output logic [31:0] status);

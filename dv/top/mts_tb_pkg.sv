@@ -1150,6 +1150,10 @@ package mts_tb_pkg;
     int out_stream[MaxPorts][$];
     int out_fragments[MaxPorts][$];
     int out_class[MaxPorts][$];
+    // MM_CLASS_PREEMPT as written, with the time each write completed
+    realtime class_written_at[MaxPorts][$];
+    int class_written_mask[MaxPorts][$];
+    realtime core_period = 1.876ns;
 
     function new(int ports);
       this.ports = ports;
@@ -1305,6 +1309,45 @@ package mts_tb_pkg;
       last_out = frame.end_time;
     endfunction
 
+    function void class_preempt_written(int port, int mask);
+      class_preempt[port] = mask;
+      class_written_at[port].push_back($realtime);
+      class_written_mask[port].push_back(mask);
+    endfunction
+
+    // A class that was preemptible while the hold was set could not be selected then, so its
+    // frame waits from its move to express at the latest. The move comes when every frame of the
+    // old stream at the write has ended on the line, and the port then commits nothing for nine
+    // cycles (Fit rule with preemption). A preemptible frame that arrived before the write may
+    // have been in the old stream, so its end counts too.
+    function realtime express_from(int port, int traffic_class, realtime arrival, realtime start);
+      realtime since = 0;
+      realtime from = arrival;
+      bit preemptible = 0;
+      foreach (class_written_at[port][i]) begin
+        realtime written = class_written_at[port][i];
+        bit now = class_written_mask[port][i] >> traffic_class & 1;
+        realtime wait_start = since > arrival ? since : arrival;
+        longint wait_ptp = longint'(wait_start / 1ns) + ptp_offset;
+        longint span = longint'((written - wait_start) / 1ns);
+        bit held;
+        if (written > start) break;
+        held = mts_gate_hold(port, wait_ptp) != 0 || mts_gate_next_hold(port, wait_ptp, span) >= 0;
+        if (preemptible && !now && written > wait_start && held) begin
+          realtime moved = written;
+          foreach (out_end[port][j])
+          if (out_stream[port][j] != 0 && out_ingress_end[port][j] < written &&
+              out_end[port][j] > moved)
+            moved = out_end[port][j];
+          moved += 9 * core_period;
+          if (moved > from) from = moved;
+        end
+        if (now && !preemptible) since = written;
+        preemptible = now;
+      end
+      return from;
+    endfunction
+
     // The frame starts in an open window of its class and ends with the guard margin before the
     // close, and it did not wait while its class was open and it would have fit.
     function void check_gate(mts_expected copy, mts_frame frame);
@@ -1312,7 +1355,8 @@ package mts_tb_pkg;
       realtime start = frame.sfd_time - 7 * byte_time;
       longint start_ptp = longint'(start / 1ns) + ptp_offset;
       longint wire_time = longint'((frame.data.size() + 20) * byte_time / 1ns);
-      realtime ready = copy.ingress_end > line_free[port] ? copy.ingress_end : line_free[port];
+      realtime arrival = express_from(port, copy.traffic_class, copy.ingress_end, start);
+      realtime ready = arrival > line_free[port] ? arrival : line_free[port];
       longint earliest;
       int verdict = mts_gate_check(
           port, copy.traffic_class, start_ptp, wire_time, guard_ns[port], 16
