@@ -1322,7 +1322,9 @@ mm_flip                class 2 flipped during a hold and in mid-frame (finding 1
 mm_smd                 SMD-S, SMD-C and verify with P_ENABLE clear, broken starts, then PTP in
                        both streams (finding 19)
 mm_resets              transmit reset in a continuation, receive reset in a reassembly, core
-                       reset under preempted traffic, each with an access in the first cycle
+                       reset under preempted traffic, each with an access in the first cycle.
+                       The link partners send nothing after the mPacket on the line at the core
+                       reset, and the new traffic starts once every line is idle
 =====================  =========================================================================
 
 Measured in mm_traffic (seed 1), express latency from the ingress end to the SFD and the wait of

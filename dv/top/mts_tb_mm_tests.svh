@@ -17,6 +17,7 @@ bit partner_answers[NumPorts];
 bit partner_enabled[NumPorts];
 int partner_frame_count[NumPorts];
 int partner_ignored_resets;
+bit partner_stopped;
 bit mm_on;
 
 // One mPacket, preamble and SMD included
@@ -1144,21 +1145,33 @@ task automatic test_mm_resets();
     $error("port 2: no verify mPacket after the receive reset");
   drain();
 
-  // Core reset under preempted traffic from every link partner
+  // Core reset under preempted traffic from every link partner. The partners send nothing after
+  // the mPacket on the line at the reset, so no old frame meets the new traffic. The senders are
+  // children of the first branch, so that branch waits for them itself.
+  partner_stopped = 0;
   fork
-    for (int port = 0; port < NumPorts; port++)
-      fork
-        automatic int ingress = port;
-        for (int i = 0; i < 4; i++) begin
-          int frame_cuts[$];
-          frame_cuts.push_back(200 + 50 * i);
-          partner_whole(ingress, mm_frame(ingress ^ 1, 900, i, 50 + i), 1, frame_cuts);
-          partner_whole(ingress, mm_frame(ingress ^ 1, 70, 7, 60 + i), 0, '{});
-        end
-      join_none
+    begin
+      for (int port = 0; port < NumPorts; port++)
+        fork
+          automatic int ingress = port;
+          for (int i = 0; i < 4 && !partner_stopped; i++) begin
+            mts_mpacket frame_packets[$];
+            int frame_cuts[$];
+            frame_cuts.push_back(200 + 50 * i);
+            partner_frame(ingress, mm_frame(ingress ^ 1, 900, i, 50 + i), 1, frame_cuts,
+                          frame_packets);
+            foreach (frame_packets[j])
+              if (!partner_stopped) partner_send(ingress, frame_packets[j]);
+            if (!partner_stopped)
+              partner_whole(ingress, mm_frame(ingress ^ 1, 70, 7, 60 + i), 0, '{});
+          end
+        join_none
+      wait fork;
+    end
     begin
       #(mm_line_time(1500));
       rst_n = 1'b0;
+      partner_stopped = 1;
       for (int port = 0; port < NumPorts; port++) begin
         scoreboard.ignore_before[port] = 1s;
         line_check[port].checks = 0;
@@ -1176,11 +1189,8 @@ task automatic test_mm_resets();
       mts_model_core_reset();
       mts_gate_clear();
       for (int port = 0; port < NumPorts; port++) begin
-        longint counts[6];
+        scoreboard.class_preempt_written(port, 0);
         line_check[port].abort();
-        mm_counter_base[port] = '{0, 0, 0, 0, 0, 0};
-        mm_expected_counts(port, -1, counts);
-        mm_counter_base[port] = counts;
       end
       rst_n <= 1'b1;
       // Its setup phase falls in the core reset, so the read is refused (Resets)
@@ -1192,8 +1202,17 @@ task automatic test_mm_resets();
       if (value != 0) $error("MM_CTRL %08x in the second access after the core reset", value);
     end
   join
-  wait fork;
+  for (int port = 0; port < NumPorts; port++) partner_starts[port].delete();
   #(5us);
+
+  // The counters restart at the reset. The base is taken once the lines are idle, because the
+  // line check counts a continuation cut by the reset only at its aborted end.
+  for (int port = 0; port < NumPorts; port++) begin
+    longint counts[6];
+    mm_counter_base[port] = '{0, 0, 0, 0, 0, 0};
+    mm_expected_counts(port, -1, counts);
+    mm_counter_base[port] = counts;
+  end
   for (int port = 0; port < NumPorts; port++) begin
     mm_status(port, value);
     if (value != MmVerifyInitial) $error("port %0d: MM_STATUS %08x after the core reset", port, value);
