@@ -6,7 +6,9 @@ module tb_mm_tx_env
     parameter bit XGMII = 1'b0,
     // 0: the main run; 1: a flush-cut preemptible copy that an express frame cuts; 2: the verify
     // time lowered below the time already waited; 3: a flush-cut copy that ends past the word of
-    // its second cut
+    // its second cut; 4: cases around the early preemptible grant; 5: a respond mPacket that waits
+    // while preemptible frames wait; 6: an addFragSize change that waits while preemptible frames
+    // wait
     parameter int SCENARIO = 0
 ) (
     output logic done,
@@ -148,6 +150,7 @@ module tb_mm_tx_env
     int  ready;
     int  grant;
     int  request;
+    int  start_a;
   } frame_t;
 
   frame_t frames[$];
@@ -169,6 +172,7 @@ module tb_mm_tx_env
     frame.ready   = ready;
     frame.grant   = -1;
     frame.request = -1;
+    frame.start_a = -1;
     frame.sent    = length;
     frame.abort_min = length;
     frames.push_back(frame);
@@ -290,6 +294,7 @@ module tb_mm_tx_env
 
   byte packet[$];
   int packet_start;
+  int packet_a;
   int last_end = -100;
   bit in_packet = 0;
   bit monitor_on = 1;
@@ -301,6 +306,7 @@ module tb_mm_tx_env
   int verify_seen_count = 0;
   int respond_seen_count = 0;
   int verify_cycles[$];
+  int respond_checked[$];
   int cut_count = 0;
   int checked = 0;
   int max_delay = 0;
@@ -400,6 +406,7 @@ module tb_mm_tx_env
         return;
       end
       if (assembly_id >= 0) fail("new start while a frame is under way");
+      frames[id].start_a = packet_a;
       assembly = data;
       assembly_id = id;
       assembly_a = status.frag_size;
@@ -424,6 +431,7 @@ module tb_mm_tx_env
         verify_cycles.push_back(packet_start);
       end else begin
         respond_seen_count++;
+        respond_checked.push_back(checked);
       end
       return;
     end else begin
@@ -488,6 +496,7 @@ module tb_mm_tx_env
           in_packet = 1;
           packet = {8'h55};
           packet_start = cycle;
+          packet_a = status.frag_size;
           start_held = hold_since >= 0 ? cycle - hold_since : -1;
         end else if (in_packet && txc[i]) begin
           in_packet = 0;
@@ -501,6 +510,7 @@ module tb_mm_tx_env
       if (txc[0]) begin
         if (!in_packet) begin
           packet_start = cycle;
+          packet_a = status.frag_size;
           start_held   = hold_since >= 0 ? cycle - hold_since : -1;
         end
         in_packet = 1;
@@ -517,6 +527,27 @@ module tb_mm_tx_env
   always @(posedge clk) begin
     if (hold && hold_since < 0) hold_since = cycle;
     if (!hold) hold_since = -1;
+  end
+
+  // Hold bound: from the first cycle that sees the hold, the line carries no preemptible octet
+  // after the commit-to-SMD time, the SMD and the run that cannot be cut (Hold and release). The
+  // hold input here is already synchronized, so the synchronizer term is left out, and one cycle
+  // is allowed for the sampling of the monitor.
+  bit check_hold_bound = 0;
+  bit hold_bound_failed = 0;
+  always @(negedge clk) begin
+    int run;
+    bit pre_packet;
+    run = XGMII ? (123 + 64 * status.frag_size + 7) / 8 : 123 + 64 * status.frag_size;
+    pre_packet = in_packet && packet.size() > 8 && (is_continue(packet[6])
+        || (packet[6] == 8'h55 && is_start(packet[7])));
+    if (!hold) hold_bound_failed = 0;
+    if (check_hold_bound && hold && hold_since >= 0 && pre_packet && !hold_bound_failed
+        && cycle - hold_since > EventToSfd + 1 + run + 1) begin
+      fail($sformatf("preemptible octet %0d cycles into a hold, bound %0d", cycle - hold_since,
+                     EventToSfd + 1 + run));
+      hold_bound_failed = 1;
+    end
   end
 
   // Active state and addFragSize change only while no preemptible frame is under way
@@ -674,6 +705,9 @@ module tb_mm_tx_env
     if (SCENARIO == 1) run_flush_cut();
     else if (SCENARIO == 2) run_verify_time();
     else if (SCENARIO == 3) run_flush_second_cut();
+    else if (SCENARIO == 4) run_early_grant();
+    else if (SCENARIO == 5) run_mpacket_wait();
+    else if (SCENARIO == 6) run_change_wait();
     else run_main();
 
     $display("%s: %0d frames checked, %0d cuts, max express delay %0d cycles, %0d errors",
@@ -963,6 +997,246 @@ module tb_mm_tx_env
         frame_count++;
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Cases around the early grant of the next preemptible frame
+
+  // Link down of the transmit FIFOs (a core reset), alone or with a transmit reset, then traffic
+  // from a clean start
+  task automatic drop_link(input bit transmit_reset);
+    monitor_on = 0;
+    link_up = 0;
+    hold = 0;
+    if (transmit_reset) rst_n = 0;
+    repeat (40) @(negedge clk);
+    frames = {};
+    exp_queue = {};
+    pre_queue = {};
+    line_order = {};
+    assembly_id = -1;
+    frame_count = 0;
+    checked = 0;
+    rst_n = 1;
+    @(negedge clk);
+    link_up = 1;
+    monitor_on = 1;
+    last_end = cycle;
+    repeat (10) @(negedge clk);
+    if (!status.active) fail("not active after the link came back");
+  endtask
+
+  task automatic wait_paused();
+    int guard = 0;
+    while (u_dut.pre_state != u_dut.PrePaused && guard < 5000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 5000) fail("preemptible frame never paused");
+  endtask
+
+  task automatic run_link_down_phases();
+    int id;
+    for (int transmit_reset = 0; transmit_reset < 2; transmit_reset++) begin
+      for (int phase = 0; phase < 5; phase++) begin
+        cfg.add_frag_size = 2'd0;
+        repeat (10) @(negedge clk);
+        case (phase)
+          // Starting: granted, first word not yet on the line
+          0: begin
+            add_frame(1, 1500, cycle + 5);
+            id = frames.size() - 1;
+            wait_grant(id);
+            repeat (Path / 2) @(negedge clk);
+          end
+          // Live
+          1: begin
+            add_frame(1, 1500, cycle + 5);
+            id = frames.size() - 1;
+            wait_grant(id);
+            repeat (Path + 200 / OctetsPerCycle) @(negedge clk);
+          end
+          // Paused behind an express frame
+          2: begin
+            add_frame(1, 1500, cycle + 5);
+            id = frames.size() - 1;
+            wait_grant(id);
+            add_frame(0, 600, cycle + Path + 100 / OctetsPerCycle);
+            wait_paused();
+            repeat (4) @(negedge clk);
+          end
+          // Paused by a hold
+          3: begin
+            add_frame(1, 1500, cycle + 5);
+            id = frames.size() - 1;
+            wait_grant(id);
+            @(negedge clk);
+            hold = 1;
+            wait_paused();
+            repeat (20) @(negedge clk);
+          end
+          // A grant held behind the frame on the line (on GMII the second grant comes when the
+          // first frame has left the realigner)
+          default: begin
+            add_frame(1, 200, cycle + 5);
+            add_frame(1, 1500, cycle + 5);
+            id = frames.size() - 1;
+            wait_grant(id);
+            if (XGMII && u_dut.next_granted == '0) fail("no grant held at the link down");
+            @(negedge clk);
+          end
+        endcase
+        drop_link(1'(transmit_reset));
+        random_traffic(30, 60);
+      end
+    end
+  endtask
+
+  // How often the cases met two held grants, and a hold with a grant held
+  int two_held = 0;
+  int hold_with_held = 0;
+  always @(posedge clk) begin
+    if (u_dut.next_granted[1]) two_held++;
+    if (hold && u_dut.next_granted != '0) hold_with_held++;
+  end
+
+  task automatic run_early_grant();
+    int base;
+    int delta;
+    int id;
+    int length;
+    cfg.p_enable = 1;
+    cfg.verify_disable = 1;
+    cfg.add_frag_size = 2'd0;
+    repeat (10) @(negedge clk);
+    if (!status.active) fail("not active");
+
+    // Back to back: eight shortest frames
+    back_to_back('{1, 1, 1, 1, 1, 1, 1, 1}, '{60, 60, 60, 60, 60, 60, 60, 60}, "eight shortest");
+
+    // Where the early grant falls behind a 200-octet frame
+    add_frame(1, 200, cycle + 5);
+    id = frames.size() - 1;
+    add_frame(1, 1500, cycle + 5);
+    wait_drained();
+    delta = frames[id+1].grant - frames[id].grant;
+    if (delta <= 0 || delta > wire_of(200)) fail($sformatf("no early grant (%0d)", delta));
+
+    // An express frame whose request meets the early grant, committed after and before it
+    for (int express_first = 0; express_first < 2; express_first++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        add_frame(1, 200, cycle + 5);
+        id = frames.size() - 1;
+        base = cycle + 5;
+        if (express_first) begin
+          add_frame(0, 64, 1 << 30);
+          add_frame(1, 1500, base);
+        end else begin
+          add_frame(1, 1500, base);
+          add_frame(0, 64, 1 << 30);
+        end
+        wait_grant(id);
+        frames[express_first ? id + 1 : id + 2].ready = frames[id].grant + delta + offset;
+        wait_drained();
+      end
+    end
+
+    // A hold around the early grant, with one held grant and, on XGMII, two; then with the held
+    // frame flush-cut past and ahead of its cut word. The preemptible octets after the hold are
+    // bounded.
+    check_hold_bound = 1;
+    for (int shape = 0; shape < 4; shape++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        int cuts = cut_count;
+        int hold_set;
+        int long_id;
+        add_frame(1, 200, cycle + 5);
+        id = frames.size() - 1;
+        if (shape == 1) add_frame(1, 60, cycle + 5);
+        add_frame(1, 1500, cycle + 5);
+        long_id = frames.size() - 1;
+        if (shape == 2) frames[long_id].sent = 90;
+        if (shape == 3) frames[long_id].sent = 50;
+        wait_grant(id);
+        while (cycle < frames[id].grant + delta + offset) @(negedge clk);
+        hold = 1;
+        hold_set = cycle;
+        repeat (400) @(negedge clk);
+        hold = 0;
+        wait_drained();
+        // Granted before the hold was seen, it starts and is cut at its first allowed octet
+        if (shape < 3 && frames[long_id].grant < hold_set && cut_count == cuts) begin
+          fail($sformatf("hold at offset %0d, shape %0d: the long frame was not cut", offset,
+                         shape));
+        end
+      end
+    end
+    check_hold_bound = 0;
+    if (XGMII && (two_held == 0 || hold_with_held == 0)) begin
+      fail($sformatf("cases not met: %0d cycles with two held grants, %0d held under a hold",
+                     two_held, hold_with_held));
+    end
+
+    // Core reset in every phase of a preemptible frame
+    run_link_down_phases();
+  endtask
+
+  // Six preemptible frames wait, and a verify mPacket arrives while the first is on the line. The
+  // respond goes out once that frame has ended, ahead of the next one, and delays it by its own
+  // 84 octet times (Transmit and Verify under Frame preemption).
+  task automatic run_mpacket_wait();
+    int first;
+    int id;
+    cfg.p_enable = 1;
+    cfg.verify_disable = 1;
+    cfg.add_frag_size = 2'd0;
+    repeat (10) @(negedge clk);
+    if (!status.active) fail("not active");
+    for (int held = 0; held < 2; held++) begin
+      first = checked;
+      respond_seen_count = 0;
+      respond_checked = {};
+      for (int i = 0; i < 6; i++) add_frame(1, 200, cycle + 5);
+      id = frames.size() - 6;
+      wait_grant(id);
+      // Once with the second frame not yet granted, once with it held behind the first
+      if (held) while (frames[id+1].grant < 0) @(negedge clk);
+      else repeat (Path + 2) @(negedge clk);
+      verify_seen = 1;
+      @(negedge clk);
+      verify_seen = 0;
+      wait_drained();
+      if (respond_seen_count != 1) begin
+        fail($sformatf("%0d respond mPackets, 1 expected", respond_seen_count));
+      end else if (respond_checked[0] - first > 2 + held) begin
+        fail($sformatf("respond mPacket after frame %0d of 6, %0d at the latest",
+                       respond_checked[0] - first, 2 + held));
+      end
+    end
+  endtask
+
+  // Six preemptible frames wait, and addFragSize changes while the first is on the line. The
+  // change takes effect at the end of that frame (Transmit under Frame preemption).
+  task automatic run_change_wait();
+    int id;
+    cfg.p_enable = 1;
+    cfg.verify_disable = 1;
+    cfg.add_frag_size = 2'd0;
+    repeat (10) @(negedge clk);
+    if (!status.active) fail("not active");
+    for (int i = 0; i < 6; i++) add_frame(1, 200, cycle + 5);
+    id = frames.size() - 6;
+    wait_grant(id);
+    repeat (Path + 2) @(negedge clk);
+    cfg.add_frag_size = 2'd1;
+    wait_drained();
+    for (int i = 0; i < 6; i++) begin
+      if (frames[id+i].start_a != (i == 0 ? 0 : 1)) begin
+        fail($sformatf("frame %0d of 6 started with addFragSize %0d, %0d expected", i,
+                       frames[id+i].start_a, i == 0 ? 0 : 1));
+      end
+    end
+    if (status.frag_size != 2'd1) fail("addFragSize 1 not in force after the frames");
   endtask
 
 endmodule
