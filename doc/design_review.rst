@@ -855,3 +855,20 @@ run on the committed design. A test marked planned does not exist yet.
        under Frame preemption, Transmit and Hold and release.
      - mm_tx and its random start run (back-to-back cases on both variants, and a hold after the
        next grant), top_payload_mm_traffic, top_mm_traffic and top_payload_mm_hold (pass).
+   * - 89
+     - Six 200-octet preemptible frames waiting with preemption active, and a verify mPacket
+       received while the first is on the line. The next preemptible frame was granted as soon as
+       the line was one editor path from free, while an mPacket needs the line free, so the respond
+       went out only after the sixth frame, and under saturated preemptible traffic never.
+     - medium
+     - A waiting mPacket or setting change goes ahead of the next preemptible frame: no preemptible
+       frame is granted on an idle stream while either waits.
+     - mm_tx_mpacket_wait and its random start run (pass).
+   * - 90
+     - The same six waiting frames on XGMII with addFragSize changed from 0 to 1 while the first is on
+       the line. The setting is applied only in a cycle with no preemptible frame under way and no
+       grant, which never came while frames waited, so frames 2 to 6 all went out with a = 0.
+     - medium
+     - As in the row before, the next preemptible frame waits while a setting change is pending, so
+       the change takes effect at the end of the frame on the line.
+     - mm_tx_change_wait and its random start run (pass).

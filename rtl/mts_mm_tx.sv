@@ -144,6 +144,7 @@ module mts_mm_tx
   logic next_pop;
   logic [NextCountW-1:0] next_free;
   logic pre_early;
+  logic settings_pending;
   logic pre_ending;
   logic cut_set;
 
@@ -159,11 +160,14 @@ module mts_mm_tx
   // the granted frame's SMD-S time is fixed and it must not start while a frame is paused. A
   // waiting mPacket or setting change still gets its gap.
   assign pre_early = (pre_state == PreStarting || pre_state == PreLive) && !cut_set
-      && !next_granted[NextDepth-1] && !mpkt_pending && active == active_target
-      && frag_size == cfg.add_frag_size;
+      && !next_granted[NextDepth-1] && !mpkt_pending && !settings_pending;
 
   assign exp_grant = link_up && exp_in_order && line_soon && !mpkt_start && !resume;
-  assign pre_grant = link_up && pre_in_order && !exp_grant && line_soon && (!pre_busy || pre_early)
+  // A waiting mPacket or setting change goes ahead of the next preemptible frame, so neither waits
+  // for a run of preemptible frames to end
+  assign settings_pending = active != active_target || frag_size != cfg.add_frag_size;
+  assign pre_grant = link_up && pre_in_order && !exp_grant && line_soon
+      && ((!pre_busy && !mpkt_pending && !settings_pending) || pre_early)
       && !holding && !mpkt_start && !resume;
 
   always_ff @(posedge tx_clk or negedge tx_rst_n) begin
