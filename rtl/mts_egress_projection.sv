@@ -4,6 +4,7 @@
 // express start max(T, X, min(E, max(S, T) + B)) from registered terms over three stages. A commit
 // updates X, E and F three cycles later from a snapshot of those stages, which errs late, never
 // early, and a hold that sets while E is later than now charges the cut's cost to E and F once.
+// An express frame committed while that hold stands goes ahead of the held remainder.
 module mts_egress_projection
   import mts_pkg::*;
 #(
@@ -105,7 +106,9 @@ module mts_egress_projection
   logic charge;
 
   // X and S count down to the floor, so S is max(S, T), and E to zero. Like F, none of them
-  // counts down in the cycle of a commit. E and F stand still while the hold is set and E is later
+  // counts down in the cycle of a commit. S also stands still in the cycle that loads E, because
+  // E takes F of that cycle and would otherwise be one increment further from S than the wire
+  // time, which can turn an express frame at the blocking bound into a cut. E and F stand still while the hold is set and E is later
   // than now, because a held remainder waits for the release. A preemptible commit still in the
   // post-commit steps counts as an E later than now.
   logic [31:0] express_end;
@@ -119,6 +122,7 @@ module mts_egress_projection
   logic [31:0] pre_end_addend;
   logic pre_posting;
   logic pre_later;
+  logic pre_post;
 
   assign pre_posting = (commit_sent && commit_stream == StreamPreemptible) ||
       (p1_valid && p1_stream == StreamPreemptible) || (p2_valid && p2_stream == StreamPreemptible);
@@ -147,7 +151,7 @@ module mts_egress_projection
       .grow         (1'b0),
       .load         (load_pre_start),
       .load_value   (free_time),
-      .freeze       (commit_sent),
+      .freeze       (commit_sent || pre_post),
       .value        (pre_start)
   );
 
@@ -223,6 +227,19 @@ module mts_egress_projection
   logic [31:0] p2_express_end;
   logic [31:0] p2_cut_end;
 
+  // The same for an express frame committed during a hold that stops E. It goes ahead of the
+  // held remainder, so E becomes the later of E and its end, plus C, and F the later of F and E.
+  logic p1_held;
+  logic [16:0] p1_held_low;
+  logic [16:0] p1_held_high;
+  logic [17:0] p1_after_low;
+  logic [17:0] p1_after_high;
+  logic [31:0] p1_free;
+  logic p2_held;
+  logic [31:0] p2_held_end;
+  logic [31:0] p2_after_end;
+  logic [31:0] p2_free;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid  <= 1'b0;
@@ -248,6 +265,15 @@ module mts_egress_projection
     p1_cut_low <= {2'b00, b_pre_end[15:0]} + {2'b00, commit_wire[15:0]} + {2'b00, CutTime[15:0]};
     p1_cut_high <= {2'b00, b_pre_end[31:16]} + {2'b00, commit_wire[31:16]} +
         {2'b00, CutTime[31:16]};
+
+    p1_held <= free_freeze;
+    p1_held_low <= {1'b0, b_pre_end[15:0]} + {1'b0, CutTime[15:0]};
+    p1_held_high <= {1'b0, b_pre_end[31:16]} + {1'b0, CutTime[31:16]};
+    p1_after_low <= {2'b00, express_start[15:0]} + {2'b00, commit_wire[15:0]} +
+        {2'b00, CutTime[15:0]};
+    p1_after_high <= {2'b00, express_start[31:16]} + {2'b00, commit_wire[31:16]} +
+        {2'b00, CutTime[31:16]};
+    p1_free <= free_time;
   end
 
   logic [17:0] p1_express_top;
@@ -256,11 +282,35 @@ module mts_egress_projection
   assign p1_express_top = {1'b0, p1_express_high} + 18'(p1_express_low[16]);
   assign p1_cut_top = {1'b0, p1_cut_high} + 19'(p1_cut_low[17:16]);
 
+  logic [17:0] p1_held_top;
+  logic [18:0] p1_after_top;
+
+  assign p1_held_top  = {1'b0, p1_held_high} + 18'(p1_held_low[16]);
+  assign p1_after_top = {1'b0, p1_after_high} + 19'(p1_after_low[17:16]);
+
   always_ff @(posedge clk) begin
     p2_cut <= p1_cut;
     p2_express_end <= p1_express_top[17:16] != '0 ? '1 : {p1_express_top[15:0], p1_express_low[15:0]};
     p2_cut_end <= p1_cut_top[18:16] != '0 ? '1 : {p1_cut_top[15:0], p1_cut_low[15:0]};
+
+    p2_held <= p1_held;
+    p2_held_end <= p1_held_top[17:16] != '0 ? '1 : {p1_held_top[15:0], p1_held_low[15:0]};
+    p2_after_end <= p1_after_top[18:16] != '0 ? '1 : {p1_after_top[15:0], p1_after_low[15:0]};
+    p2_free <= p1_free;
   end
+
+  // Later of the two held ends, and of F, from three compares side by side
+  logic held_first;
+  logic free_over_held;
+  logic free_over_after;
+  logic [31:0] held_value;
+  logic [31:0] held_free;
+
+  assign held_first = at_least(p2_held_end, p2_after_end);
+  assign free_over_held = at_least(p2_free, p2_held_end);
+  assign free_over_after = at_least(p2_free, p2_after_end);
+  assign held_value = held_first ? p2_held_end : p2_after_end;
+  assign held_free = (held_first ? free_over_held : free_over_after) ? p2_free : held_value;
 
   // Cut charge of a hold. A hold that sets while E is later than now adds C to E and F once,
   // because the held remainder resumes with a continuation. The charge waits until no
@@ -306,19 +356,28 @@ module mts_egress_projection
   // Loads. A preemptible copy sets S from F in its commit, which is P, and E from F once F has
   // grown by its wire time.
   logic express_post;
-  logic pre_post;
+  logic held_post;
   logic [31:0] post_free;
 
   assign express_post = p2_valid && p2_stream == StreamExpress;
   assign pre_post = p2_valid && p2_stream == StreamPreemptible;
+  assign held_post = express_post && p2_active && p2_held;
 
   assign load_express_end = express_post;
   assign express_end_value = p2_active ? p2_express_end : free_time;
   assign load_pre_start = commit_sent && commit_stream == StreamPreemptible;
-  assign load_pre_end = pre_post || (express_post && p2_active && p2_cut);
-  assign pre_end_value = pre_post ? free_time : p2_cut_end;
+  assign load_pre_end = pre_post || (express_post && p2_active && (p2_cut || p2_held));
+  always_comb begin
+    if (pre_post) pre_end_value = free_time;
+    else if (p2_held) pre_end_value = held_value;
+    else pre_end_value = p2_cut_end;
+  end
 
-  assign post_free = p2_cut && !at_least(p2_express_end, p2_cut_end) ? p2_cut_end : p2_express_end;
+  always_comb begin
+    if (p2_held) post_free = held_free;
+    else if (p2_cut && !at_least(p2_express_end, p2_cut_end)) post_free = p2_cut_end;
+    else post_free = p2_express_end;
+  end
   assign free_load = (express_post && p2_active) || charge;
   assign free_load_value = charge ? charge_free : post_free;
 
@@ -331,6 +390,15 @@ module mts_egress_projection
 
   assert property (@(posedge clk) disable iff (!rst_n) charge |-> !commit_sent && !p2_valid)
   else $error("cut charge in the cycle of a commit or a post-commit load");
+
+  logic held_free_later;
+  logic held_end_later;
+
+  assign held_free_later = at_least(free_load_value, free_time);
+  assign held_end_later  = at_least(pre_end_value, express_end_value);
+
+  assert property (@(posedge clk) disable iff (!rst_n) held_post |-> held_free_later && held_end_later)
+  else $error("express frame of a hold placed after the held remainder");
 `endif
 
 endmodule

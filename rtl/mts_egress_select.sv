@@ -65,6 +65,10 @@ module mts_egress_select
   localparam logic [3:0] ResetHold = 4'(Stages + 3);
   localparam logic [WireW-1:0] AlignMask = ~WireW'(WIRE_ALIGN - 1);
   localparam logic [WireW-1:0] AlignAdd = WireW'(WIRE_ALIGN - 1);
+  // PRE_RELEASE_EXTRA in whole ns: 16 words at the read slot's rate and one slot turn to wait for
+  // it, 272 core cycles on the bus variant and 80 on the payload variant, where the readers share
+  // the slot
+  localparam logic [15:0] PreReleaseExtraNs = WIRE_ALIGN > 1 ? 16'd151 : 16'd511;
 
   // Backlog in ns with 16 fraction bits, and the addend of its next step
   logic [31:0] backlog;
@@ -83,6 +87,11 @@ module mts_egress_select
 
   // Stage 1: head fields, and close - now in 16-bit parts, each without its borrow in
   localparam int unsigned FieldW = LenW + $bits(rtag_action_e);
+
+  // Every compare of two times is made of two 16-bit compares side by side
+  function automatic logic at_least(input logic [31:0] left, input logic [31:0] right);
+    return left[31:16] > right[31:16] || (left[31:16] == right[31:16] && left[15:0] >= right[15:0]);
+  endfunction
   logic [LenW-1:0] s1_length[NumTc];
   rtag_action_e s1_action[NumTc];
   logic [TimeNsW-1:0] limit_ns[NumLimits];
@@ -130,11 +139,38 @@ module mts_egress_select
 
   // Static configuration, registered
   logic [15:0] guard_ns;
+  logic [16:0] pre_floor_sum;
+  logic [31:0] pre_floor_q16;
 
   always_ff @(posedge clk) begin
     guard_ns <= cfg_guard_ns;
     increment_q16 <= cfg_increment[47:16];
     floor_q16 <= {cfg_path_latency_ns, 16'h0000};
+    pre_floor_sum <= {1'b0, cfg_path_latency_ns} + {1'b0, PreReleaseExtraNs};
+    pre_floor_q16 <= pre_floor_sum[16] ? '1 : {pre_floor_sum[15:0], 16'h0000};
+  end
+
+  // Raise levels of a preemptible commit, T_P plus one and plus two increments, in halves
+  logic [16:0] raise_low[2];
+  logic [17:0] raise_high[2];
+  logic [31:0] raise_value;
+  logic [31:0] raise_check;
+  logic [18:0] raise_top[2];
+
+  always_ff @(posedge clk) begin
+    raise_low[0]  <= {1'b0, increment_q16[15:0]};
+    raise_high[0] <= {2'b00, pre_floor_q16[31:16]} + {2'b00, increment_q16[31:16]};
+    raise_low[1]  <= {increment_q16[15:0], 1'b0};
+    raise_high[1] <= {2'b00, pre_floor_q16[31:16]} + {1'b0, increment_q16[31:16], 1'b0};
+  end
+
+  for (genvar level = 0; level < 2; level++) begin : gen_raise_top
+    assign raise_top[level] = {1'b0, raise_high[level]} + 19'(raise_low[level][16]);
+  end
+
+  always_ff @(posedge clk) begin
+    raise_value <= raise_top[0][18:16] != '0 ? '1 : {raise_top[0][15:0], raise_low[0][15:0]};
+    raise_check <= raise_top[1][18:16] != '0 ? '1 : {raise_top[1][15:0], raise_low[1][15:0]};
   end
 
   // The wire bytes are found in stage 2 from registered head fields, because the head cache
@@ -211,13 +247,20 @@ module mts_egress_select
     end
   end
 
-  // Time each class needs: its start plus its wire time. The start is F, or the express start
-  // for an express class while preemption is active.
+  // Time each class needs: its start plus its wire time. The start is F, the later of F and T_P
+  // for a preemptible class, or the express start for an express class while preemption is active.
   logic [31:0] s3_start[NumTc];
+  logic [31:0] backlog_pre;
+
+  always_ff @(posedge clk) begin
+    backlog_pre <= at_least(backlog_delay[1], pre_floor_q16) ? backlog_delay[1] : pre_floor_q16;
+  end
 
   always_comb begin
     for (int tc = 0; tc < int'(NumTc); tc++) begin
-      s3_start[tc] = s3_express[tc] ? express_start : backlog_delay[2];
+      if (s3_express[tc]) s3_start[tc] = express_start;
+      else if (s3_pre[tc]) s3_start[tc] = backlog_pre;
+      else s3_start[tc] = backlog_delay[2];
     end
   end
 
@@ -302,7 +345,9 @@ module mts_egress_select
   end
 
   assign choose_express = enable && hold == '0 && |eligible_express;
-  assign choose_pre = pre_enable && hold == '0 && |eligible_pre && !choose_express;
+  // A preemptible choice also waits out the cycle of a cut charge, because the raise below loads
+  // the backlog in the same cycle
+  assign choose_pre = pre_enable && hold == '0 && |eligible_pre && !choose_express && !free_load;
   assign choose = choose_express || choose_pre;
   assign eligible_chosen = choose_express ? eligible_express : eligible_pre;
 
@@ -395,6 +440,18 @@ module mts_egress_select
     backlog_addend <= choose && link_up ? s3_wire[choice] : 32'd0 - increment_q16;
   end
 
+  // A preemptible copy starts no earlier than T_P, so the backlog is raised to T_P plus one
+  // increment in the cycle of its choice when it was below T_P plus two increments a cycle before.
+  // The compare is registered, and the margin keeps the backlog from moving earlier.
+  logic backlog_low;
+  logic raise;
+
+  always_ff @(posedge clk) begin
+    backlog_low <= !at_least(backlog, raise_check);
+  end
+
+  assign raise = choose_pre && link_up && backlog_low;
+
   // Backlog countdown; in the cycle of a commit it only grows. An express copy committed with
   // preemption active leaves it alone until the projection loads it, and a held remainder keeps it.
   mts_egress_countdown u_backlog (
@@ -404,8 +461,8 @@ module mts_egress_select
       .increment_q16(increment_q16),
       .addend       (backlog_addend),
       .grow         (commit_sent && !commit_active),
-      .load         (free_load),
-      .load_value   (free_load_value),
+      .load         (free_load || raise),
+      .load_value   (free_load ? free_load_value : raise_value),
       .freeze       (commit_sent || free_freeze),
       .value        (backlog)
   );
@@ -451,7 +508,12 @@ module mts_egress_select
 
   logic [31:0] past_start;
 
-  assign past_start = commit_active ? past_express[3] : past_backlog[Stages];
+  always_comb begin
+    if (commit_active) past_start = past_express[3];
+    else if (commit_stream == StreamPreemptible && !at_least(past_backlog[Stages], pre_floor_q16))
+      past_start = pre_floor_q16;
+    else past_start = past_backlog[Stages];
+  end
 
   function automatic logic [TimeNsW+16:0] fit_end(
       input logic [TimeNsW-1:0] now, input logic [31:0] duration, input logic [31:0] wire_time,

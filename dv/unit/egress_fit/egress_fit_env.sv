@@ -16,6 +16,8 @@ module egress_fit_env
   localparam logic [63:0] Never = '1;
   localparam longint Increment = 64'h2_0000;
   localparam longint Floor = 64'd512 << 16;
+  // T_P, the floor of a preemptible frame, with PRE_RELEASE_EXTRA of the variant
+  localparam longint PreFloor = Floor + ((WIRE_ALIGN > 1 ? 64'd151 : 64'd511) << 16);
   localparam longint Saturated = 64'hFFFF_FFFF;
   localparam int unsigned GuardNs = 100;
   localparam int unsigned CutBytes = WIRE_ALIGN > 1 ? 32 : 24;
@@ -159,7 +161,7 @@ module egress_fit_env
     last_pre_start = model_pre_start;
     last_pre_end = model_pre_end;
     if (stream == StreamPreemptible || !model_active()) begin
-      start = max2(Floor, model_free);
+      start = max2(stream == StreamPreemptible ? PreFloor : Floor, model_free);
       if (stream == StreamPreemptible) begin
         model_pre_start = start;
         model_pre_end = start + wire_time;
@@ -172,7 +174,11 @@ module egress_fit_env
       block_end = max2(model_pre_start, Floor) + octet_time(block_octets(model_frag()));
       start = max2(Floor, max2(model_express_end, min2(model_pre_end, block_end)));
       model_express_end = start + wire_time;
-      if (start < model_pre_end) begin
+      if (preempt_hold && model_pre_end > 0) begin
+        // Ahead of the held remainder
+        model_pre_end = max2(model_pre_end, model_express_end) + octet_time(CutBytes);
+        model_free = max2(model_free, max2(model_pre_end, model_express_end));
+      end else if (start < model_pre_end) begin
         model_pre_end = model_pre_end + wire_time + octet_time(CutBytes);
         model_free = max2(model_pre_end, model_express_end);
       end else begin
@@ -269,9 +275,10 @@ module egress_fit_env
   end
 
   // The unit takes a commit in three cycles and a cut charge in up to five after the hold sets;
-  // its times are compared once they settle
+  // its times are compared once they settle. A preemptible choice may raise F to T_P a cycle
+  // before its commit, so the cycle of a commit is not compared.
   always @(negedge clk) begin
-    if (rst_n && since_commit >= 4 && since_charge >= 6) begin
+    if (rst_n && !commit && since_commit >= 4 && since_charge >= 6) begin
       compare("F", longint'(dut.backlog), max2(Floor, model_free));
       if (!exact) begin
         compare("X", longint'(dut.u_projection.express_end), max2(Floor, model_express_end));
@@ -389,7 +396,7 @@ module egress_fit_env
     cycles(20);
     now_frozen = 1'b1;
     cycles(20);
-    need = Floor + octet_time(wire_octets(500));
+    need = PreFloor + octet_time(wire_octets(500));
     end_ns = longint'(now_ns) + (need + 64'hFFFF) / 64'h1_0000 + longint'(GuardNs);
     next_hold_ns = 64'(end_ns - 1);
     enqueue(500, PreClass);
@@ -409,10 +416,11 @@ module egress_fit_env
   endtask
 
   // A hold while the remainder of a preemptible frame is due charges C to E and F once and then
-  // keeps them still
+  // keeps them still, and an express frame in the hold goes ahead of the remainder
   task automatic held_case();
     longint end_held;
     longint free_held;
+    longint held_end;
     class_stream = NumTc'(1) << PreClass;
     set_preemption(1'b1, 0, 1'b1, 0);
     cycles(20);
@@ -429,8 +437,9 @@ module egress_fit_env
     enqueue(100, ExpressClass);
     cycles(200);
     if (queue[ExpressClass].size() != 0) fail("held remainder: express frame not taken");
-    if (last_pre_end_after != last_pre_end + octet_time(wire_octets(100)) + octet_time(CutBytes))
-      fail("held remainder: express frame during the hold did not cut");
+    held_end = max2(last_pre_end, last_start + octet_time(wire_octets(100))) + octet_time(CutBytes);
+    if (last_pre_end_after != held_end)
+      fail("held remainder: express frame during the hold not placed ahead of the remainder");
     cycles(1000);
     preempt_hold = 1'b0;
     wait_idle();
