@@ -284,9 +284,18 @@ module mts_egress_projection
 
   logic [17:0] p1_held_top;
   logic [18:0] p1_after_top;
+  logic [31:0] p1_held_end;
+  logic [31:0] p1_after_end;
 
   assign p1_held_top  = {1'b0, p1_held_high} + 18'(p1_held_low[16]);
   assign p1_after_top = {1'b0, p1_after_high} + 19'(p1_after_low[17:16]);
+  assign p1_held_end  = p1_held_top[17:16] != '0 ? '1 : {p1_held_top[15:0], p1_held_low[15:0]};
+  assign p1_after_end = p1_after_top[18:16] != '0 ? '1 : {p1_after_top[15:0], p1_after_low[15:0]};
+
+  // The compares of the held ends are registered here, so the load only picks a value
+  logic p2_held_first;
+  logic p2_free_over_held;
+  logic p2_free_over_after;
 
   always_ff @(posedge clk) begin
     p2_cut <= p1_cut;
@@ -294,23 +303,22 @@ module mts_egress_projection
     p2_cut_end <= p1_cut_top[18:16] != '0 ? '1 : {p1_cut_top[15:0], p1_cut_low[15:0]};
 
     p2_held <= p1_held;
-    p2_held_end <= p1_held_top[17:16] != '0 ? '1 : {p1_held_top[15:0], p1_held_low[15:0]};
-    p2_after_end <= p1_after_top[18:16] != '0 ? '1 : {p1_after_top[15:0], p1_after_low[15:0]};
+    p2_held_end <= p1_held_end;
+    p2_after_end <= p1_after_end;
     p2_free <= p1_free;
+    p2_held_first <= at_least(p1_held_end, p1_after_end);
+    p2_free_over_held <= at_least(p1_free, p1_held_end);
+    p2_free_over_after <= at_least(p1_free, p1_after_end);
   end
 
-  // Later of the two held ends, and of F, from three compares side by side
-  logic held_first;
-  logic free_over_held;
-  logic free_over_after;
+  // Later of the two held ends, and of F
   logic [31:0] held_value;
   logic [31:0] held_free;
+  logic free_later;
 
-  assign held_first = at_least(p2_held_end, p2_after_end);
-  assign free_over_held = at_least(p2_free, p2_held_end);
-  assign free_over_after = at_least(p2_free, p2_after_end);
-  assign held_value = held_first ? p2_held_end : p2_after_end;
-  assign held_free = (held_first ? free_over_held : free_over_after) ? p2_free : held_value;
+  assign free_later = p2_held_first ? p2_free_over_held : p2_free_over_after;
+  assign held_value = p2_held_first ? p2_held_end : p2_after_end;
+  assign held_free  = free_later ? p2_free : held_value;
 
   // Cut charge of a hold. A hold that sets while E is later than now adds C to E and F once,
   // because the held remainder resumes with a continuation. The charge waits until no

@@ -6,7 +6,9 @@ module egress_fit_env
 #(
     parameter string              NAME          = "bus",
     parameter logic        [31:0] BYTE_TIME_Q16 = ByteTimeGmiiQ16,
-    parameter int unsigned        WIRE_ALIGN    = 1
+    parameter int unsigned        WIRE_ALIGN    = 1,
+    // Cases to run: all of them, or only the preemptible floor and the express frames of a hold
+    parameter string              SCENARIO      = "all"
 ) (
     input  logic clk,
     output logic done,
@@ -604,6 +606,84 @@ module egress_fit_env
     class_stream = '0;
   endtask
 
+  // A preemptible frame on an idle line starts from T_P, not T. Its class closes so that it would
+  // fit from T but not from T_P, so it is refused until the close moves to the T_P end.
+  task automatic pre_floor_case();
+    longint need;
+    longint end_ns;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    now_frozen = 1'b1;
+    cycles(20);
+    need = Floor + octet_time(wire_octets(400));
+    end_ns = longint'(now_ns) + (need + 64'hFFFF) / 64'h1_0000 + longint'(GuardNs);
+    close_ns[PreClass] = 64'(end_ns);
+    enqueue(400, PreClass);
+    cycles(300);
+    if (queue[PreClass].size() != 1) fail("preemptible floor: frame checked against T taken");
+    need = PreFloor + octet_time(wire_octets(400));
+    end_ns = longint'(now_ns) + (need + 64'hFFFF) / 64'h1_0000 + longint'(GuardNs);
+    close_ns[PreClass] = 64'(end_ns - 1);
+    cycles(300);
+    if (queue[PreClass].size() != 1) fail("preemptible floor: frame one ns past its close taken");
+    close_ns[PreClass] = 64'(end_ns);
+    cycles(40);
+    if (queue[PreClass].size() != 0)
+      fail("preemptible floor: frame that just fits from T_P not taken");
+    else if (last_start != PreFloor)
+      fail($sformatf("preemptible floor: start %0d against T_P %0d", last_start, PreFloor));
+    close_ns[PreClass] = Never;
+    now_frozen = 1'b0;
+    wait_idle();
+
+    // Behind a busy line F decides, and T_P does not add to it
+    enqueue(1500, ExpressClass);
+    while (queue[ExpressClass].size() != 0) cycles(1);
+    enqueue(200, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    if (last_start <= PreFloor) fail("preemptible floor: frame behind a long express frame at T_P");
+    wait_idle();
+    class_stream = '0;
+    set_preemption(1'b0, 0, 1'b0, 0);
+  endtask
+
+  // Express frames committed while a hold stops E go ahead of the held remainder. A preemptible
+  // frame of the longest uncut run is held at once, and two express frames follow. Each moves E
+  // to the later of E and its own end, plus C, and F with it, and F never moves earlier.
+  task automatic held_express_case();
+    longint held_end;
+    longint free_before;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    enqueue(123, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    preempt_hold = 1'b1;
+    cycles(20);
+    for (int index = 0; index < 2; index++) begin
+      free_before = longint'(dut.backlog);
+      enqueue(64 + 400 * index, ExpressClass);
+      while (queue[ExpressClass].size() != 0) cycles(1);
+      cycles(12);
+      held_end = max2(last_pre_end, last_start + octet_time(wire_octets(64 + 400 * index))) +
+          octet_time(CutBytes);
+      if (last_pre_end_after != held_end)
+        fail($sformatf("held express %0d: E %0d against %0d", index, last_pre_end_after, held_end));
+      if (model_free != held_end)
+        fail($sformatf("held express %0d: F %0d against E %0d", index, model_free, held_end));
+      if (longint'(dut.backlog) < free_before)
+        fail($sformatf(
+             "held express %0d: F moved from %0d to %0d", index, free_before, longint'(dut.backlog)
+             ));
+    end
+    cycles(200);
+    preempt_hold = 1'b0;
+    wait_idle();
+    class_stream = '0;
+    set_preemption(1'b0, 0, 1'b0, 0);
+  endtask
+
   initial begin
     done = 1'b0;
     errors = 0;
@@ -627,16 +707,21 @@ module egress_fit_env
     cycles(4);
     rst_n = 1'b1;
     cycles(20);
-    release_case();
-    for (int frag_size = 0; frag_size < 4; frag_size++) block_case(frag_size);
-    cut_case();
-    hold_limit_case();
-    held_case();
-    late_ready_case();
-    future_start_case();
-    hold_charge_case();
-    mixed_case();
-    worse_case();
+    if (SCENARIO == "hold") begin
+      pre_floor_case();
+      held_express_case();
+    end else begin
+      release_case();
+      for (int frag_size = 0; frag_size < 4; frag_size++) block_case(frag_size);
+      cut_case();
+      hold_limit_case();
+      held_case();
+      late_ready_case();
+      future_start_case();
+      hold_charge_case();
+      mixed_case();
+      worse_case();
+    end
     $display("%s: %0d commits, %0d errors", NAME, commits, errors);
     done = 1'b1;
   end
