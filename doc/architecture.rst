@@ -565,17 +565,24 @@ at which the line is free of every committed frame, and ``mts_egress_projection`
 times beside it: X, the end of the last express frame, and S and E, the start and end of the last
 preemptible frame. All four are durations from now in 2^-16 ns, kept by ``mts_egress_countdown``,
 which is the backlog loop of release 1.0 in a module of its own: a low and a high half with the
-carry taken a cycle late, so no chain in the loop is longer than 16 bits. A preemptible class and
-every class while preemption is not active start at F, as in release 1.0. An express class while
+carry taken a cycle late, so no chain in the loop is longer than 16 bits. Every class while
+preemption is not active starts at F, as in release 1.0, and a preemptible class at the later of F
+and T_P. T_P is T plus ``PRE_RELEASE_EXTRA``, because the preemptible editor waits for 16 more
+words than the express one before it starts a frame. An express class while
 preemption is active starts at max(T, X, min(E, max(S, T) + B)). S counts down to the floor T
 like F and X, so its countdown holds max(S, T) and we only add B, which follows the setting in force.
 None of the four counts down in the cycle of a commit.
 
 The express start comes out of three register stages (max(S, T) + B in 16-bit halves, the carry
 with saturation, then the three compares of the maximum side by side), so it meets the backlog of
-its own cycle in the fit check like F does. A preemptible class is checked against its close time
+its own cycle in the fit check like F does. The later of F and T_P is taken from the F of a cycle
+earlier and registered, so it too meets the fit check in step with F. A preemptible class is
+checked against its close time
 and the next hold time in the same slack pipeline, the next hold time being a ninth lane beside the
-eight close times. A preemptible commit loads S from F in its commit cycle. Its other updates, and
+eight close times. When a preemptible class is chosen and F was below T_P plus two increments in
+the cycle before, F is loaded with T_P plus one increment, so the frame is placed at T_P at most one
+increment late and F never moves earlier. A preemptible commit loads S from F in its commit cycle,
+and S stands still in the cycle that loads E, so E - S stays the wire time. Its other updates, and
 those of an express commit, come three cycles later: the first step adds in 16-bit halves, the
 second takes the carries in and saturates, and the third loads X, E and F. An express commit with
 preemption active uses the express start and E of two cycles before its choice, so its updates are
@@ -588,7 +595,10 @@ When the hold sets while E is later than now, or while a preemptible commit is s
 to E, E and F stand still from that cycle on and take the cut's cost C once. E takes it as a grow
 of its countdown and F as a load of F + C, and both wait until no commit update is under way,
 because a load in the same cycle would overwrite the charge. The charge is made two to five cycles
-after the hold sets, and the restart at the hold keeps new commits off meanwhile. Every class express with preemption not
+after the hold sets, and the restart at the hold keeps new commits off meanwhile. An express frame
+committed while the hold stops E goes out ahead of the held remainder. Its updates move E to the
+later of E and its own end, plus C, and F to the later of F and that E. Both ends and F are compared
+in the second update step, so the load only picks the result. Every class express with preemption not
 active leaves E at zero and X, S unused, so F is the release 1.0 backlog, exactly.
 
 The readers share the port's buffer read slot, the frame info and link reads and the release path

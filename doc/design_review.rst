@@ -840,3 +840,24 @@ run on the committed design. A test marked planned does not exist yet.
        together fit in that word. Otherwise it is cut as usual and its last continuation goes out
        aborted, as the specification states under Frame preemption, Transmit.
      - mm_tx_flush_second_cut and its random start run, mm_tx_flush_cut (pass).
+   * - 88
+     - A class 0 preemptible frame of 8,064 ns on the bus variant (top_mm_hold) ran into the hold at
+       PTP 326,290 ns, because the preemptible frame ahead of it, committed on an idle line, started
+       889 ns after its fit check against the 512 ns floor. The preemptible editor waits for 16
+       transmit FIFO words more than the express one, which the read slot brings in about 480 ns.
+     - high
+     - A preemptible frame is projected from T_P, the floor plus ``PRE_RELEASE_EXTRA`` (511 ns bus,
+       256 ns payload), in the fit check and at its commit, as the specification now states under
+       Frame preemption, Fit rule with preemption.
+     - egress_fit_hold (preemptible floor case) and its random start run, egress_fit,
+       top_mm_hold and top_payload_mm_hold (pass).
+   * - 89
+     - On the bus variant (top_mm_hold) two express frames committed during a hold, with E stopped at
+       497 ns, were compared with the stopped E and placed after it. Their update loaded F with X,
+       below the stopped F, so the held remainder that resumes after them was lost and the
+       wire-free time moved earlier at about 60 us.
+     - high
+     - An express frame committed while the hold stops E goes ahead of the held remainder. E moves
+       to the later of E and its end, plus C, and F to the later of F, the new E and X.
+     - egress_fit_hold (express frames of a hold case) and its random start run, egress_fit
+       (held remainder case), top_mm_hold (pass).

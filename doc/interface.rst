@@ -1501,8 +1501,9 @@ before active, and the larger addFragSize.
 The hardware keeps to this rule with the following allowances, each of which can only make a frame
 later or refuse it.
 
-* Every frame of a preemptible class is checked against the next hold time, also while preemption
-  is not active.
+* Every frame of a preemptible class is checked against the next hold time, and starts from T_P,
+  also while preemption is not active.
+* A preemptible frame placed at T_P can be placed up to one core cycle later.
 * Like F, the times X, S and E are not counted down in the cycle of a commit.
 * An express frame committed while preemption is active takes its start and the E it compares with
   from two core cycles before its choice, and its updates of X, E and F take effect three cycles
@@ -1956,6 +1957,9 @@ Name                    Value                       Meaning
                                                     lead) before an express frame may start
 ``PRE_RELEASE_WORDS``   20 bus, 24 payload          the same for a preemptible frame, RELEASE_WORDS
                                                     plus the express FIFO depth of 16 words
+``PRE_RELEASE_EXTRA``   511 ns bus, 256 ns payload  added to the fit check's floor for a preemptible
+                                                    frame (T_P), for the words by which
+                                                    ``PRE_RELEASE_WORDS`` exceeds ``RELEASE_WORDS``
 ``PRE_TX_FIFO_DEPTH``   32 words                    preemptible transmit FIFO of each port
 ``TX_EVENT_TO_SFD``     23 transmit cycles bus,     from the commit event of a frame, express or
                         16 payload                  preemptible, to its SFD or SMD-S on the line

@@ -65,10 +65,11 @@ module mts_egress_select
   localparam logic [3:0] ResetHold = 4'(Stages + 3);
   localparam logic [WireW-1:0] AlignMask = ~WireW'(WIRE_ALIGN - 1);
   localparam logic [WireW-1:0] AlignAdd = WireW'(WIRE_ALIGN - 1);
-  // PRE_RELEASE_EXTRA in whole ns: 16 words at the read slot's rate and one slot turn to wait for
-  // it, 272 core cycles on the bus variant and 80 on the payload variant, where the readers share
-  // the slot
-  localparam logic [15:0] PreReleaseExtraNs = WIRE_ALIGN > 1 ? 16'd151 : 16'd511;
+  // PRE_RELEASE_EXTRA in whole ns. On the bus variant it is 16 words at one word per slot turn
+  // plus one turn to wait for the slot (272 cycles). On the payload variant the readers share the
+  // slot, and we allow the whole preemptible FIFO at every other turn plus one turn (136 cycles).
+  // The payload figure is about 30 ns above the longest wait measured at the top level.
+  localparam logic [15:0] PreReleaseExtraNs = WIRE_ALIGN > 1 ? 16'd256 : 16'd511;
 
   // Backlog in ns with 16 fraction bits, and the addend of its next step
   logic [31:0] backlog;

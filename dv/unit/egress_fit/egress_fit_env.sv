@@ -19,7 +19,7 @@ module egress_fit_env
   localparam longint Increment = 64'h2_0000;
   localparam longint Floor = 64'd512 << 16;
   // T_P, the floor of a preemptible frame, with PRE_RELEASE_EXTRA of the variant
-  localparam longint PreFloor = Floor + ((WIRE_ALIGN > 1 ? 64'd151 : 64'd511) << 16);
+  localparam longint PreFloor = Floor + ((WIRE_ALIGN > 1 ? 64'd256 : 64'd511) << 16);
   localparam longint Saturated = 64'hFFFF_FFFF;
   localparam int unsigned GuardNs = 100;
   localparam int unsigned CutBytes = WIRE_ALIGN > 1 ? 32 : 24;
