@@ -6,7 +6,9 @@ module egress_fit_env
 #(
     parameter string              NAME          = "bus",
     parameter logic        [31:0] BYTE_TIME_Q16 = ByteTimeGmiiQ16,
-    parameter int unsigned        WIRE_ALIGN    = 1
+    parameter int unsigned        WIRE_ALIGN    = 1,
+    // Cases to run: all of them, or only the preemptible floor and the express frames of a hold
+    parameter string              SCENARIO      = "all"
 ) (
     input  logic clk,
     output logic done,
@@ -16,6 +18,8 @@ module egress_fit_env
   localparam logic [63:0] Never = '1;
   localparam longint Increment = 64'h2_0000;
   localparam longint Floor = 64'd512 << 16;
+  // T_P, the floor of a preemptible frame, with PRE_RELEASE_EXTRA of the variant
+  localparam longint PreFloor = Floor + ((WIRE_ALIGN > 1 ? 64'd256 : 64'd511) << 16);
   localparam longint Saturated = 64'hFFFF_FFFF;
   localparam int unsigned GuardNs = 100;
   localparam int unsigned CutBytes = WIRE_ALIGN > 1 ? 32 : 24;
@@ -159,7 +163,7 @@ module egress_fit_env
     last_pre_start = model_pre_start;
     last_pre_end = model_pre_end;
     if (stream == StreamPreemptible || !model_active()) begin
-      start = max2(Floor, model_free);
+      start = max2(stream == StreamPreemptible ? PreFloor : Floor, model_free);
       if (stream == StreamPreemptible) begin
         model_pre_start = start;
         model_pre_end = start + wire_time;
@@ -172,7 +176,11 @@ module egress_fit_env
       block_end = max2(model_pre_start, Floor) + octet_time(block_octets(model_frag()));
       start = max2(Floor, max2(model_express_end, min2(model_pre_end, block_end)));
       model_express_end = start + wire_time;
-      if (start < model_pre_end) begin
+      if (preempt_hold && model_pre_end > 0) begin
+        // Ahead of the held remainder
+        model_pre_end = max2(model_pre_end, model_express_end) + octet_time(CutBytes);
+        model_free = max2(model_free, max2(model_pre_end, model_express_end));
+      end else if (start < model_pre_end) begin
         model_pre_end = model_pre_end + wire_time + octet_time(CutBytes);
         model_free = max2(model_pre_end, model_express_end);
       end else begin
@@ -269,9 +277,10 @@ module egress_fit_env
   end
 
   // The unit takes a commit in three cycles and a cut charge in up to five after the hold sets;
-  // its times are compared once they settle
+  // its times are compared once they settle. A preemptible choice may raise F to T_P a cycle
+  // before its commit, so the cycle of a commit is not compared.
   always @(negedge clk) begin
-    if (rst_n && since_commit >= 4 && since_charge >= 6) begin
+    if (rst_n && !commit && since_commit >= 4 && since_charge >= 6) begin
       compare("F", longint'(dut.backlog), max2(Floor, model_free));
       if (!exact) begin
         compare("X", longint'(dut.u_projection.express_end), max2(Floor, model_express_end));
@@ -389,7 +398,7 @@ module egress_fit_env
     cycles(20);
     now_frozen = 1'b1;
     cycles(20);
-    need = Floor + octet_time(wire_octets(500));
+    need = PreFloor + octet_time(wire_octets(500));
     end_ns = longint'(now_ns) + (need + 64'hFFFF) / 64'h1_0000 + longint'(GuardNs);
     next_hold_ns = 64'(end_ns - 1);
     enqueue(500, PreClass);
@@ -409,10 +418,11 @@ module egress_fit_env
   endtask
 
   // A hold while the remainder of a preemptible frame is due charges C to E and F once and then
-  // keeps them still
+  // keeps them still, and an express frame in the hold goes ahead of the remainder
   task automatic held_case();
     longint end_held;
     longint free_held;
+    longint held_end;
     class_stream = NumTc'(1) << PreClass;
     set_preemption(1'b1, 0, 1'b1, 0);
     cycles(20);
@@ -429,8 +439,9 @@ module egress_fit_env
     enqueue(100, ExpressClass);
     cycles(200);
     if (queue[ExpressClass].size() != 0) fail("held remainder: express frame not taken");
-    if (last_pre_end_after != last_pre_end + octet_time(wire_octets(100)) + octet_time(CutBytes))
-      fail("held remainder: express frame during the hold did not cut");
+    held_end = max2(last_pre_end, last_start + octet_time(wire_octets(100))) + octet_time(CutBytes);
+    if (last_pre_end_after != held_end)
+      fail("held remainder: express frame during the hold not placed ahead of the remainder");
     cycles(1000);
     preempt_hold = 1'b0;
     wait_idle();
@@ -595,6 +606,84 @@ module egress_fit_env
     class_stream = '0;
   endtask
 
+  // A preemptible frame on an idle line starts from T_P, not T. Its class closes so that it would
+  // fit from T but not from T_P, so it is refused until the close moves to the T_P end.
+  task automatic pre_floor_case();
+    longint need;
+    longint end_ns;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    now_frozen = 1'b1;
+    cycles(20);
+    need = Floor + octet_time(wire_octets(400));
+    end_ns = longint'(now_ns) + (need + 64'hFFFF) / 64'h1_0000 + longint'(GuardNs);
+    close_ns[PreClass] = 64'(end_ns);
+    enqueue(400, PreClass);
+    cycles(300);
+    if (queue[PreClass].size() != 1) fail("preemptible floor: frame checked against T taken");
+    need = PreFloor + octet_time(wire_octets(400));
+    end_ns = longint'(now_ns) + (need + 64'hFFFF) / 64'h1_0000 + longint'(GuardNs);
+    close_ns[PreClass] = 64'(end_ns - 1);
+    cycles(300);
+    if (queue[PreClass].size() != 1) fail("preemptible floor: frame one ns past its close taken");
+    close_ns[PreClass] = 64'(end_ns);
+    cycles(40);
+    if (queue[PreClass].size() != 0)
+      fail("preemptible floor: frame that just fits from T_P not taken");
+    else if (last_start != PreFloor)
+      fail($sformatf("preemptible floor: start %0d against T_P %0d", last_start, PreFloor));
+    close_ns[PreClass] = Never;
+    now_frozen = 1'b0;
+    wait_idle();
+
+    // Behind a busy line F decides, and T_P does not add to it
+    enqueue(1500, ExpressClass);
+    while (queue[ExpressClass].size() != 0) cycles(1);
+    enqueue(200, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    if (last_start <= PreFloor) fail("preemptible floor: frame behind a long express frame at T_P");
+    wait_idle();
+    class_stream = '0;
+    set_preemption(1'b0, 0, 1'b0, 0);
+  endtask
+
+  // Express frames committed while a hold stops E go ahead of the held remainder. A preemptible
+  // frame of the longest uncut run is held at once, and two express frames follow. Each moves E
+  // to the later of E and its own end, plus C, and F with it, and F never moves earlier.
+  task automatic held_express_case();
+    longint held_end;
+    longint free_before;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    cycles(20);
+    enqueue(123, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    preempt_hold = 1'b1;
+    cycles(20);
+    for (int index = 0; index < 2; index++) begin
+      free_before = longint'(dut.backlog);
+      enqueue(64 + 400 * index, ExpressClass);
+      while (queue[ExpressClass].size() != 0) cycles(1);
+      cycles(12);
+      held_end = max2(last_pre_end, last_start + octet_time(wire_octets(64 + 400 * index))) +
+          octet_time(CutBytes);
+      if (last_pre_end_after != held_end)
+        fail($sformatf("held express %0d: E %0d against %0d", index, last_pre_end_after, held_end));
+      if (model_free != held_end)
+        fail($sformatf("held express %0d: F %0d against E %0d", index, model_free, held_end));
+      if (longint'(dut.backlog) < free_before)
+        fail($sformatf(
+             "held express %0d: F moved from %0d to %0d", index, free_before, longint'(dut.backlog)
+             ));
+    end
+    cycles(200);
+    preempt_hold = 1'b0;
+    wait_idle();
+    class_stream = '0;
+    set_preemption(1'b0, 0, 1'b0, 0);
+  endtask
+
   initial begin
     done = 1'b0;
     errors = 0;
@@ -618,16 +707,21 @@ module egress_fit_env
     cycles(4);
     rst_n = 1'b1;
     cycles(20);
-    release_case();
-    for (int frag_size = 0; frag_size < 4; frag_size++) block_case(frag_size);
-    cut_case();
-    hold_limit_case();
-    held_case();
-    late_ready_case();
-    future_start_case();
-    hold_charge_case();
-    mixed_case();
-    worse_case();
+    if (SCENARIO == "hold") begin
+      pre_floor_case();
+      held_express_case();
+    end else begin
+      release_case();
+      for (int frag_size = 0; frag_size < 4; frag_size++) block_case(frag_size);
+      cut_case();
+      hold_limit_case();
+      held_case();
+      late_ready_case();
+      future_start_case();
+      hold_charge_case();
+      mixed_case();
+      worse_case();
+    end
     $display("%s: %0d commits, %0d errors", NAME, commits, errors);
     done = 1'b1;
   end
