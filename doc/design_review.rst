@@ -893,3 +893,13 @@ run on the committed design. A test marked planned does not exist yet.
        to the later of E and its end, plus C, and F to the later of F, the new E and X.
      - egress_fit_hold (express frames of a hold case) and its random start run, egress_fit
        (held remainder case), top_mm_hold (pass).
+   * - 93
+     - Transmit domain in reset with the egress idle, and in one cycle MM_CLASS_PREEMPT moves class 7
+       from express to preemptible while two 300-byte copies each of classes 1 and 7 reach the
+       heads. Class 7 was blocked for the one cycle in which its stream caught up, so class 1 was
+       discarded first, in the order 1, 7, 7, 1.
+     - low
+     - With the link down a higher head whose class is changing stream still holds the lower heads
+       back, so the discards keep the order 7, 7, 1, 1.
+     - egress_streams_link_down_flip and its random start run, egress_streams_link_down_order
+       (pass).

@@ -339,7 +339,8 @@ module mts_egress_select
     end
     eligible_unblocked = eligible & ~class_blocked;
     for (int tc = 0; tc < int'(NumTc); tc++) begin
-      eligible_top[tc] = eligible_unblocked[tc] && (link_up || (eligible_unblocked >> (tc + 1)) == '0);
+      // A higher head whose class is changing stream still holds the lower ones back
+      eligible_top[tc] = eligible_unblocked[tc] && (link_up || (eligible >> (tc + 1)) == '0);
     end
     eligible_express = eligible_top & ~class_stream;
     eligible_pre = eligible_top & class_stream & {NumTc{!(link_up && preempt_hold)}};
