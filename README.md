@@ -24,8 +24,11 @@ explains the design.
 
 ## Features
 
-This is release 1.0. It holds every feature listed here, and no data corruption or hang is known
-in it. The known issues below give the sign-off figures that are missed and the parts that the
+This is release 1.0 with frame preemption added. Release 1.0 holds every feature listed here but
+the last, and no data corruption or hang is known in it. Frame preemption is built in both variants
+and tested at the top level, but its sign-off (full-size synthesis, layout, coverage, proofs and
+planted faults of its units) is still to come, so it is not part of a release yet. The known issues
+below give the sign-off figures that are missed, the tests that fail and the parts that the
 specification leaves unhardened.
 
 - Store-and-forward switching through a shared buffer of 1,024 cells with Hsiao SECDED on every
@@ -49,6 +52,14 @@ specification leaves unhardened.
   management state, error injection registers, and per-port, per-queue and protection counters.
 - An APB3 register block with a pipelined read path and the C header
   [sw/include/mts_regs.h](sw/include/mts_regs.h).
+- Frame preemption (IEEE 802.1Qbu and 802.3br): an express and a preemptible stream on every
+  port, joined on the line by a MAC merge sublayer with SMD and fragment counts, mCRC, reassembly
+  checks, the verify and respond handshake and the clause 30 counters. Frames start in the core's
+  commit order across both streams, an express frame cuts a preemptible one at the last octet that
+  keeps it on time and waits at most the blocking bound B behind it, and every egress timestamp
+  stays exact in both streams. Gate control list entries carry Set-And-Hold-MAC and
+  Set-And-Release-MAC, and the fit check projects both streams with B, the cut's cost and the next
+  hold time.
 
 ## Running
 
@@ -102,6 +113,11 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
 | CI on the 8-core machine, clean clone, empty HOME | every step passed but coverage, whose two top-level builds Verilator refused (mended since, and `make coverage` passed on its own afterwards); 37 min wall and 198 CPU minutes without those builds and runs | `.ci/run` |
+| frame preemption at the top level, both variants: verify, mixed traffic, the five findings of the plan's review, holds, class changes, SMD errors and every reset | every test passes, with frames, counters, mCRC, FCS, fragment sizes, gaps, commit order and every correctionField as the model and the specification predict | `make test-top_mm_verify`, `_traffic`, `_block`, `_ptp`, `_hold`, `_flip`, `_smd`, `_resets` (and `top_payload_mm_...`) |
+| mixed express and preemptible traffic at line rate, every port | 1.0068 (bus) and 1.0132 (payload) of an ideal schedule of the same traffic that counts each cut's cost | `make test-top_mm_traffic`, `make test-top_payload_mm_traffic` |
+| express latency in the mixed traffic, ingress end to SFD, min / median / 90% / 99% / max | bus 550 / 815 / 3,025 / 4,882 / 5,047 ns, payload 270 / 331 / 588 / 764 / 810 ns, on commit b07854c before the early grant of waiting preemptible frames | the same |
+| longest express wait behind a preemptible remainder, a = 0 / 1 / 2 / 3 | payload 70 / 122 / 173 / 224 ns against B of 115 / 166 / 218 / 269 ns | `make test-top_payload_mm_block` |
+| latest preemptible octet after a Set-And-Hold-MAC boundary | 91 ns bus, 87 ns payload, against MM_HOLD_ADVANCE (1,208 ns and 238 ns at a = 0) | `make test-top_mm_hold`, `make test-top_payload_mm_hold` |
 | 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
 | full-size synthesis, slow corner, 1,876 ps | bus: worst setup slack +9.7 ps (met), 1,080,424 cells; payload: -2.1 ps at two endpoints (TNS -4.2 ps), 729,105 cells; every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
@@ -114,8 +130,32 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 Each line is a test that fails, a target that is missed, a check that does not run in CI, a
 weakness found in review, or a feature not yet built.
 
-- Not built: 802.1CB latent error detection, frame preemption, cyclic queuing, asynchronous
-  shaping and the 25 Gb/s trunk variant.
+- Not built: 802.1CB latent error detection, cyclic queuing, asynchronous shaping and the 25 Gb/s
+  trunk variant.
+- Frame preemption is not signed off. Full-size synthesis, layout, gate-level runs and coverage
+  were not run on its RTL, there is no proof of `mts_mm_tx` or `mts_mm_rx`, and the planted-fault
+  table holds no row in its units, because the table's 30 rows were all drawn before they landed.
+  Synthesized alone at the slow corner, the egress with both readers and the fit rule meets
+  1,876 ps with 49.7 ps to spare and the ingress with both contexts with 22.5 ps
+  (`make synth TOP=mts_egress`, `make synth TOP=mts_ingress_port`). Both full tops already missed
+  the period before any preemption RTL went in, in a run on this machine under load (bus -29.1 ps
+  in the gate control list store's writer, payload -23.6 ps in the egress select, against +9.7 ps
+  and -2.1 ps for the release run), so the full-top figures move with the load or the run.
+- Frame preemption, by specification: the payload variant's `PRE_RELEASE_EXTRA` (256 ns) is set
+  from a top-level measurement with 34 ns of margin, not from a worst case worked out from the
+  design. A class changes stream only when every frame of its old
+  stream at the change has ended, of whatever class, so a held preemptible frame of another class
+  delays the change until the release. The receive timestamp FIFO takes its entries in the order
+  the frames are settled, not captured, so a preempting express frame's entry goes ahead of the
+  preemptible frame it interrupted. A change of MM_CTRL made after a preemptible frame is committed
+  but before it starts can leave an express frame committed behind it waiting longer than
+  projected, because the worse-setting rule covers only frames committed after the change. An
+  express frame's latency is dominated by the commit order: the preemptible reader commits its
+  next frame as soon as the one before has been read, and an express frame that comes later waits
+  for that frame to start and then up to B.
+- Frame preemption, tests: the verify FAILED state is checked at the top level only in `make soak`
+  (its 3.2 ms wait), releaseAdvance is checked for continuations only, and the top-level tests do
+  not run under Verilator, whose coverage run has not been repeated on this RTL.
 - The full-size payload top misses the 533 MHz clock at the slow corner by 2.1 ps at two bits of an
   egress select's committed descriptor (TNS -4.2 ps, `make synth TOP=mts_switch_payload`), on the
   path from a queue head word through its SECDED correction. The bus top meets it with 9.7 ps to
@@ -193,10 +233,9 @@ weakness found in review, or a feature not yet built.
   in an abort word. Found by reading, with no test: the egress check that a committed copy has a
   valid head no longer sees a head that was already uncorrectable when chosen, and for a head that
   entered an empty queue the flush from an uncorrectable ring word comes at the read-back, up to
-  `NUM_PORTS` + 1 cycles after the take, which may be too late to cut a short copy. The two RTL
-  changes made after release 1.0 (the refusal of an APB transfer cut by a core reset in
-  `mts_csr`, and the receive FIFO depth check in `mts_port`) have not yet been read by a second
-  engineer.
+  `NUM_PORTS` + 1 cycles after the take, which may be too late to cut a short copy. The RTL changes
+  made after release 1.0, frame preemption included, were each read by an engineer who did not
+  write them (doc/design_review.rst, rows 62 to 93), and every fault found has its test.
 - Coverage counts the cover points of dv/top/mts_tb_cover.sv from the counter block's event
   inputs, not from the top's pins and registers, and the FRER outcome points from the stream
   counters, so they show that each outcome happened, not each event. The coverage figures come
