@@ -7,7 +7,8 @@ module egress_fit_env
     parameter string              NAME          = "bus",
     parameter logic        [31:0] BYTE_TIME_Q16 = ByteTimeGmiiQ16,
     parameter int unsigned        WIRE_ALIGN    = 1,
-    // Cases to run: all of them, or only the preemptible floor and the express frames of a hold
+    // Cases to run: all of them, only the preemptible floor and the express frames of a hold, or
+    // only an express frame of a hold that the release overtakes
     parameter string              SCENARIO      = "all"
 ) (
     input  logic clk,
@@ -684,6 +685,53 @@ module egress_fit_env
     set_preemption(1'b0, 0, 1'b0, 0);
   endtask
 
+  // An express frame committed during a hold whose release comes before that frame has ended.
+  // The line then carries, after the commit, the whole express frame, a gap and the held
+  // remainder, in either order, so F may not be earlier than their sum from the commit. The
+  // remainder is the frame less what can leave before the cut: the octets up to the hold reaching
+  // the port (gate latency and synchronizer, 40 ns allowed here) and the longest uncut run.
+  task automatic held_release_case();
+    longint commit_ns;
+    longint hold_ns;
+    longint express_ns;
+    longint before_cut;
+    longint remainder;
+    longint line_free;
+    longint unit_free;
+    longint octet_ns;
+    class_stream = NumTc'(1) << PreClass;
+    set_preemption(1'b1, 0, 1'b1, 0);
+    octet_ns = longint'(BYTE_TIME_Q16);
+    cycles(20);
+    enqueue(1500, PreClass);
+    while (queue[PreClass].size() != 0) cycles(1);
+    commit_ns = longint'(now_ns) - 4;
+    cycles(10);
+    preempt_hold = 1'b1;
+    hold_ns = longint'(now_ns);
+    enqueue(1500, ExpressClass);
+    while (queue[ExpressClass].size() != 0) cycles(1);
+    express_ns = longint'(now_ns) - 4;
+    cycles(20);
+    preempt_hold = 1'b0;
+    before_cut = ((hold_ns + 40 - commit_ns) << 16) / octet_ns + 1 + 123;
+    remainder = 1500 - before_cut + 8;
+    line_free = (express_ns << 16) + octet_time(1508 + 12 + remainder);
+    for (int check = 0; check < 4; check++) begin
+      cycles(100);
+      unit_free = (longint'(now_ns) << 16) + longint'(dut.backlog);
+      if ($test$plusargs("trace"))
+        $display("%s: line free %0d, unit %0d, rule %0d (2^-16 ns)", NAME, line_free, unit_free,
+                 (longint'(now_ns) << 16) + model_free);
+      if (unit_free < line_free)
+        fail($sformatf("held release: F ends %0d ns before the line is free",
+                       (line_free - unit_free) >> 16));
+    end
+    wait_idle();
+    class_stream = '0;
+    set_preemption(1'b0, 0, 1'b0, 0);
+  endtask
+
   initial begin
     done = 1'b0;
     errors = 0;
@@ -710,6 +758,8 @@ module egress_fit_env
     if (SCENARIO == "hold") begin
       pre_floor_case();
       held_express_case();
+    end else if (SCENARIO == "held_release") begin
+      held_release_case();
     end else begin
       release_case();
       for (int frag_size = 0; frag_size < 4; frag_size++) block_case(frag_size);
