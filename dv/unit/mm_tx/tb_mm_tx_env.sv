@@ -708,6 +708,7 @@ module tb_mm_tx_env
     else if (SCENARIO == 4) run_early_grant();
     else if (SCENARIO == 5) run_mpacket_wait();
     else if (SCENARIO == 6) run_change_wait();
+    else if (SCENARIO == 7) run_change_held_grant();
     else run_main();
 
     $display("%s: %0d frames checked, %0d cuts, max express delay %0d cycles, %0d errors",
@@ -1228,6 +1229,30 @@ module tb_mm_tx_env
     id = frames.size() - 6;
     wait_grant(id);
     repeat (Path + 2) @(negedge clk);
+    cfg.add_frag_size = 2'd1;
+    wait_drained();
+    for (int i = 0; i < 6; i++) begin
+      if (frames[id+i].start_a != (i == 0 ? 0 : 1)) begin
+        fail($sformatf("frame %0d of 6 started with addFragSize %0d, %0d expected", i,
+                       frames[id+i].start_a, i == 0 ? 0 : 1));
+      end
+    end
+    if (status.frag_size != 2'd1) fail("addFragSize 1 not in force after the frames");
+  endtask
+
+  // The same with the second frame already granted behind the first when addFragSize changes.
+  // The change still takes effect at the end of the frame on the line, so the granted frame,
+  // which is not yet on the line, starts with the new setting (Transmit under Frame preemption).
+  task automatic run_change_held_grant();
+    int id;
+    cfg.p_enable = 1;
+    cfg.verify_disable = 1;
+    cfg.add_frag_size = 2'd0;
+    repeat (10) @(negedge clk);
+    if (!status.active) fail("not active");
+    for (int i = 0; i < 6; i++) add_frame(1, 200, cycle + 5);
+    id = frames.size() - 6;
+    wait_grant(id + 1);
     cfg.add_frag_size = 2'd1;
     wait_drained();
     for (int i = 0; i < 6; i++) begin
