@@ -903,3 +903,24 @@ run on the committed design. A test marked planned does not exist yet.
        back, so the discards keep the order 7, 7, 1, 1.
      - egress_streams_link_down_flip and its random start run, egress_streams_link_down_order
        (pass).
+   * - 94
+     - A 1,500-octet preemptible frame committed on an idle line, the hold set 10 cycles later, a
+       1,500-octet express frame committed during the hold, and the hold cleared 20 cycles after
+       that commit. The rule put E at the later of E and the express frame's end, plus C, but the
+       held remainder resumes behind the express frame once the hold clears, so F came out
+       8,641 ns early on the bus variant and 127 ns early on the payload variant.
+     - high
+     - An express frame committed while the hold stops E is counted like a cut: E moves to the
+       later of E and its start, plus its wire time and C, and F to the later of F, E and X. The
+       specification states this under Frame preemption, Fit rule with preemption.
+     - egress_fit_held_release, egress_fit_hold and egress_fit, each with its random start run
+       (pass).
+   * - 95
+     - Six 200-octet preemptible frames waiting, and addFragSize changed from 0 to 1 once the second
+       has an early grant behind the first. The second frame started with the old setting, where
+       the specification said the change takes effect at the end of the frame on the line.
+     - low
+     - No RTL change. The specification now says that a change takes effect at the end of the
+       frame on the line or of the one already granted behind it, which the core covers with the
+       worse of the two settings until the port reports the change.
+     - mm_tx_change_held_grant and its random start run (pass).

@@ -1216,9 +1216,10 @@ A cut is never carried over to a later frame.
 Preemption is active when MM_CTRL.P_ENABLE is set and either MM_CTRL.VERIFY_DISABLE is set or the
 verify state is SUCCEEDED. While it is not active, the frames of both streams go out whole as express
 frames (SMD-E), in commit order. The active state and the addFragSize in force change only while no
-preemptible frame is under way on the line, and the port reports each change to the core
-(MM_STATUS). A change of MM_CTRL therefore takes effect at the end of the preemptible frame on the
-line, if any.
+preemptible frame is under way on the line or granted to start, and the port reports each change to
+the core (MM_STATUS). A change of MM_CTRL therefore takes effect at the end of the preemptible frame
+on the line, if any, or of the one already granted behind it, and no further preemptible frame is
+granted until it has.
 
 The port-wide commit sequence number (4 bits, modulo 16) starts at 0 when the transmit link comes
 up and advances by one with every frame committed in either stream. A frame is granted when it
@@ -1487,8 +1488,9 @@ at the line (T) and the start of the preemptible frame ahead of it (S), because 
 123 + 64a octets may not be cut however long the preemptible frame is. When the hold sets while E
 is later than the present time, the held remainder will resume with a continuation, so E and F move
 by C once, and while the hold is set they move forward with the time, because the remainder waits
-for the release. An express frame committed in that time goes ahead of the held remainder, so E
-moves to the later of E and P + W, plus C, and F becomes the later of F, the new E and X. The
+for the release. An express frame committed in that time goes ahead of the held remainder, which
+may resume before the express frame ends, so E moves to the later of E and P, plus W and C, as for
+a cut, and F becomes the later of F, the new E and X. The
 projection is never earlier than
 the line really becomes free, so a frame that fits never overruns its limit. It may be later,
 because consecutive express frames that share one cut each count C.

@@ -228,10 +228,11 @@ module mts_egress_projection
   logic [31:0] p2_cut_end;
 
   // The same for an express frame committed during a hold that stops E. It goes ahead of the
-  // held remainder, so E becomes the later of E and its end, plus C, and F the later of F and E.
+  // held remainder, which may resume before the express frame ends, so E becomes the later of E
+  // and its start, plus its wire time and C, and F the later of F and E.
   logic p1_held;
-  logic [16:0] p1_held_low;
-  logic [16:0] p1_held_high;
+  logic [17:0] p1_held_low;
+  logic [17:0] p1_held_high;
   logic [17:0] p1_after_low;
   logic [17:0] p1_after_high;
   logic [31:0] p1_free;
@@ -267,8 +268,9 @@ module mts_egress_projection
         {2'b00, CutTime[31:16]};
 
     p1_held <= free_freeze;
-    p1_held_low <= {1'b0, b_pre_end[15:0]} + {1'b0, CutTime[15:0]};
-    p1_held_high <= {1'b0, b_pre_end[31:16]} + {1'b0, CutTime[31:16]};
+    p1_held_low <= {2'b00, b_pre_end[15:0]} + {2'b00, commit_wire[15:0]} + {2'b00, CutTime[15:0]};
+    p1_held_high <= {2'b00, b_pre_end[31:16]} + {2'b00, commit_wire[31:16]} +
+        {2'b00, CutTime[31:16]};
     p1_after_low <= {2'b00, express_start[15:0]} + {2'b00, commit_wire[15:0]} +
         {2'b00, CutTime[15:0]};
     p1_after_high <= {2'b00, express_start[31:16]} + {2'b00, commit_wire[31:16]} +
@@ -282,14 +284,14 @@ module mts_egress_projection
   assign p1_express_top = {1'b0, p1_express_high} + 18'(p1_express_low[16]);
   assign p1_cut_top = {1'b0, p1_cut_high} + 19'(p1_cut_low[17:16]);
 
-  logic [17:0] p1_held_top;
+  logic [18:0] p1_held_top;
   logic [18:0] p1_after_top;
   logic [31:0] p1_held_end;
   logic [31:0] p1_after_end;
 
-  assign p1_held_top  = {1'b0, p1_held_high} + 18'(p1_held_low[16]);
+  assign p1_held_top  = {1'b0, p1_held_high} + 19'(p1_held_low[17:16]);
   assign p1_after_top = {1'b0, p1_after_high} + 19'(p1_after_low[17:16]);
-  assign p1_held_end  = p1_held_top[17:16] != '0 ? '1 : {p1_held_top[15:0], p1_held_low[15:0]};
+  assign p1_held_end  = p1_held_top[18:16] != '0 ? '1 : {p1_held_top[15:0], p1_held_low[15:0]};
   assign p1_after_end = p1_after_top[18:16] != '0 ? '1 : {p1_after_top[15:0], p1_after_low[15:0]};
 
   // The compares of the held ends are registered here, so the load only picks a value

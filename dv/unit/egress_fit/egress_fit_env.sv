@@ -178,8 +178,8 @@ module egress_fit_env
       start = max2(Floor, max2(model_express_end, min2(model_pre_end, block_end)));
       model_express_end = start + wire_time;
       if (preempt_hold && model_pre_end > 0) begin
-        // Ahead of the held remainder
-        model_pre_end = max2(model_pre_end, model_express_end) + octet_time(CutBytes);
+        // Ahead of the held remainder, which may resume before the express frame ends
+        model_pre_end = max2(model_pre_end, start) + wire_time + octet_time(CutBytes);
         model_free = max2(model_free, max2(model_pre_end, model_express_end));
       end else if (start < model_pre_end) begin
         model_pre_end = model_pre_end + wire_time + octet_time(CutBytes);
@@ -440,7 +440,7 @@ module egress_fit_env
     enqueue(100, ExpressClass);
     cycles(200);
     if (queue[ExpressClass].size() != 0) fail("held remainder: express frame not taken");
-    held_end = max2(last_pre_end, last_start + octet_time(wire_octets(100))) + octet_time(CutBytes);
+    held_end = max2(last_pre_end, last_start) + octet_time(wire_octets(100)) + octet_time(CutBytes);
     if (last_pre_end_after != held_end)
       fail("held remainder: express frame during the hold not placed ahead of the remainder");
     cycles(1000);
@@ -667,7 +667,7 @@ module egress_fit_env
       enqueue(64 + 400 * index, ExpressClass);
       while (queue[ExpressClass].size() != 0) cycles(1);
       cycles(12);
-      held_end = max2(last_pre_end, last_start + octet_time(wire_octets(64 + 400 * index))) +
+      held_end = max2(last_pre_end, last_start) + octet_time(wire_octets(64 + 400 * index)) +
           octet_time(CutBytes);
       if (last_pre_end_after != held_end)
         fail($sformatf("held express %0d: E %0d against %0d", index, last_pre_end_after, held_end));

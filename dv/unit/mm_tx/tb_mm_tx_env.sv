@@ -1241,8 +1241,9 @@ module tb_mm_tx_env
   endtask
 
   // The same with the second frame already granted behind the first when addFragSize changes.
-  // The change still takes effect at the end of the frame on the line, so the granted frame,
-  // which is not yet on the line, starts with the new setting (Transmit under Frame preemption).
+  // The change takes effect at the end of the frame already granted behind the one on the line,
+  // so the first two frames keep the old setting and no later one does (Transmit under Frame
+  // preemption).
   task automatic run_change_held_grant();
     int id;
     cfg.p_enable = 1;
@@ -1256,9 +1257,9 @@ module tb_mm_tx_env
     cfg.add_frag_size = 2'd1;
     wait_drained();
     for (int i = 0; i < 6; i++) begin
-      if (frames[id+i].start_a != (i == 0 ? 0 : 1)) begin
+      if (frames[id+i].start_a != (i <= 1 ? 0 : 1)) begin
         fail($sformatf("frame %0d of 6 started with addFragSize %0d, %0d expected", i,
-                       frames[id+i].start_a, i == 0 ? 0 : 1));
+                       frames[id+i].start_a, i <= 1 ? 0 : 1));
       end
     end
     if (status.frag_size != 2'd1) fail("addFragSize 1 not in force after the frames");
