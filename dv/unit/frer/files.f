@@ -1,6 +1,7 @@
 +incdir+../../../rtl
 -F ../../macros/macros.f
 ../../../rtl/mts_pkg.sv
+../../../rtl/mts_mac_pkg.sv
 ../../../rtl/mts_csr_pkg.sv
 ../../../rtl/mts_hsiao_enc.sv
 ../../../rtl/mts_hsiao_dec.sv
