@@ -275,12 +275,12 @@ The run then counts the registers of every TMR copy module in the netlist and fa
 group is three copies of equal size. Slacks are in ps, as WNS/TNS, and the cell count is that of
 the synthesized netlist.
 
-========================  =========  ==========  ================  =====================================  ======================================
+========================  =========  ==========  =================  =====================================  ======================================
 Top                       Cells      Area (um2)  Setup (WNS / TNS)  TMR copy check                         Target
-========================  =========  ==========  ================  =====================================  ======================================
-``mts_switch_bus``        1,080,424  245,418     9.7 / 0          passed, every group three copies       ``make synth TOP=mts_switch_bus``
-``mts_switch_payload``    729,105  199,794     -2.1 / -4.2        passed, every group three copies       ``make synth TOP=mts_switch_payload``
-========================  =========  ==========  ================  =====================================  ======================================
+========================  =========  ==========  =================  =====================================  ======================================
+``mts_switch_bus``        1,080,424  245,418     9.7 / 0            passed, every group three copies       ``make synth TOP=mts_switch_bus``
+``mts_switch_payload``    729,105    199,794     -2.1 / -4.2        passed, every group three copies       ``make synth TOP=mts_switch_payload``
+========================  =========  ==========  =================  =====================================  ======================================
 
 Both rows are from the release RTL (commit 4c537b4). The bus top meets the 1,876 ps period at
 every endpoint, with 9.7 ps to spare. The payload top misses it by 2.1 ps (TNS -4.2 ps) at two
