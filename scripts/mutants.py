@@ -214,7 +214,8 @@ def main():
     drawing.add_argument("units", nargs="+")
     running = commands.add_parser("run")
     running.add_argument("--update", action="store_true", help="write the status back to the table")
-    running.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
+    running.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                         help="mutants at once (default: the cores this process may use)")
     running.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per test")
     proving = commands.add_parser("prove")
     proving.add_argument("-j", "--jobs", type=int, default=3, help="eqy jobs")
