@@ -104,6 +104,11 @@ gate_ctrl  RESYNC clears after a time step                                    st
 gate_ctrl  RESYNC is still set 43 cycles after a time step                    step 57
 =========  =================================================================  ==========
 
+A cover task writes each trace as a Yosys witness and a Verilog testbench, but no VCD file
+(``cover: vcd off``), because the VCD took minutes: the queue_mgr cover task used 248 CPU
+seconds with it and 109 without, and the lookup one 113 and 64. Reaching the event is the check,
+and ``vcd on`` in the task's options writes the VCD again for a look at the waves.
+
 The queue manager depth is short because the solver time grows steeply after about ten cycles
 of traffic. Its cover event lies one cycle later than before the heads were protected, because the
 read-back of the first copy's ring word now goes to the RAM ahead of the refill of the tagged one. The lookup, admission and egress depths are set in the same way, one or two cycles
@@ -625,7 +630,8 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of rtl/ and the cover points of the
-testbenches with Verilator. It builds every unit testbench, and the top-level testbench once for
+testbenches with Verilator. It runs outside CI since release 1.0 (see Continuous integration),
+and its rules are in dv/coverage.mk. It builds every unit testbench, and the top-level testbench once for
 each set of ``-G`` parameters in dv/top/tests.list, so all bus-variant top-level tests share one
 build. It then runs the tests of ``make test`` with the same seed and with assertions on, each unit
 test once from zero and once from a random start, and merges the counts of the runs that passed
@@ -970,62 +976,115 @@ both variants outside continuous integration.
 Continuous integration
 ----------------------
 
-.ci/run installs tshark and zlib1g-dev, then runs ``make formal``, ``make coverage``, ``make
-lint``, ``make elab`` and ``make test`` as child makes of one job server (.ci/steps.mk) with a
-job per core, so the long proofs and the Verilator builds start first and the tests fill the
-cores around them. ``make mutants`` follows alone. Each step's make runs under bash's ``time``,
-which counts the CPU of every process below it, and the log ends with a table of wall and CPU
-minutes per step and their total. CPU minutes are the figure to compare, because wall time on a
-shared machine says little. Two cores need at least half the total in wall time.
+.ci/run has a budget of 150 CPU minutes in all, the install included, and should finish in about
+half an hour on the eight-core machine, so that it passes with room on a two-core machine under
+CI's hard stop of two hours. It aims at 100 to 110, to leave room for the frame preemption tests.
 
-Every test run also records its own wall and CPU time (``BUILD/test/NAME.time``), and
-scripts/run_test.sh prints both with its verdict.
+Steps
+~~~~~
 
-The simulator builds each run's model with several threads by default. Because make already runs
-one test per core, each run now gets one build thread (``SIM_OPTIONS`` in tools/tools.mk). On
-top_runt, measured back to back with ``/usr/bin/time`` around the simulator at a load average of
-about 60, this cut the CPU time from 35.8 s to 25.5 s, with the same result. The simulator cannot
-share one model between the top-level tests, because it keeps no build of a design with C code,
-in a cache or between the rows of a batch, so every top-level test still builds its own model.
+.ci/run first installs tshark and zlib1g-dev (.ci/install), then runs ``make formal``, ``make
+lint``, ``make elab`` and ``make test`` as child makes of one job server (.ci/steps.mk) with a job
+per core, so the long proofs start first and the tests fill the cores around them, and then ``make
+mutants`` alone, which runs as many mutants at once as it has cores. Each step runs under bash's
+``time``, which counts the CPU of every process below it, and the log ends with a table of wall
+and CPU minutes per step and their total, and then the test step's closing line
+``N passed, N failed`` again. A step that fails, or leaves no time record because it did not run,
+fails the run. CPU minutes are the figure to compare, because wall time on a shared machine says
+little; two cores need at least half the total in wall time. Every test run also records its own
+wall and CPU time (``BUILD/test/NAME.time``), and scripts/run_test.sh prints both with its verdict.
 
-The figures below were measured on the eight-core machine at a load average of 55 to 75 from
-other work, so every figure is high and single runs vary by about a fifth. Each is the sum of
-the per-run ``.time`` records of ``make -j3 test`` against the same runs before the change, for
-the runs that had finished in both.
+``make coverage`` ran in CI up to release 1.0 and now runs outside it, by hand, like ``make soak``
+(the whole size sweeps), ``make model``, ``make mutants-prove`` and the synthesis and layout
+targets. Both should be run before a release and after a change to rtl/ or a testbench.
 
-========================================  ==========  ==========
-Runs                                      CPU before  CPU after
-========================================  ==========  ==========
-50 unit runs                              4.8 min     4.6 min
-17 top-level runs, top_sizes left out     15.6 min    14.4 min
-top_sizes (every fourth length now)       139 s       85 s
-========================================  ==========  ==========
+Cost
+~~~~
 
-Each top-level test costs 25 to 130 CPU seconds in the simulator, of which about 6 s are the
-tshark check of its pcap files, one tshark process per file. The coverage runs of the same tests
-leave that check to ``make test`` (``+no_pcap_check``).
+The release's clean-clone run took 52 minutes of wall time on eight cores and 362 CPU minutes:
+coverage 227, test 94, formal 31, mutants 7 and lint 3. These changes took it under the budget,
+each without leaving out a check:
 
-A clean-clone run of .ci/run with an empty HOME on the eight-core machine, on the release RTL but
-with the two top-level coverage builds refused by Verilator (a testbench probe that read an enum
-across the hierarchy, since mended), gave the table below. Its coverage step therefore holds the
-unit builds and runs only, and the top-level coverage builds and runs come on top of it.
+- Coverage left CI (227 CPU minutes).
+- The C files of a testbench are compiled once, with the options the simulator used, into a
+  shared library that every run of that testbench loads, instead of being handed to the
+  simulator, which compiled them again in every run (about 0.5 s of CPU for the top-level model).
+- The pcap check of a top-level test runs one tshark over all its pcap files joined into one,
+  and deals the lines back to the files by their frame counts, instead of starting tshark once
+  per file (16 files in a bus test, 8 in a payload test, about 0.3 s of CPU per start). On the
+  outputs of all 120 top-level tests of ``make test``, 1,480 files and 34,735 frames, the joined
+  run gave exactly the fields of the per-file runs for every frame, and it still reports each
+  error with its file and its frame number within that file.
+- A mutant's random-start run runs only when its run from X did not catch it, which gives the
+  same verdict for every row (mutants: 3.9 CPU minutes, from 7 to 8).
+- The cover tasks of the proofs write no VCD trace (see Formal proofs).
+
+Measured back to back at a load average of 12 to 27, top_runt took 24.8, 25.7 and 18.5 CPU
+seconds before the library and the joined check and 14.4, 15.6 and 16.7 after, and top_smoke
+13.9, 17.0 and 16.1 before and 10.8, 9.9 and 10.7 after. Over a whole ``make test``, the 56 bus
+top-level tests went from 43.2 to 38.3 CPU minutes and the 64 payload tests from 23.3 to 19.8
+(the first figures from ``make -j8 test`` at a load average of about 30, the second from the CI
+run below at 10 to 27).
+
+What the simulator keeps was measured as well (tools/README.rst has the details). Its cache and
+its batch runs keep a build only of a design that loads no foreign code, and a C library loaded
+with ``-sv_lib`` counts as foreign code even when the design never calls it. The random-start
+runs use no cache at all. So neither the top-level tests that differ only in plusargs nor a unit
+test's run from X and its random-start run can share a build. The build is also the small part
+of a top-level test: about 2 s of CPU for tb_top (a run without the C library, cut at time 0),
+against 11 s for the whole of top_runt, 28 us of simulated time. Grouping the tests by their parameters would therefore save little even where it worked,
+and the Makefile keeps one simulator run per test.
+
+No run was shortened beyond the size sweeps' every fourth length, which was already in place:
+the cost of a top-level test is in the traffic it checks, and no shorter form was shown to reach
+the same cases.
+
+The proofs took, in CPU seconds, with all ten run at once at a load average of 25 to 30 and
+before their cover tasks stopped writing VCD traces: queue_mgr 417, gate_ctrl 324, frer 315,
+cdc_fifo 220, lookup 150, cell_mgr 95, egress 78, admission 75, hsiao 43 and tmr 1, 28.6 minutes
+in all. They all stay in CI. The formal step of the CI run below took 29.1 CPU minutes, so the
+traces' share (about 3 minutes in the two cover tasks measured alone) is within the spread of CPU
+time between loaded runs. The queue_mgr bmc task took 164 s with bitwuzla and 128 s with ``abc
+bmc3``, and neither yices nor boolector had finished when bitwuzla did, so the engines stay as
+they were.
+
+Measured runs
+~~~~~~~~~~~~~
+
+A clean clone of commit 3d4768d run as ``env -i HOME=$(mktemp -d) PATH=$PATH CI=true bash
+.ci/run`` on the eight-core machine, while other work shared it (one-minute load average 10 to 27,
+median 18, this run's own jobs included), passed every step:
 
 ==========  ==========  ==========
 Step        Wall (min)  CPU (min)
 ==========  ==========  ==========
-formal      19.9        41.3
-coverage    33.9        45.8
-lint        5.5         3.8
-elab        0.1         0.1
-test        35.7        99.0
-mutants     2.2         8.4
-total       37          198.4
+install     0.2         0.1
+formal      20.6        29.1
+lint        10.2        3.4
+elab        0.2         0.1
+test        25.6        63.0
+mutants     1.0         3.9
+total       26          99.6
 ==========  ==========  ==========
 
-The test step alone used 99 CPU minutes, and the top-level coverage runs add about as much again
-in Verilator, with two single-threaded builds of the top of roughly 20 minutes each. The whole
-run is therefore about 300 CPU minutes, well over the 180 aimed at, and two cores would need
-over two hours. The earlier clean-clone run used 285 CPU minutes.
+The same run limited to two cores with ``taskset -c 0,1``, on a clean clone of commit d288f01,
+which only sets the number of mutants run at once to the cores that the run may use instead of
+the cores of the machine, passed every step in 44 minutes, well inside CI's hard stop of two hours.
+The machine's one-minute load average was 3 to 19 (median 13) while it ran, from other work on the
+other six cores and this run's own jobs. A step's CPU time comes out lower on two cores, where
+fewer jobs share the caches and memory:
+
+==========  ==========  ==========
+Step        Wall (min)  CPU (min)
+==========  ==========  ==========
+install     0.1         0.1
+formal      27.6        22.8
+lint        2.9         2.7
+elab        0.1         0.1
+test        38.5        56.2
+mutants     1.5         2.7
+total       44          84.6
+==========  ==========  ==========
 
 Mutants
 -------

@@ -62,31 +62,37 @@ its version.
 | `make test-NAME` | one test, for example `make test-cell_mgr` or `make test-top_upsets` (the bus variant end to end under injected upsets) |
 | `make lint` | Verilator `-Wall` and slang on both tops and on every module alone |
 | `make elab` | synthesis lint of both tops: no latch, loop, undriven or multiply driven net |
-| `make coverage` | line, branch and cover point coverage from Verilator over the same tests, assertions on |
 | `make formal` | the SymbiYosys proofs of formal/ |
 | `make mutants` | the planted-fault table [dv/mutants.tsv](dv/mutants.tsv) against the unit tests |
+| `make coverage` | line, branch and cover point coverage from Verilator over the same tests, assertions on (outside CI) |
 | `make mutants-prove` | the equivalence proofs of the table's equivalent rows (outside CI) |
 | `make soak` | the whole frame size sweeps of both variants, of which `make test` runs every fourth length (outside CI) |
 | `make model` | the Murphi models of 802.1CB recovery (outside CI) |
 | `make synth TOP=mts_switch_bus` | full-size synthesis at the slow corner with the TMR copy check (outside CI) |
 | `make pnr`, `make gatesim` | layout of the units of both variants, and the gate-level runs with the routed upset sweeps (outside CI) |
 
-Outputs go to `build/`. CI runs `.ci/run`, which runs `make formal`, `make coverage`, `make lint`,
-`make elab` and `make test` on one job server, then `make mutants`, and ends with a table of the
-wall and CPU minutes of each step. Tests that are known to fail are listed with their reason in
+Outputs go to `build/`. CI runs `.ci/run`, which installs the Debian packages, runs `make formal`,
+`make lint`, `make elab` and `make test` on one job server, then `make mutants`, and ends with a
+table of the wall and CPU minutes of each step, the install included. Every other target runs
+outside CI. `make coverage` ran in CI up to release 1.0 and has left it, because it builds and runs
+every testbench again in Verilator, which took 227 of the 362 CPU minutes of the release's CI run,
+while CI has 150 in all. The whole size sweeps of `make soak` had already left it (`make test` runs
+every fourth length). Run both by hand before a release and after a change to rtl/ or a testbench.
+Tests that are known to fail are listed with their reason in
 [dv/known_failures.txt](dv/known_failures.txt); they still run but do not fail `make test` or
 `make coverage`.
 
 ## Results
 
 Each figure below names the make target that measured it. The tests, proofs, mutants and CI times
-come from one run of `.ci/run` on a clean clone of the release RTL with an empty HOME, and the
-synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/verification.rst) and
-[doc/signoff.rst](doc/signoff.rst), which also say which layout rows come from earlier RTL.
+come from one run of `.ci/run` on a clean clone of commit 3d4768d with an empty HOME, which holds
+the release RTL, and the synthesis figures from the same RTL. Detail is in
+[doc/verification.rst](doc/verification.rst) and [doc/signoff.rst](doc/signoff.rst), which also say
+which layout rows come from earlier RTL.
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 195 passed, 0 failed on commit 4c537b4; the three unit tests added after it (six runs) pass alone | `make test` |
+| unit and top-level tests, both variants | 201 passed, 0 failed (120 top-level tests, 40 unit tests from X and from a random start, and the C model's own tests) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -101,7 +107,8 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 | line and branch coverage of rtl/, and cover points | 95.9% of lines, 98.1% of branches; all 288 cover point bins hit, none waived (commit 39f7b2c, with the list store testbench fix) | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
-| CI on the 8-core machine, clean clone, empty HOME | every step passed but coverage, whose two top-level builds Verilator refused (mended since, and `make coverage` passed on its own afterwards); 37 min wall and 198 CPU minutes without those builds and runs | `.ci/run` |
+| CI on the 8-core machine, clean clone of commit 3d4768d, empty HOME, at a load average of 10 to 27 (its own jobs included) | every step passed; 99.6 CPU minutes (install 0.1, formal 29.1, lint 3.4, elab 0.1, test 63.0, mutants 3.9) and 26 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
+| CI on two cores of the same machine (`taskset -c 0,1`), clean clone of commit d288f01, at a machine load average of 3 to 19 | every step passed; 44 min wall and 84.6 CPU minutes (install 0.1, formal 22.8, lint 2.7, elab 0.1, test 56.2, mutants 2.7), against CI's hard stop of 120 min | `.ci/run` |
 | 802.1CB recovery models | both pass: 7.7 M states in 288 s and 0.43 M states in 29 s, on earlier RTL | `make model` |
 | full-size synthesis, slow corner, 1,876 ps | bus: worst setup slack +9.7 ps (met), 1,080,424 cells; payload: -2.1 ps at two endpoints (TNS -4.2 ps), 729,105 cells; every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
@@ -137,13 +144,10 @@ weakness found in review, or a feature not yet built.
   violation, but its equivalence proof gave no answer within 3,600 s (bus) or did not finish
   (payload). The queue manager, cell manager, register block, gate control, egress and FRER rows
   predate the last RTL changes of those units.
-- CI misses its budget of about half an hour and 180 CPU minutes. A clean-clone `.ci/run` used
-  198 CPU minutes and 37 minutes of wall time without the top-level coverage builds and runs, which
-  add about 100 CPU minutes more (doc/verification.rst gives the steps). The tests alone use 99
-  CPU minutes, because every top-level test builds its own model in the simulator and the
-  simulator keeps no build of a design with C code. On a two-core machine the run would take over
-  two hours. Each step now prints its wall and CPU minutes, one simulator build thread per test
-  and the thinned size sweeps (`make soak` runs them whole) were the changes made.
+- Coverage (`make coverage`) no longer runs in CI, which cannot afford it: it took 227 of the 362
+  CPU minutes of the release's CI run, and CI has 150. It has to be run by hand, so a change can
+  lower coverage or miss a cover point unseen until the next such run; the figures above come
+  from commit 39f7b2c. The whole size sweeps (`make soak`) also run by hand only.
 - The m04 mutant row keeps its earlier equivalence proof. On its present line `make mutants-prove`
   proved 132 of its 133 partitions, and `ctx_field` was still open after 28 minutes.
 - Not hardened, as the specification's protection boundary states: configuration and status
