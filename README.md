@@ -73,31 +73,40 @@ its version.
 | `make test-NAME` | one test, for example `make test-cell_mgr` or `make test-top_upsets` (the bus variant end to end under injected upsets) |
 | `make lint` | Verilator `-Wall` and slang on both tops and on every module alone |
 | `make elab` | synthesis lint of both tops: no latch, loop, undriven or multiply driven net |
-| `make coverage` | line, branch and cover point coverage from Verilator over the same tests, assertions on |
 | `make formal` | the SymbiYosys proofs of formal/ |
 | `make mutants` | the planted-fault table [dv/mutants.tsv](dv/mutants.tsv) against the unit tests |
+| `make coverage` | line, branch and cover point coverage from Verilator over the same tests, assertions on (outside CI) |
 | `make mutants-prove` | the equivalence proofs of the table's equivalent rows (outside CI) |
 | `make soak` | the whole frame size sweeps of both variants, of which `make test` runs every fourth length (outside CI) |
 | `make model` | the Murphi models of 802.1CB recovery (outside CI) |
 | `make synth TOP=mts_switch_bus` | full-size synthesis at the slow corner with the TMR copy check (outside CI) |
 | `make pnr`, `make gatesim` | layout of the units of both variants, and the gate-level runs with the routed upset sweeps (outside CI) |
 
-Outputs go to `build/`. CI runs `.ci/run`, which runs `make formal`, `make coverage`, `make lint`,
-`make elab` and `make test` on one job server, then `make mutants`, and ends with a table of the
-wall and CPU minutes of each step. Tests that are known to fail are listed with their reason in
+Outputs go to `build/`. CI runs `.ci/run`, which installs the Debian packages, runs `make formal`,
+`make lint`, `make elab` and `make test` on one job server, then `make mutants`, and ends with a
+table of the wall and CPU minutes of each step, the install included. Every other target runs
+outside CI. `make coverage` ran in CI up to release 1.0 and has left it, because it builds and runs
+every testbench again in Verilator, which took 227 of the 362 CPU minutes of the release's CI run,
+while CI has 150 in all. The whole size sweeps of `make soak` had already left it (`make test` runs
+every fourth length). Run both by hand before a release and after a change to rtl/ or a testbench.
+Tests that are known to fail are listed with their reason in
 [dv/known_failures.txt](dv/known_failures.txt); they still run but do not fail `make test` or
 `make coverage`.
 
 ## Results
 
 Each figure below names the make target that measured it. The tests, proofs, mutants and CI times
-come from one run of `.ci/run` on a clean clone of the release RTL with an empty HOME, and the
-synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/verification.rst) and
+come from one run of `.ci/run` on a clean clone of commit 92a1c81 with an empty HOME, which holds
+frame preemption, and the synthesis, layout and coverage figures from the release RTL unless a row
+says otherwise. The frame preemption figures of throughput, express latency and wait, and the
+preemptible octets after a hold come from runs of the named tests during its integration (commits
+b07854c to c3bf222); the fit rule changes after them were checked by those tests passing, not
+measured again. Detail is in [doc/verification.rst](doc/verification.rst) and
 [doc/signoff.rst](doc/signoff.rst), which also say which layout rows come from earlier RTL.
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 195 passed, 0 failed on commit 4c537b4; the three unit tests added after it (six runs) and top_apb_reset pass alone, and the whole suite was not run again after the change to the testbench's core reset release (19 top-level tests of both variants ran with it and pass) | `make test` |
+| unit and top-level tests, both variants | 278 passed, 0 failed, none on the known-failures list (commit 92a1c81) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -111,8 +120,9 @@ synthesis figures from the same RTL. Detail is in [doc/verification.rst](doc/ver
 | PTP at 10 Gb/s | every correctionField equal to its timestamp FIFO entries, lane 4 starts corrected | `make test-top_payload_ptp`, `make test-top_payload_lanes` |
 | line and branch coverage of rtl/, and cover points | 95.9% of lines, 98.1% of branches; all 288 cover point bins hit, none waived (commit 39f7b2c, with the list store testbench fix) | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
-| planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason | `make mutants` |
-| CI on the 8-core machine, clean clone, empty HOME | every step passed but coverage, whose two top-level builds Verilator refused (mended since, and `make coverage` passed on its own afterwards); 37 min wall and 198 CPU minutes without those builds and runs | `.ci/run` |
+| planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason; no row lies in the frame preemption units yet | `make mutants` |
+| CI on the 8-core machine, clean clone of commit 92a1c81, empty HOME | every step passed; 132.7 CPU minutes (install 0.1, formal 23.3, lint 4.2, elab 0.1, test 101.7, mutants 3.3) and 18 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
+| CI on two cores of the same machine (`taskset -c 0,1`), clean clone of commit d288f01, before frame preemption's tests | 44 min wall and 84.6 CPU minutes; with the 132.7 CPU minutes above, two cores need at least 66 min | `.ci/run` |
 | frame preemption at the top level, both variants: verify, mixed traffic, the five findings of the plan's review, holds, class changes, SMD errors and every reset | every test passes, with frames, counters, mCRC, FCS, fragment sizes, gaps, commit order and every correctionField as the model and the specification predict | `make test-top_mm_verify`, `_traffic`, `_block`, `_ptp`, `_hold`, `_flip`, `_smd`, `_resets` (and `top_payload_mm_...`) |
 | mixed express and preemptible traffic at line rate, every port | 1.0068 (bus) and 1.0132 (payload) of an ideal schedule of the same traffic that counts each cut's cost | `make test-top_mm_traffic`, `make test-top_payload_mm_traffic` |
 | express latency in the mixed traffic, ingress end to SFD, min / median / 90% / 99% / max | bus 550 / 815 / 3,025 / 4,882 / 5,047 ns, payload 270 / 331 / 588 / 764 / 810 ns, on commit b07854c before the early grant of waiting preemptible frames | the same |
@@ -173,13 +183,14 @@ weakness found in review, or a feature not yet built.
   violation, but its equivalence proof gave no answer within 3,600 s (bus) or did not finish
   (payload). The queue manager, cell manager, register block, gate control, egress and FRER rows
   predate the last RTL changes of those units.
-- CI misses its budget of about half an hour and 180 CPU minutes. A clean-clone `.ci/run` used
-  198 CPU minutes and 37 minutes of wall time without the top-level coverage builds and runs, which
-  add about 100 CPU minutes more (doc/verification.rst gives the steps). The tests alone use 99
-  CPU minutes, because every top-level test builds its own model in the simulator and the
-  simulator keeps no build of a design with C code. On a two-core machine the run would take over
-  two hours. Each step now prints its wall and CPU minutes, one simulator build thread per test
-  and the thinned size sweeps (`make soak` runs them whole) were the changes made.
+- Coverage (`make coverage`) no longer runs in CI, which cannot afford it: it took 227 of the 362
+  CPU minutes of the release's CI run, and CI has 150. It has to be run by hand, so a change can
+  lower coverage or miss a cover point unseen until the next such run; the figures above come
+  from commit 39f7b2c, before frame preemption. The whole size sweeps (`make soak`) also run by
+  hand only.
+- The CI rework moved the coverage rules into dv/coverage.mk and the mutant draw into
+  scripts/mutant_draw.py, so the Makefile (521 lines, 627 before) and scripts/mutants.py (227
+  lines, 495 before) are shorter, but the scripts as a whole are not.
 - Not hardened, as the specification's protection boundary states: configuration and status
   registers, counters, timestamp FIFOs, clock-crossing FIFOs, the MACs and the control flops of the
   ingress, lookup, admission, egress and FRER pipelines. Also single: the queue manager's ring
@@ -235,7 +246,9 @@ weakness found in review, or a feature not yet built.
   entered an empty queue the flush from an uncorrectable ring word comes at the read-back, up to
   `NUM_PORTS` + 1 cycles after the take, which may be too late to cut a short copy. The RTL changes
   made after release 1.0, frame preemption included, were each read by an engineer who did not
-  write them (doc/design_review.rst, rows 62 to 93), and every fault found has its test.
+  write them (doc/design_review.rst, rows 62 to 95), and every fault found has its test, except the
+  last change of the fit rule (row 94, an express frame committed during a hold counted like a
+  cut), which follows the last reading's own proposal and was not read again.
 - Coverage counts the cover points of dv/top/mts_tb_cover.sv from the counter block's event
   inputs, not from the top's pins and registers, and the FRER outcome points from the stream
   counters, so they show that each outcome happened, not each event. The coverage figures come
