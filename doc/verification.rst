@@ -986,7 +986,7 @@ Continuous integration
 
 .ci/run has a budget of 150 CPU minutes in all, the install included, and should finish in about
 half an hour on the eight-core machine, so that it passes with room on a two-core machine under
-CI's hard stop of two hours. It aims at 100 to 110, to leave room for the frame preemption tests.
+CI's hard stop of two hours.
 
 Steps
 ~~~~~
@@ -1093,6 +1093,25 @@ test        38.5        56.2
 mutants     1.5         2.7
 total       44          84.6
 ==========  ==========  ==========
+
+The frame preemption tests add 78 test runs. A clean clone of commit 92a1c81, which holds them,
+run the same way on the eight-core machine with less other work on it, passed every step with
+278 tests passed and none failed:
+
+==========  ==========  ==========
+Step        Wall (min)  CPU (min)
+==========  ==========  ==========
+install     0.1         0.1
+formal      8.2         23.3
+lint        5.6         4.2
+elab        0.1         0.1
+test        17.9        101.7
+mutants     0.6         3.3
+total       18          132.7
+==========  ==========  ==========
+
+That is inside the budget of 150 CPU minutes, and two cores need at least 66 minutes of wall time
+for it. The two-core run was not repeated on this commit.
 
 Mutants
 -------
