@@ -1094,7 +1094,8 @@ mutants     1.5         2.7
 total       44          84.6
 ==========  ==========  ==========
 
-The frame preemption tests add 78 test runs. A clean clone of commit 92a1c81, which holds them,
+The tests added since, most of them for frame preemption, bring 77 more runs. A clean clone of
+commit 92a1c81, which holds them,
 run the same way on the eight-core machine with less other work on it, passed every step with
 278 tests passed and none failed:
 
