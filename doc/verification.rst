@@ -1095,9 +1095,8 @@ total       44          84.6
 ==========  ==========  ==========
 
 The tests added since, most of them for frame preemption, bring 77 more runs. A clean clone of
-commit 92a1c81, which holds them,
-run the same way on the eight-core machine with less other work on it, passed every step with
-278 tests passed and none failed:
+commit 92a1c81, which holds them, run the same way on the eight-core machine with less other work
+on it, passed every step with 278 tests passed and none failed:
 
 ==========  ==========  ==========
 Step        Wall (min)  CPU (min)
