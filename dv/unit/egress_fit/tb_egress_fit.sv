@@ -1,5 +1,8 @@
 // Fit rule with preemption in both variants at once
-module tb_egress_fit;
+module tb_egress_fit #(
+    // Cases of egress_fit_env to run
+    parameter string SCENARIO = "all"
+);
   import mts_pkg::*;
 
   logic clk = 1'b0;
@@ -13,7 +16,8 @@ module tb_egress_fit;
   egress_fit_env #(
       .NAME         ("bus"),
       .BYTE_TIME_Q16(ByteTimeGmiiQ16),
-      .WIRE_ALIGN   (1)
+      .WIRE_ALIGN   (1),
+      .SCENARIO     (SCENARIO)
   ) u_bus (
       .clk   (clk),
       .done  (bus_done),
@@ -23,7 +27,8 @@ module tb_egress_fit;
   egress_fit_env #(
       .NAME         ("payload"),
       .BYTE_TIME_Q16(ByteTimeXgmiiQ16),
-      .WIRE_ALIGN   (8)
+      .WIRE_ALIGN   (8),
+      .SCENARIO     (SCENARIO)
   ) u_payload (
       .clk   (clk),
       .done  (payload_done),

@@ -7,5 +7,6 @@
 ../../../rtl/mts_egress_projection.sv
 ../../../rtl/mts_egress_select.sv
 ../egress_fit/egress_fit_env.sv
+../egress_fit/tb_egress_fit.sv
 tb_egress_fit_hold.sv
 ../../bind/mts_egress_select_sva.sv
