@@ -1,5 +1,9 @@
 // Transmit merge sublayer on both variants, each with its own MAC
-module tb_mm_tx;
+module tb_mm_tx #(
+    // Cases of tb_mm_tx_env to run, and the simulated time they may take
+    parameter int      SCENARIO = 0,
+    parameter realtime WATCHDOG = 200ms
+);
 
   logic gmii_done;
   logic xgmii_done;
@@ -7,14 +11,16 @@ module tb_mm_tx;
   int   xgmii_errors;
 
   tb_mm_tx_env #(
-      .XGMII(1'b0)
+      .XGMII   (1'b0),
+      .SCENARIO(SCENARIO)
   ) u_gmii (
       .done  (gmii_done),
       .errors(gmii_errors)
   );
 
   tb_mm_tx_env #(
-      .XGMII(1'b1)
+      .XGMII   (1'b1),
+      .SCENARIO(SCENARIO)
   ) u_xgmii (
       .done  (xgmii_done),
       .errors(xgmii_errors)
@@ -30,7 +36,7 @@ module tb_mm_tx;
 
   // Watchdog
   initial begin
-    #200ms;
+    #WATCHDOG;
     $fatal(1, "watchdog expired");
   end
 

@@ -5,4 +5,5 @@
 ../../../rtl/mts_xgmii_tx.sv
 ../../../rtl/mts_mm_tx.sv
 ../mm_tx/tb_mm_tx_env.sv
+../mm_tx/tb_mm_tx.sv
 tb_mm_tx_early_grant.sv
