@@ -22,6 +22,7 @@ module mts_lookup
     output logic        rsp_valid,
     output lookup_rsp_t rsp,
 
+    input logic                cfg_port_enable [NUM_PORTS],
     input logic [MaxPorts-1:0] cfg_default_mask[NUM_PORTS],
     input logic                cfg_scrub_enable,
 
@@ -45,7 +46,6 @@ module mts_lookup
   localparam int unsigned ReadLatency = 3;
   localparam int unsigned HalfW = (MacW + VidW) / 2;
   localparam int unsigned PortIdxW = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
-  localparam logic [MaxPorts-1:0] PortsPresent = MaxPorts'((1 << NUM_PORTS) - 1);
 
   // Each way is two code words: the entry without its VID, then the VID
   typedef struct packed {
@@ -316,11 +316,17 @@ module mts_lookup
     end
   end
 
-  // Answer
+  // Answer, with the ingress port and the disabled ports left out
   logic [Ways-1:0] cmp_hit;
   logic [MaxPorts-1:0] hit_mask;
   logic hit_stream_valid;
   logic [StreamW-1:0] hit_stream;
+  logic [MaxPorts-1:0] ports_enabled;
+
+  always_comb begin
+    ports_enabled = '0;
+    for (int port = 0; port < int'(NUM_PORTS); port++) ports_enabled[port] = cfg_port_enable[port];
+  end
 
   always_comb begin
     cmp_hit = cmp_live & cmp_high & cmp_low;
@@ -344,7 +350,7 @@ module mts_lookup
   always_ff @(posedge clk) begin
     rsp.port <= cmp_port;
     rsp.hit <= |cmp_hit;
-    rsp.mask <= (|cmp_hit ? hit_mask : cfg_default_mask[PortIdxW'(cmp_port)]) & PortsPresent &
+    rsp.mask <= (|cmp_hit ? hit_mask : cfg_default_mask[PortIdxW'(cmp_port)]) & ports_enabled &
         ~(MaxPorts'(1) << cmp_port);
     rsp.stream_valid <= |cmp_hit && hit_stream_valid;
     rsp.stream <= |cmp_hit ? hit_stream : '0;

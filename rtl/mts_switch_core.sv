@@ -465,6 +465,7 @@ module mts_switch_core
       .req             (lk_req),
       .rsp_valid       (lk_rsp_valid),
       .rsp             (lk_rsp),
+      .cfg_port_enable (cfg_port_enable),
       .cfg_default_mask(cfg_default_mask),
       .cfg_scrub_enable(cfg_scrub_enable),
       .cmd_valid       (fdb_cmd_valid),

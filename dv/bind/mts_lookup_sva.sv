@@ -1,5 +1,6 @@
 // Lookup checks: every grant is answered six cycles later, in order, and the answer for one
-// tracked key is that of its entry before or after the commands running meanwhile
+// tracked key is that of its entry before or after the commands running meanwhile, less the ports
+// disabled when it was answered
 module mts_lookup_sva
   import mts_pkg::*;
   import mts_lookup_pkg::*;
@@ -13,6 +14,7 @@ module mts_lookup_sva
     input lookup_req_t                req             [NUM_PORTS],
     input logic                       rsp_valid,
     input lookup_rsp_t                rsp,
+    input logic                       cfg_port_enable [NUM_PORTS],
     input logic        [MaxPorts-1:0] cfg_default_mask[NUM_PORTS],
     input logic                       cmd_valid,
     input logic                       cmd_ready,
@@ -150,6 +152,26 @@ module mts_lookup_sva
     };
   end
 
+  // The answer register takes the enables of the cycle before the answer shows
+  logic [MaxPorts-1:0] enables_seen;
+  lookup_rsp_t answer_old;
+  lookup_rsp_t answer_done;
+  lookup_rsp_t answer_new;
+
+  always_ff @(posedge clk) begin
+    enables_seen <= '0;
+    for (int port = 0; port < int'(NUM_PORTS); port++) enables_seen[port] <= cfg_port_enable[port];
+  end
+
+  always_comb begin
+    answer_old  = flight_old[Latency-1];
+    answer_done = flight_done[Latency-1];
+    answer_new  = flight_new[Latency-1];
+    answer_old.mask &= enables_seen;
+    answer_done.mask &= enables_seen;
+    answer_new.mask &= enables_seen;
+  end
+
   // Six cycles from grant to answer, one answer per grant, in grant order
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == flight_valid[Latency-1])
   else
@@ -182,8 +204,7 @@ module mts_lookup_sva
   // The tracked key's answer, from its entry before or after the commands meanwhile
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_valid && flight_tracked[Latency-1] |->
-                   rsp == flight_old[Latency-1] || rsp == flight_done[Latency-1] ||
-                   rsp == flight_new[Latency-1])
+                   rsp == answer_old || rsp == answer_done || rsp == answer_new)
   else
     $error(
         "answer %h for the tracked key, expected %h or %h",
@@ -191,10 +212,10 @@ module mts_lookup_sva
             rsp
         ),
         $sampled(
-            flight_old[Latency-1]
+            answer_old
         ),
         $sampled(
-            flight_new[Latency-1]
+            answer_new
         )
     );
 
@@ -214,6 +235,7 @@ bind mts_lookup mts_lookup_sva #(
     .req             (req),
     .rsp_valid       (rsp_valid),
     .rsp             (rsp),
+    .cfg_port_enable (cfg_port_enable),
     .cfg_default_mask(cfg_default_mask),
     .cmd_valid       (cmd_valid),
     .cmd_ready       (cmd_ready),

@@ -11,6 +11,7 @@ module lookup_props
     input logic        [NUM_PORTS-1:0]               req_valid_in,
     input lookup_req_t [NUM_PORTS-1:0]               req_in,
     input logic        [NUM_PORTS-1:0][MaxPorts-1:0] default_mask_choice,
+    input logic        [NUM_PORTS-1:0]               port_enable_choice,
     input logic                                      scrub_enable,
     input logic                                      cmd_valid,
     input fdb_cmd_t                                  cmd,
@@ -21,11 +22,13 @@ module lookup_props
   localparam int unsigned Latency = 6;
   localparam logic [MaxPorts-1:0] PortsPresent = MaxPorts'((1 << NUM_PORTS) - 1);
 
-  // Reset once at the start; the tracked key and the default masks are fixed during it
+  // Reset once at the start; the tracked key, the default masks and the port enables are fixed
+  // during it
   logic reset_seen = 1'b0;
   logic [MacW-1:0] key_da;
   logic [VidW-1:0] key_vid;
   logic [NUM_PORTS-1:0][MaxPorts-1:0] default_mask;
+  logic [NUM_PORTS-1:0] port_enable;
 
   always_ff @(posedge clk) begin
     reset_seen <= 1'b1;
@@ -33,6 +36,7 @@ module lookup_props
       key_da <= key_da_choice;
       key_vid <= key_vid_choice;
       default_mask <= default_mask_choice;
+      port_enable <= port_enable_choice;
     end
   end
 
@@ -40,6 +44,7 @@ module lookup_props
   logic                       req_valid       [NUM_PORTS];
   logic                       req_ready       [NUM_PORTS];
   lookup_req_t                req             [NUM_PORTS];
+  logic                       cfg_port_enable [NUM_PORTS];
   logic        [MaxPorts-1:0] cfg_default_mask[NUM_PORTS];
   logic                       rsp_valid;
   lookup_rsp_t                rsp;
@@ -54,6 +59,7 @@ module lookup_props
   for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_port
     assign req_valid[port] = req_valid_in[port];
     assign req[port] = req_in[port];
+    assign cfg_port_enable[port] = port_enable[port];
     assign cfg_default_mask[port] = default_mask[port];
   end
 
@@ -67,6 +73,7 @@ module lookup_props
       .req             (req),
       .rsp_valid       (rsp_valid),
       .rsp             (rsp),
+      .cfg_port_enable (cfg_port_enable),
       .cfg_default_mask(cfg_default_mask),
       .cfg_scrub_enable(scrub_enable),
       .cmd_valid       (cmd_valid),
@@ -156,7 +163,7 @@ module lookup_props
     expect_rsp.port = request.port;
     expect_rsp.hit = hit;
     expect_rsp.mask = (hit ? entry.mask : fallback) & PortsPresent &
-        ~(MaxPorts'(1) << request.port);
+        MaxPorts'(port_enable) & ~(MaxPorts'(1) << request.port);
     expect_rsp.stream_valid = hit && entry.stream_valid;
     expect_rsp.stream = hit ? entry.stream : '0;
   endfunction

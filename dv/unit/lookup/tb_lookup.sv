@@ -17,6 +17,7 @@ module tb_lookup;
   lookup_req_t req[NumPorts];
   logic rsp_valid;
   lookup_rsp_t rsp;
+  logic cfg_port_enable[NumPorts];
   logic [MaxPorts-1:0] cfg_default_mask[NumPorts];
   logic cfg_scrub_enable;
   logic cmd_valid;
@@ -41,6 +42,7 @@ module tb_lookup;
       .req             (req),
       .rsp_valid       (rsp_valid),
       .rsp             (rsp),
+      .cfg_port_enable (cfg_port_enable),
       .cfg_default_mask(cfg_default_mask),
       .cfg_scrub_enable(cfg_scrub_enable),
       .cmd_valid       (cmd_valid),
@@ -117,6 +119,9 @@ module tb_lookup;
     if (!answer.hit) answer.stream = '0;
     answer.mask &= MaxPorts'((1 << NumPorts) - 1);
     answer.mask &= ~(MaxPorts'(1) << port);
+    for (int other = 0; other < NumPorts; other++) begin
+      if (!cfg_port_enable[other]) answer.mask[other] = 1'b0;
+    end
     return answer;
   endfunction
 
@@ -365,6 +370,17 @@ module tb_lookup;
     traffic_on = traffic_was;
   endtask
 
+  // Port enables change only with no lookup in flight, since the model reads them at the grant
+  task automatic set_enables(input logic [NumPorts-1:0] enables);
+    bit traffic_was;
+    traffic_was = traffic_on;
+    traffic_on  = 0;
+    for (int port = 0; port < NumPorts; port++) while (req_valid[port]) @(posedge clk);
+    wait_drained();
+    for (int port = 0; port < NumPorts; port++) cfg_port_enable[port] = enables[port];
+    traffic_on = traffic_was;
+  endtask
+
   task automatic reset_cycle(input int low_cycles);
     rst_n <= 1'b0;
     repeat (low_cycles) @(posedge clk);
@@ -396,6 +412,7 @@ module tb_lookup;
       req_valid[port] = 0;
       req[port] = '0;
       cfg_default_mask[port] = MaxPorts'(8'hff ^ (8'h11 << (port % 4)));
+      cfg_port_enable[port] = port != 1;
     end
     make_pool();
     clear_model();
@@ -429,6 +446,8 @@ module tb_lookup;
     for (int step = 0; step < 1500; step++) begin
       traffic_rate = step % 500 < 250 ? 30 : 90;
       run_command(random_command($urandom_range(KeyPool - 1)));
+      if (step % 300 == 150) set_enables(NumPorts'($urandom()));
+      if (step == 1350) set_enables('1);
       if (step == 700) begin
         reset_cycle(2);
         command = random_command(1);
