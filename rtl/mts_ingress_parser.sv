@@ -29,6 +29,7 @@ module mts_ingress_parser
   localparam int unsigned HeaderWords = 11;
   localparam int unsigned HeaderBytes = 8 * HeaderWords;
   localparam int unsigned Layouts = 4;
+  localparam logic [3:0] PtpVersion = 4'd2;
 
   // Input word
   logic in_valid;
@@ -82,8 +83,10 @@ module mts_ingress_parser
   logic [15:0] layout_type[Layouts];
   logic layout_udp[Layouts];
   logic [3:0] layout_l2_msg[Layouts];
+  logic layout_l2_version[Layouts];
   logic [15:0] layout_l2_seq_id[Layouts];
   logic [3:0] layout_udp_msg[Layouts];
+  logic layout_udp_version[Layouts];
   logic [15:0] layout_udp_seq_id[Layouts];
   logic rtag_plain;
   logic rtag_tagged;
@@ -111,12 +114,15 @@ module mts_ingress_parser
     for (int layout = 0; layout < int'(Layouts); layout++) begin
       automatic int payload = payload_of(layout);
       layout_type[layout] <= get16(payload - 2);
-      layout_udp[layout] <= view[payload] == 8'h45 && view[payload+9] == 8'd17 && get16(
+      layout_udp[layout] <= view[payload] == 8'h45 && view[payload+6][5:0] == '0 &&
+          view[payload+7] == '0 && view[payload+9] == 8'd17 && get16(
           payload + 22
       ) == UdpPortPtpEvent;
       layout_l2_msg[layout] <= view[payload][3:0];
+      layout_l2_version[layout] <= view[payload+1][3:0] == PtpVersion;
       layout_l2_seq_id[layout] <= get16(payload + 30);
       layout_udp_msg[layout] <= view[payload+28][3:0];
+      layout_udp_version[layout] <= view[payload+29][3:0] == PtpVersion;
       layout_udp_seq_id[layout] <= get16(payload + 58);
     end
   end
@@ -132,9 +138,11 @@ module mts_ingress_parser
       ptp_kind <= PtpNone;
     end else begin
       rtag <= layout[1];
-      if (layout_type[layout] == EtherTypePtp && layout_l2_msg[layout] <= 4'd3) ptp_kind <= PtpL2;
+      if (layout_type[layout] == EtherTypePtp && layout_l2_msg[layout] <= 4'd3 &&
+          layout_l2_version[layout])
+        ptp_kind <= PtpL2;
       else if (layout_type[layout] == EtherTypeIpv4 && layout_udp[layout] &&
-               layout_udp_msg[layout] <= 4'd3)
+               layout_udp_msg[layout] <= 4'd3 && layout_udp_version[layout])
         ptp_kind <= PtpUdp;
       else ptp_kind <= PtpNone;
     end

@@ -164,6 +164,22 @@ module ingress_harness
     return answer;
   endfunction
 
+  // versionPTP 2 under random reserved bits, or now and then any value
+  function automatic byte unsigned ptp_version_byte();
+    if ($urandom_range(99) < 85) return 8'($urandom_range(15) << 4) | 8'h02;
+    return 8'($urandom());
+  endfunction
+
+  // Flags and fragment offset: none, DF alone, or now and then MF or an offset
+  function automatic logic [15:0] ipv4_fragment();
+    int pick = $urandom_range(99);
+    if (pick < 40) return 16'h0000;
+    if (pick < 80) return 16'h4000;
+    if (pick < 87) return 16'h2000 | 16'($urandom_range(1) << 14);
+    if (pick < 94) return 16'h0001 | 16'($urandom_range(1) << 14);
+    return 16'($urandom());
+  endfunction
+
   // Frame builder: tags, PTP and UDP layouts, good and near-miss headers
   function automatic frame_t build_frame(input int number);
     frame_t frame;
@@ -207,18 +223,25 @@ module ingress_harness
       frame.bytes.push_back(8'hF7);
       frame.bytes.push_back(8'($urandom_range(99) < 80 ? $urandom_range(3) : $urandom_range(15
                             )) | 8'($urandom_range(15) << 4));
+      frame.bytes.push_back(ptp_version_byte());
     end else if (kind < 6) begin
+      logic [15:0] fragment = ipv4_fragment();
       frame.bytes.push_back(8'h08);
       frame.bytes.push_back(8'h00);
       frame.bytes.push_back($urandom_range(9) == 0 ? 8'h46 : 8'h45);
-      for (int index = 1; index < 20; index++)
-      frame.bytes.push_back(index == 9 ? ($urandom_range(9) == 0 ? 8'd6 : 8'd17) : 8'($urandom()));
+      for (int index = 1; index < 20; index++) begin
+        if (index == 6) frame.bytes.push_back(fragment[15:8]);
+        else if (index == 7) frame.bytes.push_back(fragment[7:0]);
+        else if (index == 9) frame.bytes.push_back($urandom_range(9) == 0 ? 8'd6 : 8'd17);
+        else frame.bytes.push_back(8'($urandom()));
+      end
       frame.bytes.push_back(8'($urandom()));
       frame.bytes.push_back(8'($urandom()));
       frame.bytes.push_back(8'h01);
       frame.bytes.push_back($urandom_range(9) == 0 ? 8'h40 : 8'h3F);
       for (int index = 0; index < 4; index++) frame.bytes.push_back(8'($urandom()));
       frame.bytes.push_back(8'($urandom_range(99) < 80 ? $urandom_range(3) : $urandom_range(15)));
+      frame.bytes.push_back(ptp_version_byte());
     end else begin
       frame.bytes.push_back(8'($urandom()));
       frame.bytes.push_back(8'($urandom()));
@@ -269,13 +292,15 @@ module ingress_harness
       ptp = offset;
       header.kind = PtpL2;
     end else if (type_field == 16'h0800 && length >= offset + 28 && bytes[offset] == 8'h45 &&
+                 (bytes[offset+6] & 8'h3F) == 0 && bytes[offset+7] == 0 &&
                  bytes[offset+9] == 8'd17 && get16(
             bytes, offset + 22
         ) == 16'd319) begin
       ptp = offset + 28;
       header.kind = PtpUdp;
     end
-    if (ptp >= 0 && length >= ptp + 34 && (bytes[ptp] & 8'h0F) <= 3) begin
+    if (ptp >= 0 && length >= ptp + 34 && (bytes[ptp] & 8'h0F) <= 3 &&
+        (bytes[ptp+1] & 8'h0F) == 2) begin
       header.corr = ptp + 8;
       header.msg = bytes[ptp] & 8'h0F;
       header.seq_id = get16(bytes, ptp + 30);
