@@ -288,7 +288,8 @@ A write to PTP_CMD whose access phase starts in cycle n completes (``pready`` hi
 n + ``PTP_CMD_LATENCY``, and the snapshot registers are valid once it has completed. A set or add
 shows from cycle n + ``PTP_CMD_LATENCY`` + 1. A SET makes the PTP time of that cycle the SET value,
 and an ADD adds the offset to the time that cycle would have had. A write that sets both SET and
-ADD does the set alone. A snapshot in the same write as a set or add records the time before it.
+ADD does the set alone. A snapshot records the times of cycle n + ``PTP_CMD_LATENCY``, also in
+the same write as a set or add, so it holds the time just before the step.
 A new INC_NS or INC_FRAC value written in cycle n is first added in the step from cycle n + 5 to
 cycle n + 6, in step with a PTP_CMD write of the same cycle.
 

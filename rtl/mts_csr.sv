@@ -239,7 +239,6 @@ module mts_csr
   logic [2:0] ptp_wait;
   logic ptp_first;
   logic ptp_hold;
-  logic ptp_step;
   logic ptp_snapshot;
 
   assign ptp_cmd_hit = access && write && ptp_hit && offset == RegPtpCmd;
@@ -251,28 +250,24 @@ module mts_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ptp_wait     <= '0;
-      ptp_step     <= 1'b0;
       ptp_snapshot <= 1'b0;
     end else if (ptp_cmd_hit) begin
       ptp_wait <= ptp_wait == 3'(PtpCmdLatency) ? '0 : ptp_wait + 1'b1;
-      if (ptp_first) begin
-        ptp_step     <= wdata[1] || wdata[2];
-        ptp_snapshot <= wdata[0];
-      end
+      if (ptp_first) ptp_snapshot <= wdata[0];
     end else begin
       ptp_wait <= '0;
     end
   end
 
-  // A snapshot that shares its write with a step takes the last time before the step
+  // The snapshot takes the time of the last cycle of the write, which a step in the same write
+  // changes only from the cycle after
   logic snap_take;
   logic [TimeNsW-1:0] snap_ns;
   logic [TimeFracW-1:0] snap_frac;
   logic [TimeNsW-1:0] snap_res_ns;
   logic [TimeFracW-1:0] snap_res_frac;
 
-  assign snap_take = ptp_cmd_hit && ptp_snapshot
-      && ptp_wait == 3'(PtpCmdLatency - (ptp_step ? 1 : 0));
+  assign snap_take = ptp_cmd_hit && ptp_snapshot && ptp_wait == 3'(PtpCmdLatency);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1546,15 +1546,22 @@ task automatic test_ptp();
   apb.expect_read(16'h140, 32'h10, "RES_NS_HI");
   apb.expect_read(16'h148, 32'h5678_0000, "RES_FRAC");
 
-  // Set with a snapshot: the strobe in the first access cycle, the snapshot previous the step
+  // A snapshot with a set or an add takes the same cycle as one alone, the last before the step
   apb.write(16'h108, 32'h3);
-  acted = snap_time + 3;
+  acted = snap_time + 4;
   check(
       set_cycle == apb.first_access && set_seen_ns == 64'hAAAA_0001_BBBB_0002
           && set_seen_frac == 32'hCCCC_0003,
       "set strobe or values");
   check(apb.waits == 4, "PTP_CMD set wait states");
   apb.expect_read(16'h134, 32'(acted), "snapshot with a set");
+  apb.expect_read(16'h144, 32'(acted), "residence snapshot with a set");
+  apb.write(16'h108, 32'h5);
+  acted = snap_time + 4;
+  check(add_cycle == apb.first_access, "add strobe with a snapshot");
+  check(apb.waits == 4, "PTP_CMD add wait states");
+  apb.expect_read(16'h134, 32'(acted), "snapshot with an add");
+  apb.expect_read(16'h144, 32'(acted), "residence snapshot with an add");
 
   // Set and add together do the set alone
   begin
