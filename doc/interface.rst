@@ -1105,6 +1105,13 @@ OUT_OF_ORDER. A pass after TakeAny counts in neither. Every pass restarts the re
 match algorithm does not eliminate a duplicate once copies of different numbers interleave (A0,
 A1, B0 passes number 0 twice, as the standard does), so it suits only paths that keep order.
 
+A WRITE that changes MATCH or HISTORY_LENGTH keeps RecovSeqNum and SequenceHistory as they are,
+and the rows above apply to them from the next frame. A copy of RecovSeqNum is therefore
+discarded whatever the history. Match recovery leaves SequenceHistory alone, and a vector stream
+keeps only h bits of it, so after a WRITE that turns MATCH off or makes the history longer, a
+late copy of an older number that was passed before can find its bit clear and pass again. A RESET
+after the WRITE avoids this.
+
 The reset timeout is checked when a frame reaches recovery, before the table above. Let t be bits
 63:20 of the residence clock's ns count in that cycle, and t_last the value of t when the stream
 last passed a frame. If STREAM_TIMEOUT is not 0, TakeAny is 0 and t - t_last is at least

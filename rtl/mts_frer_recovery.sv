@@ -156,9 +156,11 @@ module mts_frer_recovery
             if (!x2_entry.cfg.match) x2_next.history = FrerHistory'(1);
             else if (x2_expired) x2_next.history = '0;
             if (x2_expired) x2_next_counters.resets = x2_counted.resets;
+          end else if (x2_duplicate) begin
+            // Vector streams too, because a WRITE from match leaves a history without bit 0
+            x2_pass = 1'b0;
           end else if (x2_entry.cfg.match) begin
-            if (x2_duplicate) x2_pass = 1'b0;
-            else x2_next.recov_seq = x2_op.seq;
+            x2_next.recov_seq = x2_op.seq;
           end else if (x2_rogue) begin
             x2_pass = 1'b0;
             x2_next_counters.rogue = x2_counted.rogue;
@@ -216,10 +218,9 @@ module mts_frer_recovery
   assign x2_kind   = x2_op.kind;
 
 `ifndef SYNTHESIS
-  // A vector duplicate of RecovSeqNum is found through history bit 0, which every vector pass sets
+  // A copy of RecovSeqNum is discarded by either algorithm, whatever the history
   assert property (@(posedge clk) disable iff (!rst_n)
-      x2_valid && !x2_broken && x2_recover && !x2_take_any && !x2_entry.cfg.match
-      |-> x2_entry.history[0]);
+      x2_valid && !x2_broken && x2_recover && !x2_take_any && x2_duplicate |-> x2_rsp.discard);
 `endif
 
 endmodule

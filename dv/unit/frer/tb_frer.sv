@@ -1204,6 +1204,72 @@ module tb_frer
     read_all();
   endtask
 
+  // WRITEs that change MATCH or HISTORY_LENGTH of a recovering stream, with and without a RESET
+  // after them, and frames right behind the WRITE through the bypass
+  task automatic config_changes();
+    int s;
+    s = 12;
+    command(StreamWrite, s, make_cfg(0, 1, 1, 8, 'hFF, 0));
+    command(StreamReset, s);
+    drain();
+    send(s, 1, 10);
+    send(s, 1, 11);
+    send(s, 1, 12);
+    drain();
+    command(StreamWrite, s, make_cfg(0, 1, 0, 8, 'hFF, 0));
+    drain();
+    send(s, 1, 12);
+    send(s, 1, 12);
+    send(s, 1, 13);
+    send(s, 1, 11);
+    send(s, 1, 13);
+    drain();
+
+    // match to vector and back, the frames in the cycles after the WRITE
+    command(StreamWrite, s, make_cfg(0, 1, 1, 8, 'hFF, 0));
+    send(s, 1, 14, 1);
+    send(s, 1, 15);
+    send(s, 1, 15);
+    drain();
+    command(StreamWrite, s, make_cfg(0, 1, 0, 4, 'hFF, 0));
+    for (int k = 0; k < 3; k++) send(s, 1, 15);
+    send(s, 1, 16);
+    send(s, 1, 14);
+    drain();
+
+    // longer and shorter histories
+    s = 13;
+    command(StreamWrite, s, make_cfg(0, 1, 0, 2, 'hFF, 0));
+    command(StreamReset, s);
+    drain();
+    for (int k = 20; k < 24; k++) send(s, 1, k);
+    drain();
+    command(StreamWrite, s, make_cfg(0, 1, 0, 8, 'hFF, 0));
+    send(s, 1, 23);
+    send(s, 1, 22);
+    send(s, 1, 21);
+    drain();
+    command(StreamWrite, s, make_cfg(0, 1, 0, 1, 'hFF, 0));
+    send(s, 1, 23);
+    send(s, 1, 22);
+    send(s, 1, 24);
+    send(s, 1, 24);
+    drain();
+
+    // a RESET after the WRITE starts again with TakeAny
+    command(StreamWrite, s, make_cfg(0, 1, 1, 8, 'hFF, 0));
+    send(s, 1, 30);
+    drain();
+    command(StreamWrite, s, make_cfg(0, 1, 0, 8, 'hFF, 0));
+    command(StreamReset, s);
+    send(s, 1, 30);
+    send(s, 1, 30);
+    drain();
+    command(StreamRead, 12);
+    command(StreamRead, 13);
+    drain();
+  endtask
+
   // Match recovery never touches SequenceHistory, so it reads as the RESET or reset timeout left it
   task automatic match_history();
     command(StreamWrite, 5, make_cfg(0, 1, 1, 8, 'hFF, 1));
@@ -1301,6 +1367,7 @@ module tb_frer
     end
 
     directed_recovery();
+    config_changes();
     back_to_back();
     timeout_cases();
     file_cases();
