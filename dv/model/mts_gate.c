@@ -11,6 +11,7 @@ struct schedule {
   int64_t start;
   int64_t base;
   int64_t cycle;
+  int64_t extension;
   int length;
   int gates[MTS_GCL_ENTRIES];
   int op[MTS_GCL_ENTRIES];
@@ -40,8 +41,12 @@ void mts_gate_entry_op(int port, int index, int op) { admin[port].op[index] = op
 void mts_gate_admin(int port, long long base, long long cycle, int length) {
   admin[port].base = base;
   admin[port].cycle = cycle;
+  admin[port].extension = 0;
   admin[port].length = length;
 }
+
+/* AdminCycleTimeExtension, after mts_gate_admin, which clears it */
+void mts_gate_extension(int port, long long extension) { admin[port].extension = extension; }
 
 /* The admin schedule becomes operational at the given change time. */
 void mts_gate_activate(int port, long long change_time) {
@@ -76,6 +81,34 @@ static const struct schedule *schedule_at(int port, int64_t time, int64_t *until
 }
 
 /*
+ * Cycle that holds a time. A list that a later change replaces ends its last cycle at the change
+ * time: that is the first cycle start S with change <= S + cycle + extension, so the cycle is cut
+ * short or extended. The change is taken to be pending before that cycle starts.
+ */
+static void cycle_of(const struct schedule *list, int64_t time, int64_t until, int64_t *start,
+                     int64_t *end) {
+  int64_t cycle = list->cycle;
+  if (time < list->base)
+    *start = list->base - ((list->base - time + cycle - 1) / cycle) * cycle;
+  else
+    *start = list->base + ((time - list->base) / cycle) * cycle;
+  *end = *start + cycle;
+  if (until == NEVER) return;
+
+  int64_t earliest = until - cycle - list->extension;
+  int64_t last;
+  if (earliest <= list->base)
+    last = list->base - ((list->base - earliest) / cycle) * cycle;
+  else
+    last = list->base + ((earliest - list->base + cycle - 1) / cycle) * cycle;
+  if (last < list->start) last = list->start;
+  if (time >= last) {
+    *start = last;
+    *end = until;
+  }
+}
+
+/*
  * Gate state of one class at a time and the next time after it at which the schedule
  * may change that state (an entry boundary, a cycle start or a schedule change).
  */
@@ -88,12 +121,8 @@ static int gate_at(int port, int traffic_class, int64_t time, int64_t *boundary)
   }
 
   int64_t cycle_start;
-  if (time < active->base) {
-    cycle_start = active->base - ((active->base - time + active->cycle - 1) / active->cycle) * active->cycle;
-  } else {
-    cycle_start = active->base + ((time - active->base) / active->cycle) * active->cycle;
-  }
-  int64_t cycle_end = cycle_start + active->cycle;
+  int64_t cycle_end;
+  cycle_of(active, time, until, &cycle_start, &cycle_end);
   int64_t position = cycle_start;
   int gates = active->gates[active->length - 1];
   int64_t entry_end = cycle_end;
@@ -157,11 +186,8 @@ static int entry_at(int port, int64_t time, const struct schedule **running, int
   *end = until;
   if (!active || active->cycle <= 0 || active->length <= 0) return -1;
   int64_t cycle_start;
-  if (time < active->base)
-    cycle_start = active->base - ((active->base - time + active->cycle - 1) / active->cycle) * active->cycle;
-  else
-    cycle_start = active->base + ((time - active->base) / active->cycle) * active->cycle;
-  int64_t cycle_end = cycle_start + active->cycle;
+  int64_t cycle_end;
+  cycle_of(active, time, until, &cycle_start, &cycle_end);
   int64_t position = cycle_start;
   int index = active->length - 1;
   *start = position;

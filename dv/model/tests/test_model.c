@@ -32,6 +32,8 @@ void mts_gate_clear(void);
 void mts_gate_entry(int port, int index, int gates, long long interval);
 void mts_gate_admin(int port, long long base, long long cycle, int length);
 void mts_gate_activate(int port, long long change_time);
+void mts_gate_extension(int port, long long extension);
+int mts_gate_open(int port, int traffic_class, long long time);
 long long mts_gate_change_time(long long base, long long cycle, long long earliest);
 int mts_gate_check(int port, int traffic_class, long long start, long long wire, long long guard,
                    long long slack);
@@ -540,6 +542,33 @@ static void test_gates(void) {
   mts_gate_admin(4, 0, 1000, 1);
   mts_gate_activate(4, 0);
   CHECK(!mts_gate_hold(4, 500) && mts_gate_next_hold(4, 0, 100000) == -1);
+
+  /* The last old cycle extended to the change time runs the list on past the cycle time. With a
+     cycle of 562 and an extension of 1,542, a change 1,735 after the cycle start at 5,620 ends
+     that cycle: entry 1 (class 2 open) runs from 6,504 to the change at 7,355. */
+  mts_gate_entry(5, 0, 0x8a, 884);
+  mts_gate_entry(5, 1, 0x7c, 290);
+  mts_gate_admin(5, 0, 562, 2);
+  mts_gate_extension(5, 1542);
+  mts_gate_activate(5, 0);
+  mts_gate_entry(5, 0, 0x01, 5000);
+  mts_gate_admin(5, 7355, 5000, 1);
+  mts_gate_activate(5, 7355);
+  CHECK(!mts_gate_open(5, 2, 5061) && mts_gate_open(5, 1, 5061));
+  CHECK(!mts_gate_open(5, 2, 5620) && !mts_gate_open(5, 2, 6503) && mts_gate_open(5, 7, 6503));
+  CHECK(mts_gate_open(5, 2, 6504) && mts_gate_open(5, 2, 7354) && !mts_gate_open(5, 1, 7000));
+  CHECK(!mts_gate_open(5, 2, 7355) && mts_gate_open(5, 0, 7355));
+  CHECK(mts_gate_check(5, 2, 6504, 800, 0, 0) == 0 && mts_gate_check(5, 2, 6504, 852, 0, 0) == 2);
+
+  /* Without the extension the same change cuts the cycle that holds it */
+  mts_gate_entry(6, 0, 0x8a, 884);
+  mts_gate_entry(6, 1, 0x7c, 290);
+  mts_gate_admin(6, 0, 562, 2);
+  mts_gate_activate(6, 0);
+  mts_gate_entry(6, 0, 0x01, 5000);
+  mts_gate_admin(6, 7355, 5000, 1);
+  mts_gate_activate(6, 7355);
+  CHECK(!mts_gate_open(6, 2, 6504) && !mts_gate_open(6, 2, 7354) && mts_gate_open(6, 7, 7306));
 }
 
 /* Uncorrectable FDB and stream entries, frames cut by a flush, and the error interrupts */
