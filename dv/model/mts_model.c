@@ -192,7 +192,7 @@ void mts_port_default(int port, int mask, int traffic_class, int vid) {
   port_config[port].default_vid = vid & 0xfff;
 }
 
-/* A disabled port discards its frames in the MAC and leaves every destination set. */
+/* A disabled port discards the frames it receives and is left out of every destination set. */
 void mts_port_enable(int port, int enabled) { port_config[port].enabled = enabled; }
 
 void mts_port_pcp_map(int port, int pcp, int traffic_class) {
@@ -305,6 +305,16 @@ long long mts_stream_counter(int stream, int which) {
   return (long long)streams[stream & (MTS_STREAMS - 1)].counters[which];
 }
 
+/* Recovery state as STREAM_HISTORY, RECOV_SEQ and TAKE_ANY show it */
+long long mts_stream_recovery(int stream, int which) {
+  const struct stream_state *state = &streams[stream & (MTS_STREAMS - 1)];
+  switch (which) {
+    case 0: return state->history;
+    case 1: return state->recovered_sequence;
+    default: return state->take_any;
+  }
+}
+
 static void recovery_reset(struct stream_state *state) {
   state->history = 0;
   state->take_any = 1;
@@ -341,7 +351,10 @@ static int recover(struct stream_state *state, int sequence, uint64_t now) {
       state->counters[MTS_STREAM_ROGUE]++;
       state->counters[MTS_STREAM_DISCARDED]++;
       return 0;
-    } else if (delta <= 0) {
+    } else if (delta == 0) {
+      /* Bit 0 is not consulted, because a WRITE from match to vector leaves the history empty */
+      pass = 0;
+    } else if (delta < 0) {
       if (state->history & (1u << -delta)) {
         pass = 0;
       } else {

@@ -457,6 +457,18 @@ static void test_frer(void) {
   CHECK(receive(2, frame, 200, 5004) == 2);
   drain();
 
+  /* Match keeps no history, so after a WRITE to vector alone 201 again is discarded by its delta */
+  mts_stream_reset(4);
+  CHECK(receive(2, frame, 200, 5005) == 2);
+  mts_stream_config(4, 0, 1, MTS_RECOVERY_VECTOR, 8, 0, 0x03);
+  CHECK(receive(2, frame, 200, 5005) == 0 && mts_last_drop() == MTS_DROP_FRER);
+  tagged(frame, 202);
+  CHECK(receive(2, frame, 80, 5005) == 2);
+  tagged(frame, 200);
+  CHECK(receive(2, frame, 80, 5005) == 2);
+  CHECK(mts_stream_counter(4, MTS_STREAM_PASSED) == 3 && mts_stream_counter(4, MTS_STREAM_DISCARDED) == 1);
+  drain();
+
   /* Generation numbers untagged frames and inserts on the masked ports */
   mts_fdb_insert(0x0a000000000all, 0, 0x06, 1, 5);
   mts_stream_config(5, 1, 0, MTS_RECOVERY_VECTOR, 8, 0, 0x02);
