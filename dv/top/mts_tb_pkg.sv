@@ -378,15 +378,20 @@ package mts_tb_pkg;
       offset += 6;
     end
     type_at = offset;
+    // tshark reads every PTP header on L2 as version 2, a UDP one of version 1 as PTPv1, and
+    // leaves an IPv4 fragment without its other fragments undissected
     if ({data[type_at], data[type_at+1]} == 16'h88F7 && length >= type_at + 2 + 34 + 4) begin
       message = data[type_at+2] & 8'h0F;
       identifier = {data[type_at+32], data[type_at+33]};
     end else if ({data[type_at], data[type_at+1]} == 16'h0800 && length >= type_at + 2 + 62 &&
                  data[type_at+2] == 8'h45 && data[type_at+11] == 17 &&
+                 {data[type_at+8][5:0], data[type_at+9]} == 0 &&
                  {data[type_at+24], data[type_at+25]} == 16'd319) begin
       checksum = {data[type_at+28], data[type_at+29]};
-      message = data[type_at+30] & 8'h0F;
-      identifier = {data[type_at+60], data[type_at+61]};
+      if (data[type_at+31][3:0] == 2) begin
+        message = data[type_at+30] & 8'h0F;
+        identifier = {data[type_at+60], data[type_at+61]};
+      end
     end
     return $sformatf(
         "%0d %0d %0d %0d %0d %0d",
