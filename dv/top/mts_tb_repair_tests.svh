@@ -255,6 +255,12 @@ task automatic repair_nothing_pushed(int ports[$], string what);
   repair_stamps_expect(ports[i], transmit[0], none, what);
 endtask
 
+function automatic string repair_list(int values[$]);
+  string text = "";
+  foreach (values[i]) text = {text, i ? " " : "", $sformatf("%0d", values[i])};
+  return text;
+endfunction
+
 // Pop every entry of one FIFO and compare the messageType and sequenceId with the model's
 // entries and with the sequenceIds that the rules give
 task automatic repair_stamps_expect(int port, bit transmit, int identifiers[$], string what);
@@ -279,8 +285,9 @@ task automatic repair_stamps_expect(int port, bit transmit, int identifiers[$], 
     seen.push_back(sequence_id);
   end
   if (seen != identifiers)
-    repair_fail($sformatf("%0s: %0s FIFO of port %0d held sequenceIds %p, expected %p", what,
-                          transmit ? "transmit" : "receive", port, seen, identifiers));
+    repair_fail($sformatf("%0s: %0s FIFO of port %0d held sequenceIds {%0s}, expected {%0s}",
+                          what, transmit ? "transmit" : "receive", port, repair_list(seen),
+                          repair_list(identifiers)));
   apb_driver.read(RepairTsOverflow, overflow);
   if (overflow[port+8*transmit])
     repair_fail($sformatf("%0s: the %0s FIFO of port %0d refused an entry", what,
@@ -360,7 +367,7 @@ task automatic repair_push_rule();
   if (mts_counter(0, CountDropBase + DropNoDest) != 2)
     repair_fail($sformatf("model: %0d DROP_NO_DEST at port 0, expected 2",
                           mts_counter(0, CountDropBase + DropNoDest)));
-  repair_nothing_pushed('{0, 1}, "Syncs dropped with DROP_NO_DEST");
+  repair_nothing_pushed('{0, 1}, "Syncs dropped at admission step 3");
   repair_stamps_empty(0);
   repair_end();
 
