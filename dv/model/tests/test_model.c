@@ -469,6 +469,21 @@ static void test_frer(void) {
     CHECK(mts_model_copy(handle)->egress == 2 && mts_model_copy(handle)->length == 64);
     mts_copy_retire(handle, 0);
   }
+
+  /* A WRITE from match to vector keeps the state, and a copy of RecovSeqNum is still discarded */
+  mts_stream_reset(4);
+  mts_stream_config(4, 0, 1, MTS_RECOVERY_MATCH, 8, 0, 0x03);
+  for (int sequence = 10; sequence < 13; sequence++) {
+    tagged(frame, sequence);
+    CHECK(receive(2, frame, 80, 6000ll << 20) == 2);
+  }
+  drain();
+  mts_stream_config(4, 0, 1, MTS_RECOVERY_VECTOR, 8, 0, 0x03);
+  tagged(frame, 12);
+  CHECK(receive(2, frame, 80, 6001ll << 20) == 0 && mts_last_drop() == MTS_DROP_FRER);
+  CHECK(mts_stream_counter(4, MTS_STREAM_PASSED) == 3);
+  CHECK(mts_stream_counter(4, MTS_STREAM_DISCARDED) == 1);
+  drain();
 }
 
 static void test_stamps(void) {
