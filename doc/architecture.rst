@@ -291,7 +291,6 @@ cell allocation        express first, held until answered; the request carries i
 buffer write slot      express first, held until written
 end-of-frame record    in the order in which the frames ended on the line (below); a four-entry
                        queue of streams holds the order in which the contexts took the ends
-receive stamp push     follows the record, so never two in one cycle
 =====================  ========================================================================
 
 The cell manager keeps the tail of the chain under construction per port and stream, because the
@@ -343,6 +342,12 @@ passes.
 
 An admitted frame then has its frame info and reference count written, and one descriptor per
 reserved place is enqueued, one per cycle. A frame that ends with no destination is freed at once.
+
+The record carries the frame's receive stamps, and admission pushes the receive timestamp FIFO
+entry of a PTP event message with the frame's event, after its last enqueue. We push there rather
+than at the ingress because only then is the frame known to be admitted. A frame dropped at any
+step, or stopped by a flush before its last enqueue, leaves no entry, and the entries of a port
+follow the order in which its frames are settled.
 
 Cell manager
 ~~~~~~~~~~~~

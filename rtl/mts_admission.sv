@@ -3,6 +3,7 @@
 // and it waits in an ordered queue for its FRER decision if it names a stream. The head of that
 // queue is settled in order: drops free their cells, an admitted frame writes its frame info and
 // reference count once and then enqueues one copy per cycle, and every frame reports one event.
+// An admitted PTP event message pushes its receive timestamp along with that event.
 module mts_admission
   import mts_pkg::*;
 #(
@@ -63,6 +64,11 @@ module mts_admission
     output logic         [     TcW-1:0] evt_tc,
     output logic         [MaxPorts-1:0] evt_refused,
 
+    // Receive timestamp FIFO push, one port at a time
+    output logic                      rxts_valid[NUM_PORTS],
+    output ts_entry_t                 rxts,
+    output logic      [ResStampW-1:0] rxts_res,
+
     input  logic core_ready,
     input  logic flush_active,
     output logic idle
@@ -96,6 +102,9 @@ module mts_admission
     logic [MaxPorts-1:0] copies;
     logic [MaxPorts-1:0] refused;
     logic [MaxPorts-1:0][1:0] actions;
+    logic ptp;
+    ts_entry_t ts;
+    logic [ResStampW-1:0] res_stamp;
   } settled_t;
 
   // Record intake, lowest port first
@@ -251,6 +260,11 @@ module mts_admission
     settle.length = head.rec.length;
     settle.tc = head.rec.tc;
     settle.refused = head.refused;
+    settle.ptp = head.rec.ptp_kind != PtpNone;
+    settle.ts.msg_type = head.rec.ptp_msg_type;
+    settle.ts.seq_id = head.rec.ptp_seq_id;
+    settle.ts.stamp = head.rec.ptp_stamp;
+    settle.res_stamp = head.rec.res_stamp;
     settle.free = head.rec.has_cells && !flush_active;
     if (head.rec.drop != DropNone) begin
       settle.drop = head.rec.drop;
@@ -444,6 +458,26 @@ module mts_admission
     end
   end
 
+  // Receive timestamp of an admitted frame. A frame that the flush stops in the middle of its
+  // enqueues is not admitted, so it pushes nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < int'(NUM_PORTS); port++) rxts_valid[port] <= 1'b0;
+    end else begin
+      for (int port = 0; port < int'(NUM_PORTS); port++) begin
+        rxts_valid[port] <= out_done && out.drop == DropNone && !flush_active && out.ptp &&
+            out.port == PortW'(port);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_done) begin
+      rxts <= out.ts;
+      rxts_res <= out.res_stamp;
+    end
+  end
+
   assign idle = !s1_valid && !s2_valid && pend_rd == pend_wr && asked_rd == asked_wr &&
       !admit_hold && !out_valid;
 
@@ -493,6 +527,12 @@ module mts_admission
       enq_valid |-> !out_sent[next_port] && out.copies[next_port]);
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out.drop == DropNone |-> out.copies != '0);
+
+  // A receive timestamp goes with the event of an admitted frame
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : gen_rxts_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rxts_valid[port] |-> evt_valid && evt.drop == DropNone && evt.port == PortW'(port));
+  end
 `endif
 
 endmodule

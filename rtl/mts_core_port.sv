@@ -67,11 +67,6 @@ module mts_core_port
     input  logic       rec_ready,
     output frame_rec_t rec,
 
-    // Receive timestamp FIFO
-    output logic                      rxts_valid,
-    output ts_entry_t                 rxts,
-    output logic      [ResStampW-1:0] rxts_res,
-
     // Head cache and dequeue
     input  logic                  head_valid[NumTc],
     input  descriptor_t           head_desc [NumTc],
@@ -178,9 +173,6 @@ module mts_core_port
       .rec_valid       (rec_valid),
       .rec_ready       (rec_ready),
       .rec             (rec),
-      .rxts_valid      (rxts_valid),
-      .rxts            (rxts),
-      .rxts_res        (rxts_res),
       .core_ready      (core_ready),
       .flush_active    (flush_active),
       .idle            (ingress_idle)

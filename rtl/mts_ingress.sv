@@ -3,7 +3,7 @@
 // staging queue into the port's write slot, while the parser finds the header fields and asks for
 // a lookup as soon as the address and VLAN are known. When the last word is written and the lookup
 // has answered, the frame's record goes to admission with its timestamp, paired with the frame
-// by order, and a PTP event message also pushes its receive timestamp.
+// by order.
 module mts_ingress
   import mts_pkg::*;
   import mts_mac_pkg::RxStampDepth;
@@ -66,11 +66,6 @@ module mts_ingress
     input  logic       rec_ready,
     output frame_rec_t rec,
     output logic       frame_end,
-
-    // Receive timestamp FIFO
-    output logic                      rxts_valid,
-    output ts_entry_t                 rxts,
-    output logic      [ResStampW-1:0] rxts_res,
 
     input  logic core_ready,
     input  logic flush_active,
@@ -488,7 +483,6 @@ module mts_ingress
   logic fin_lookup;
   frame_rec_t fin;
   logic [TcW-1:0] fin_tc;
-  ptp_stamp_t fin_ptp_stamp;
   drop_reason_e end_drop;
   mac_status_e last_status;
 
@@ -512,9 +506,7 @@ module mts_ingress
       fin_valid   <= 1'b0;
       fin_pending <= '0;
       fin_lookup  <= 1'b0;
-      rxts_valid  <= 1'b0;
     end else begin
-      rxts_valid <= rec_valid && rec_ready && rec.drop == DropNone && rec.ptp_kind != PtpNone;
       if (fin_load) begin
         fin_valid <= 1'b1;
         fin_lookup <= lk_wanted && !flush_fin;
@@ -559,8 +551,8 @@ module mts_ingress
         fin.ptp_seq_id <= parsed_ptp_seq_id;
       end
       fin.res_stamp <= cur_ts.res;
+      fin.ptp_stamp <= cur_ts.ptp;
       fin_tc <= parsed_ctag ? cfg_pcp_map[parsed_pcp] : cfg_default_tc;
-      fin_ptp_stamp <= cur_ts.ptp;
     end
   end
 
@@ -578,15 +570,6 @@ module mts_ingress
     rec.mask = fin_lookup ? rsp_queue[0].mask : '0;
     rec.stream_valid = fin_lookup && rsp_queue[0].stream_valid;
     rec.stream = fin_lookup ? rsp_queue[0].stream : '0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_valid && rec_ready) begin
-      rxts.msg_type <= rec.ptp_msg_type;
-      rxts.seq_id <= rec.ptp_seq_id;
-      rxts.stamp <= fin_ptp_stamp;
-      rxts_res <= rec.res_stamp;
-    end
   end
 
   // Write staging

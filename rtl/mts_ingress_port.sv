@@ -69,11 +69,6 @@ module mts_ingress_port
     input  logic       rec_ready,
     output frame_rec_t rec,
 
-    // Receive timestamp FIFO
-    output logic                      rxts_valid,
-    output ts_entry_t                 rxts,
-    output logic      [ResStampW-1:0] rxts_res,
-
     input  logic core_ready,
     input  logic flush_active,
     output logic idle
@@ -105,9 +100,6 @@ module mts_ingress_port
   logic                         ctx_rec_ready   [Streams];
   frame_rec_t                   ctx_rec         [Streams];
   logic                         ctx_frame_end   [Streams];
-  logic                         ctx_rxts_valid  [Streams];
-  ts_entry_t                    ctx_rxts        [Streams];
-  logic        [ ResStampW-1:0] ctx_rxts_res    [Streams];
   logic                         ctx_idle        [Streams];
 
   // Frame ends in line order
@@ -205,9 +197,6 @@ module mts_ingress_port
         .rec_ready       (ctx_rec_ready[stream]),
         .rec             (ctx_rec[stream]),
         .frame_end       (ctx_frame_end[stream]),
-        .rxts_valid      (ctx_rxts_valid[stream]),
-        .rxts            (ctx_rxts[stream]),
-        .rxts_res        (ctx_rxts_res[stream]),
         .core_ready      (core_ready),
         .flush_active    (flush_active),
         .idle            (ctx_idle[stream])
@@ -355,13 +344,6 @@ module mts_ingress_port
   assign rec_valid = order_count != '0 && ctx_rec_valid[rec_pick];
   assign rec = ctx_rec[rec_pick];
 
-  // Receive timestamp pushes follow the records, one per cycle at most
-  assign rxts_valid = ctx_rxts_valid[StreamExpress] || ctx_rxts_valid[StreamPreemptible];
-  assign rxts = ctx_rxts_valid[StreamExpress] ? ctx_rxts[StreamExpress] :
-      ctx_rxts[StreamPreemptible];
-  assign rxts_res = ctx_rxts_valid[StreamExpress] ? ctx_rxts_res[StreamExpress] :
-      ctx_rxts_res[StreamPreemptible];
-
   assign idle = ctx_idle[StreamExpress] && ctx_idle[StreamPreemptible] && tag_count == '0;
 
 `ifndef SYNTHESIS
@@ -396,9 +378,7 @@ module mts_ingress_port
         last_taken[stream] |-> raw_word[stream].other_ends == ends_taken[Streams-1-stream]);
   end
 
-  // One record at a time reaches the timestamp FIFO, and no record passes an older end
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(ctx_rxts_valid[StreamExpress] && ctx_rxts_valid[StreamPreemptible]));
+  // No record passes an older end
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(order_count) + 32'(order_pushes) <= 32'(OrderDepth) + 32'(order_pop));
   for (genvar stream = 0; stream < Streams; stream++) begin : gen_order_check

@@ -230,6 +230,7 @@ package mts_pkg;
     logic [3:0] ptp_msg_type;
     logic [15:0] ptp_seq_id;
     logic [ResStampW-1:0] res_stamp;
+    ptp_stamp_t ptp_stamp;
   } frame_rec_t;
 
   // Frame info, stored at the head cell

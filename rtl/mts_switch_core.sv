@@ -169,6 +169,8 @@ module mts_switch_core
   logic rxts_valid[NUM_PORTS];
   ts_entry_t rxts[NUM_PORTS];
   logic [ResStampW-1:0] rxts_res[NUM_PORTS];
+  ts_entry_t adm_rxts;
+  logic [ResStampW-1:0] adm_rxts_res;
 
   // Egress to queues, cells, buffer and time base
   logic head_valid[NUM_PORTS][NumTc];
@@ -335,9 +337,6 @@ module mts_switch_core
         .rec_valid           (rec_valid[p]),
         .rec_ready           (rec_ready[p]),
         .rec                 (rec[p]),
-        .rxts_valid          (rxts_valid[p]),
-        .rxts                (rxts[p]),
-        .rxts_res            (rxts_res[p]),
         .head_valid          (head_valid[p]),
         .head_desc           (head_desc[p]),
         .deq_valid           (deq_valid[p]),
@@ -521,10 +520,21 @@ module mts_switch_core
       .evt           (adm_evt),
       .evt_tc        (adm_evt_tc),
       .evt_refused   (adm_evt_refused),
+      .rxts_valid    (rxts_valid),
+      .rxts          (adm_rxts),
+      .rxts_res      (adm_rxts_res),
       .core_ready    (core_ready),
       .flush_active  (flush_active),
       .idle          (admission_idle)
   );
+
+  // Receive timestamps of admitted frames, offered to every port's FIFO
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      rxts[port] = adm_rxts;
+      rxts_res[port] = adm_rxts_res;
+    end
+  end
 
   // Stream table
   mts_frer u_frer (

@@ -17,9 +17,9 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-# The unit passes cell numbers, lengths, sequence numbers and residence stamps through
-# untouched, so we read it with a package copy that makes them 4 bits wide.
-!sed -e 's/NumCells = 1024;/NumCells = 16;/' -e 's/CellW = 10;/CellW = 4;/' -e 's/LenW = 11;/LenW = 4;/' -e 's/SeqW = 16;/SeqW = 4;/' -e 's/ResStampW = 48;/ResStampW = 4;/' mts_pkg.sv > mts_pkg_small.sv
+# The unit passes cell numbers, lengths, sequence numbers and timestamps through untouched, so
+# we read it with a package copy that makes them 4 bits wide.
+!sed -e 's/NumCells = 1024;/NumCells = 16;/' -e 's/CellW = 10;/CellW = 4;/' -e 's/LenW = 11;/LenW = 4;/' -e 's/SeqW = 16;/SeqW = 4;/' -e 's/ResStampW = 48;/ResStampW = 4;/' -e 's/TimeNsW = 64;/TimeNsW = 4;/' -e 's/StampFracW = 16;/StampFracW = 4;/' mts_pkg.sv > mts_pkg_small.sv
 read_slang -D SYNTHESIS --top admission_props mts_pkg_small.sv mts_admission.sv admission_props.sv
 prep -top admission_props
 

@@ -45,6 +45,9 @@ module tb_admission;
   admit_event_t evt;
   logic [TcW-1:0] evt_tc;
   logic [MaxPorts-1:0] evt_refused;
+  logic rxts_valid[NumPorts];
+  ts_entry_t rxts;
+  logic [ResStampW-1:0] rxts_res;
   logic core_ready;
   logic flush_active;
   logic idle;
@@ -89,6 +92,9 @@ module tb_admission;
       .evt           (evt),
       .evt_tc        (evt_tc),
       .evt_refused   (evt_refused),
+      .rxts_valid    (rxts_valid),
+      .rxts          (rxts),
+      .rxts_res      (rxts_res),
       .core_ready    (core_ready),
       .flush_active  (flush_active),
       .idle          (idle)
@@ -130,6 +136,8 @@ module tb_admission;
   int frer_delay[$];
   int last_evt_cycle;
   int first_evt_cycle;
+  int rxts_pushed;
+  int rxts_held_back[NumDropReasons];
 
   function automatic void fail(input string text);
     $error("%s", text);
@@ -208,6 +216,7 @@ module tb_admission;
         item.ptp_msg_type = 4'($urandom_range(3));
         item.ptp_seq_id = 16'($urandom());
         item.res_stamp = {$urandom(), 16'($urandom())};
+        item.ptp_stamp = {$urandom(), $urandom(), 16'($urandom())};
         rec_valid[port] <= 1'b1;
         rec[port] <= item;
       end
@@ -386,6 +395,31 @@ module tb_admission;
         end
       end
 
+      // Receive timestamps: only an admitted PTP frame pushes, with its event
+      begin
+        automatic logic [NumPorts-1:0] push_expected = '0;
+        if (evt_valid && frames.size() > 0) begin
+          automatic frame_t frame = frames[0];
+          if (frame.rec.ptp_kind != PtpNone) begin
+            if (evt.drop == DropNone && (frame.flushed || expected_drop(frame) == DropNone))
+              push_expected[frame.rec.port] = 1'b1;
+            else rxts_held_back[evt.drop]++;
+          end
+        end
+        for (int port = 0; port < NumPorts; port++) begin
+          if (rxts_valid[port] !== push_expected[port])
+            fail($sformatf("receive timestamp push %b at port %0d, expected %b", rxts_valid[port],
+                           port, push_expected[port]));
+        end
+        if (push_expected != '0) begin
+          automatic frame_rec_t item = frames[0].rec;
+          rxts_pushed++;
+          if (rxts.msg_type !== item.ptp_msg_type || rxts.seq_id !== item.ptp_seq_id ||
+              rxts.stamp !== item.ptp_stamp || rxts_res !== item.res_stamp)
+            fail($sformatf("receive timestamp of frame %0d", item.head));
+        end
+      end
+
       // One event per frame, in order
       if (evt_valid) begin
         if (frames.size() == 0) fail("event without a frame");
@@ -471,6 +505,7 @@ module tb_admission;
     next_id = 0;
     evts_seen = 0;
     admitted = 0;
+    rxts_pushed = 0;
     first_evt_cycle = -1;
     queue_limit = 4;
     rate_rec = 0;
@@ -485,7 +520,10 @@ module tb_admission;
       rec_valid[port] = 0;
       rec[port] = '0;
     end
-    for (int reason = 0; reason < NumDropReasons; reason++) drops_seen[reason] = 0;
+    for (int reason = 0; reason < NumDropReasons; reason++) begin
+      drops_seen[reason] = 0;
+      rxts_held_back[reason] = 0;
+    end
     for (int port = 0; port < MaxPorts; port++)
     for (int tc = 0; tc < NumTc; tc++) begin
       queue_used[port][tc] = 0;
@@ -553,6 +591,12 @@ module tb_admission;
     for (int reason = 1; reason <= 9; reason++)
     if (drops_seen[reason] == 0) fail($sformatf("drop reason %0d never seen", reason));
     $display("admitted %0d", admitted);
+    $display("receive timestamps: %0d pushed, held back for no destination %0d, FRER %0d, flush %0d",
+             rxts_pushed, rxts_held_back[DropNoDest], rxts_held_back[DropFrer],
+             rxts_held_back[DropFlush]);
+    if (rxts_pushed < 100 || rxts_held_back[DropNoDest] == 0 || rxts_held_back[DropFrer] == 0 ||
+        rxts_held_back[DropFlush] == 0)
+      fail("too few receive timestamp cases");
     if (errors == 0 && admitted > 1000) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;

@@ -50,9 +50,6 @@ module ingress_harness
   logic rec_valid;
   logic rec_ready;
   frame_rec_t rec;
-  logic rxts_valid;
-  ts_entry_t rxts;
-  logic [ResStampW-1:0] rxts_res;
   logic core_ready;
   logic flush_active;
   logic idle;
@@ -92,9 +89,6 @@ module ingress_harness
       .rec_valid       (rec_valid),
       .rec_ready       (rec_ready),
       .rec             (rec),
-      .rxts_valid      (rxts_valid),
-      .rxts            (rxts),
-      .rxts_res        (rxts_res),
       .core_ready      (core_ready),
       .flush_active    (flush_active),
       .idle            (idle)
@@ -125,7 +119,6 @@ module ingress_harness
   int frames_sent;
   int records_checked;
   int stored_checked;
-  int rxts_expected[$];
   int ptp_seen;
   int kinds_seen[3];
   int drops_seen[NumDropReasons];
@@ -496,25 +489,14 @@ module ingress_harness
             fail($sformatf("frame %0d: PTP fields %p", item.frame.number, header));
           if (rec.res_stamp !== ResStampW'(item.frame.number * 7 + 3))
             fail($sformatf("frame %0d: timestamp %h", item.frame.number, rec.res_stamp));
+          if (rec.ptp_stamp.ns !== TimeNsW'(item.frame.number) ||
+              rec.ptp_stamp.frac !== StampFracW'(item.frame.number))
+            fail($sformatf("frame %0d: PTP timestamp %p", item.frame.number, rec.ptp_stamp));
           kinds_seen[header.kind]++;
-          if (header.kind != PtpNone) rxts_expected.push_back(item.frame.number);
+          if (header.kind != PtpNone) ptp_seen++;
           if (rec.has_cells) check_stored(item);
         end
-        if (item.flushed && !item.cut && rec.drop == DropNone && rec.ptp_kind != PtpNone)
-          rxts_expected.push_back(item.frame.number);
         if (!flush_active && rec.has_cells) free_chain(item);
-      end
-    end
-
-    if (rst_n && rxts_valid) begin
-      if (rxts_expected.size() == 0) fail("receive timestamp without a PTP frame");
-      else begin
-        automatic int number = rxts_expected.pop_front();
-        if (rxts.stamp.ns !== TimeNsW'(number) || rxts.stamp.frac !== StampFracW'(number))
-          fail($sformatf("frame %0d: receive timestamp", number));
-        if (rxts_res !== ResStampW'(number * 7 + 3))
-          fail($sformatf("frame %0d: receive timestamp residence stamp %h", number, rxts_res));
-        ptp_seen++;
       end
     end
   end
@@ -562,7 +544,6 @@ module ingress_harness
     repeat (low_cycles) @(posedge clk);
     started.delete();
     stamps.delete();
-    rxts_expected.delete();
     memory.delete();
     free_cells.delete();
     for (int entry = 0; entry < 64; entry++) free_cells.push_back(CellW'(entry * 13 % NumCells));

@@ -38,9 +38,6 @@ module tb_ingress_link_cut;
   logic rec_valid;
   logic rec_ready = 1'b0;
   frame_rec_t rec;
-  logic rxts_valid;
-  ts_entry_t rxts;
-  logic [ResStampW-1:0] rxts_res;
   logic idle;
 
   initial for (int pcp = 0; pcp < 8; pcp++) cfg_pcp_map[pcp] = TcW'(pcp);
@@ -80,9 +77,6 @@ module tb_ingress_link_cut;
       .rec_valid       (rec_valid),
       .rec_ready       (rec_ready),
       .rec             (rec),
-      .rxts_valid      (rxts_valid),
-      .rxts            (rxts),
-      .rxts_res        (rxts_res),
       .core_ready      (1'b1),
       .flush_active    (1'b0),
       .idle            (idle)

@@ -46,9 +46,6 @@ module tb_ingress_link_last #(
   logic rec_valid;
   logic rec_ready = 1'b1;
   frame_rec_t rec;
-  logic rxts_valid;
-  ts_entry_t rxts;
-  logic [ResStampW-1:0] rxts_res;
   logic idle;
   logic flush_active = 1'b0;
 
@@ -89,9 +86,6 @@ module tb_ingress_link_last #(
       .rec_valid       (rec_valid),
       .rec_ready       (rec_ready),
       .rec             (rec),
-      .rxts_valid      (rxts_valid),
-      .rxts            (rxts),
-      .rxts_res        (rxts_res),
       .core_ready      (1'b1),
       .flush_active    (flush_active),
       .idle            (idle)

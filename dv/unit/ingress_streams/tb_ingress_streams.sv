@@ -49,9 +49,6 @@ module streams_harness
   logic rec_valid;
   logic rec_ready;
   frame_rec_t rec;
-  logic rxts_valid;
-  ts_entry_t rxts;
-  logic [ResStampW-1:0] rxts_res;
   logic flush_active;
   logic idle;
 
@@ -100,9 +97,6 @@ module streams_harness
       .rec_valid       (rec_valid),
       .rec_ready       (rec_ready),
       .rec             (rec),
-      .rxts_valid      (rxts_valid),
-      .rxts            (rxts),
-      .rxts_res        (rxts_res),
       .core_ready      (1'b1),
       .flush_active    (flush_active),
       .idle            (idle)
@@ -489,7 +483,6 @@ module streams_harness
         end
       end
     end
-    if (rst_n && rxts_valid) fail("receive timestamp push for a frame without PTP");
   end
 
   // Frames under reception when a flush starts are dropped
