@@ -882,8 +882,11 @@ entry miss. A double-bit error in the link, frame info, reference count or descr
 the buffer's bookkeeping can no longer be trusted, so the cell manager runs a flush. It stops
 admission and allocation, lets every egress abort its copy without releasing it, waits for every
 pipeline to go idle, and only then rebuilds the free list and clears the queues. Waiting for idle
-is what keeps a late release from freeing a cell that already belongs to a new frame. Tables and
-schedules survive a flush. The state of the flush sequence, the init done flag and the walk flag
+is what keeps a late release from freeing a cell that already belongs to a new frame. The counters
+take the copies lost at the clear from the descriptors each queue holds, not from its level,
+because admission counts every frame it drops for the flush at the frame's ingress. For the same
+reason the copies already enqueued of a frame whose enqueues the flush stopped are left out of the
+clear's count. Tables and schedules survive a flush. The state of the flush sequence, the init done flag and the walk flag
 are held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from
 the vote, because one upset there could hold every table access off for good or start a walk over
 live cells.

@@ -54,6 +54,7 @@ module mts_csr
     input  logic                          tx_ready        [NUM_PORTS],
     input  logic [      CellW:0]          cells_used      [NUM_PORTS],
     input  logic [QueueCntW-1:0]          queue_level     [NUM_PORTS][NumTc],
+    input  logic [QueueCntW-1:0]          queue_held      [NUM_PORTS][NumTc],
 
     // MAC merge sublayer of each port, and the voted hold of its gate engine
     output mts_mac_pkg::mm_cfg_t                mm_cfg          [NUM_PORTS],
@@ -365,7 +366,7 @@ module mts_csr
       .evt_tx_uncorrectable(evt_tx_uncorrectable),
       .evt_tx_flush        (evt_tx_flush),
       .flush_clear         (flush_clear),
-      .queue_level         (queue_level),
+      .queue_held          (queue_held),
       .evt_flush           (evt_flush),
       .evt_ecc_single      (evt_ecc_single),
       .evt_ecc_double      (evt_ecc_double),

@@ -46,6 +46,7 @@ module mts_queue_mgr
 
     input  logic [QueueCntW-1:0] cfg_queue_limit[NUM_PORTS][NumTc],
     output logic [QueueCntW-1:0] queue_level    [NUM_PORTS][NumTc],
+    output logic [QueueCntW-1:0] queue_held     [NUM_PORTS][NumTc],
 
     // Flush and init
     input  logic flush_active,
@@ -567,6 +568,7 @@ module mts_queue_mgr
             (!head_double[port*NumTc+tc] || deq_hit[port*NumTc+tc]);
         head_desc[port][tc] = head_fixed[port*NumTc+tc];
         queue_level[port][tc] = level[port*NumTc+tc];
+        queue_held[port][tc] = used[port*NumTc+tc];
       end
     end
   end

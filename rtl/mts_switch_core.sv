@@ -178,6 +178,7 @@ module mts_switch_core
   logic deq_valid[NUM_PORTS];
   logic [TcW-1:0] deq_tc[NUM_PORTS];
   logic [QueueCntW-1:0] queue_level[NUM_PORTS][NumTc];
+  logic [QueueCntW-1:0] queue_held[NUM_PORTS][NumTc];
 
   logic fi_req[NUM_PORTS];
   logic [CellW-1:0] fi_head[NUM_PORTS];
@@ -691,6 +692,7 @@ module mts_switch_core
       .deq_tc         (deq_tc),
       .cfg_queue_limit(cfg_queue_limit),
       .queue_level    (queue_level),
+      .queue_held     (queue_held),
       .flush_active   (flush_active),
       .flush_clear    (flush_clear),
       .flush_req      (flush_req_queues),
@@ -798,6 +800,7 @@ module mts_switch_core
       .tx_ready            (tx_link_up),
       .cells_used          (cells_used),
       .queue_level         (queue_level),
+      .queue_held          (queue_held),
       .mm_cfg              (mm_cfg),
       .mm_class_preempt    (class_preempt),
       .mm_status           (mm_status),

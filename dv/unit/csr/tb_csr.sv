@@ -140,6 +140,7 @@ module tb_csr;
   logic tx_ready[Ports];
   logic [CellW:0] cells_used[Ports];
   logic [QueueCntW-1:0] queue_level[Ports][NumTc];
+  logic [QueueCntW-1:0] queue_held[Ports][NumTc];
   mts_mac_pkg::mm_cfg_t mm_cfg[Ports];
   mts_mac_pkg::mm_status_t mm_status[Ports];
   mts_mac_pkg::mm_count_t mm_count[Ports];
@@ -254,6 +255,7 @@ module tb_csr;
       .tx_ready            (tx_ready),
       .cells_used          (cells_used),
       .queue_level         (queue_level),
+      .queue_held          (queue_held),
       .mm_cfg              (mm_cfg),
       .mm_status           (mm_status),
       .mm_count            (mm_count),
@@ -404,6 +406,7 @@ module tb_csr;
       .tx_ready            (small_zero_bit),
       .cells_used          (small_zero_cells),
       .queue_level         (small_levels),
+      .queue_held          (small_levels),
       .mm_cfg              (small_mm_cfg),
       .mm_status           (small_mm_status),
       .mm_count            (small_mm_count),

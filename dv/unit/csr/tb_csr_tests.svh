@@ -230,6 +230,7 @@ int flushed_amounts[$];
 int flushed_lost;
 longint stage_bytes[Ports];
 logic model_hold[Ports];
+bit model_stopped[Ports];
 bit count_enable = 1;
 
 function automatic int port_counter(int port, int word);
@@ -272,6 +273,7 @@ always @(posedge clk) begin
       stage_bytes[port] = 0;
       bytes_held[port]  = 0;
       model_hold[port]  = 1'b0;
+      model_stopped[port] = 0;
     end
   end else if (count_enable) begin
     automatic int events[$];
@@ -327,12 +329,18 @@ always @(posedge clk) begin
         amounts.push_back(1);
         lost++;
       end
+      // The clear counts the descriptors held, less the copies of a frame whose enqueues the
+      // flush stopped, because that frame counted at its ingress
       if (flush_clear) begin
         automatic int copies = 0;
-        for (int tc = 0; tc < NumTc; tc++) copies += queue_level[port][tc];
+        for (int tc = 0; tc < NumTc; tc++) copies += queue_held[port][tc];
+        if (model_stopped[port]) copies--;
         cleared.push_back(port_counter(port, 3 + 9));
         cleared_amounts.push_back(copies);
         cleared_lost += copies;
+        model_stopped[port] = 0;
+      end else if (adm_evt_valid && adm_evt.drop == DropFlush && adm_evt.copies[port]) begin
+        model_stopped[port] = 1;
       end
       if (evt_tmr_gate[port]) begin
         events.push_back(port_counter(port, 15));
@@ -439,7 +447,10 @@ task automatic init_inputs();
     rx_ready[port]   = 1'b0;
     tx_ready[port]   = 1'b0;
     cells_used[port] = '0;
-    for (int tc = 0; tc < NumTc; tc++) queue_level[port][tc] = '0;
+    for (int tc = 0; tc < NumTc; tc++) begin
+      queue_level[port][tc] = '0;
+      queue_held[port][tc]  = '0;
+    end
     next_refusal[port] = '0;
     engine_copy_busy[port] = 0;
   end
@@ -827,7 +838,10 @@ task automatic test_counters(int cycles);
           evt_tmr_gate[port] <= $urandom_range(0, 9) == 0;
           mm_count[port] <= 5'($urandom()) & 5'($urandom()) & 5'($urandom());
           if ($urandom_range(0, 7) == 0) gate_hold[port] <= !gate_hold[port];
-          for (int tc = 0; tc < NumTc; tc++) queue_level[port][tc] <= 7'($urandom_range(0, 64));
+          for (int tc = 0; tc < NumTc; tc++) begin
+            queue_level[port][tc] <= 7'($urandom_range(0, 64));
+            queue_held[port][tc]  <= 7'($urandom_range(0, 64));
+          end
         end
         flush_clear <= $urandom_range(0, 49) == 0;
         evt_flush <= $urandom_range(0, 49) == 0;
@@ -839,7 +853,10 @@ task automatic test_counters(int cycles);
       @(posedge clk);
       clear_events();
       for (int port = 0; port < Ports; port++) begin
-        for (int tc = 0; tc < NumTc; tc++) queue_level[port][tc] <= '0;
+        for (int tc = 0; tc < NumTc; tc++) begin
+          queue_level[port][tc] <= '0;
+          queue_held[port][tc]  <= '0;
+        end
       end
       done = 1;
     end
@@ -913,10 +930,44 @@ task automatic test_counter_race();
 endtask
 
 task automatic test_flush_counts();
-  longint lost_before = model_value(32'h34);
+  longint lost_before;
+  longint drops_before[Ports];
+
+  // A clear first, so that no stopped frame is left over from the random events
   @(posedge clk);
   for (int port = 0; port < Ports; port++) begin
-    for (int tc = 0; tc < NumTc; tc++) queue_level[port][tc] <= 7'(port + tc);
+    for (int tc = 0; tc < NumTc; tc++) queue_held[port][tc] <= 7'd1;
+  end
+  flush_clear <= 1'b1;
+  @(posedge clk);
+  flush_clear <= 1'b0;
+  for (int port = 0; port < Ports; port++) begin
+    for (int tc = 0; tc < NumTc; tc++) queue_held[port][tc] <= '0;
+  end
+  repeat (4) @(posedge clk);
+  lost_before = model_value(32'h34);
+  for (int port = 0; port < Ports; port++) drops_before[port] = model_value(port_counter(port, 12));
+
+  // A multicast frame from port 2 that the flush stopped after its copies to ports 5 and 7 were
+  // enqueued. It counts at port 2 only.
+  @(posedge clk);
+  adm_evt_valid <= 1'b1;
+  adm_evt.port <= 3'd2;
+  adm_evt.drop <= DropFlush;
+  adm_evt.length <= 11'd200;
+  adm_evt.copies <= 8'hA0;
+  @(posedge clk);
+  adm_evt_valid <= 1'b0;
+  adm_evt.copies <= '0;
+  repeat (3) @(posedge clk);
+
+  // Each queue holds port + class descriptors and three places reserved by frames that admission
+  // dropped, which count nowhere
+  for (int port = 0; port < Ports; port++) begin
+    for (int tc = 0; tc < NumTc; tc++) begin
+      queue_held[port][tc]  <= 7'(port + tc);
+      queue_level[port][tc] <= 7'(port + tc + 3);
+    end
   end
   flush_clear <= 1'b1;
   evt_tx_flush[2] <= 1'b1;
@@ -930,15 +981,23 @@ task automatic test_flush_counts();
   @(posedge clk);
   evt_flush <= 1'b0;
   for (int port = 0; port < Ports; port++) begin
-    for (int tc = 0; tc < NumTc; tc++) queue_level[port][tc] <= '0;
+    for (int tc = 0; tc < NumTc; tc++) begin
+      queue_held[port][tc]  <= '0;
+      queue_level[port][tc] <= '0;
+    end
   end
   repeat (4) @(posedge clk);
-  // Each port keeps 8p + 28 copies, port 2 two more
-  read_counter(port_counter(2, 12));
-  read_counter(port_counter(7, 12));
+
+  // Each port keeps 8p + 28 copies, ports 5 and 7 one fewer, and port 2 counts three more
+  for (int port = 0; port < Ports; port++) begin
+    automatic longint expected = 8 * port + 28 - (port == 5 || port == 7) + 3 * (port == 2);
+    check(model_value(port_counter(port, 12)) - drops_before[port] == expected, $sformatf(
+          "flush model of port %0d", port));
+    read_counter(port_counter(port, 12));
+  end
   read_counter(32'h34);
   read_counter(32'h30);
-  check(model_value(32'h34) - lost_before == 2 + 8 * 28 + 8 * 28, "flush lost model");
+  check(model_value(32'h34) - lost_before == 3 + 8 * 28 + 8 * 28 - 2, "flush lost model");
 endtask
 
 // The 64-bit byte count across its low word wrap, read around the carry
@@ -1885,7 +1944,7 @@ task automatic test_counter_carry();
       flush_clear <= 1'b1;
       for (int port = 0; port < Ports; port++) begin
         for (int tc = 0; tc < NumTc; tc++) begin
-          queue_level[port][tc] <= 7'(wrap_left > 127 ? 127 : wrap_left);
+          queue_held[port][tc] <= 7'(wrap_left > 127 ? 127 : wrap_left);
           wrap_left -= wrap_left > 127 ? 127 : wrap_left;
         end
       end
@@ -1893,7 +1952,7 @@ task automatic test_counter_carry();
     @(posedge clk);
     flush_clear <= 1'b0;
     for (int port = 0; port < Ports; port++) begin
-      for (int tc = 0; tc < NumTc; tc++) queue_level[port][tc] <= '0;
+      for (int tc = 0; tc < NumTc; tc++) queue_held[port][tc] <= '0;
     end
     repeat (5) @(posedge clk);
     check(model_value(32'h34) % 64'h1_0000_0000 == 64'hFFFF_FFFF, "FLUSH_LOST ramp");
