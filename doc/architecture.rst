@@ -291,7 +291,6 @@ cell allocation        express first, held until answered; the request carries i
 buffer write slot      express first, held until written
 end-of-frame record    in the order in which the frames ended on the line (below); a four-entry
                        queue of streams holds the order in which the contexts took the ends
-receive stamp push     follows the record, so never two in one cycle
 =====================  ========================================================================
 
 The cell manager keeps the tail of the chain under construction per port and stream, because the
@@ -343,6 +342,12 @@ passes.
 
 An admitted frame then has its frame info and reference count written, and one descriptor per
 reserved place is enqueued, one per cycle. A frame that ends with no destination is freed at once.
+
+The record carries the frame's receive stamps, and admission pushes the receive timestamp FIFO
+entry of a PTP event message with the frame's event, after its last enqueue. We push there rather
+than at the ingress because only then is the frame known to be admitted. A frame dropped at any
+step, or stopped by a flush before its last enqueue, leaves no entry, and the entries of a port
+follow the order in which its frames are settled.
 
 Cell manager
 ~~~~~~~~~~~~
@@ -877,8 +882,11 @@ entry miss. A double-bit error in the link, frame info, reference count or descr
 the buffer's bookkeeping can no longer be trusted, so the cell manager runs a flush. It stops
 admission and allocation, lets every egress abort its copy without releasing it, waits for every
 pipeline to go idle, and only then rebuilds the free list and clears the queues. Waiting for idle
-is what keeps a late release from freeing a cell that already belongs to a new frame. Tables and
-schedules survive a flush. The state of the flush sequence, the init done flag and the walk flag
+is what keeps a late release from freeing a cell that already belongs to a new frame. The counters
+take the copies lost at the clear from the descriptors each queue holds, not from its level,
+because admission counts every frame it drops for the flush at the frame's ingress. For the same
+reason the copies already enqueued of a frame whose enqueues the flush stopped are left out of the
+clear's count. Tables and schedules survive a flush. The state of the flush sequence, the init done flag and the walk flag
 are held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from
 the vote, because one upset there could hold every table access off for good or start a walk over
 live cells.

@@ -169,6 +169,8 @@ module mts_switch_core
   logic rxts_valid[NUM_PORTS];
   ts_entry_t rxts[NUM_PORTS];
   logic [ResStampW-1:0] rxts_res[NUM_PORTS];
+  ts_entry_t adm_rxts;
+  logic [ResStampW-1:0] adm_rxts_res;
 
   // Egress to queues, cells, buffer and time base
   logic head_valid[NUM_PORTS][NumTc];
@@ -176,6 +178,7 @@ module mts_switch_core
   logic deq_valid[NUM_PORTS];
   logic [TcW-1:0] deq_tc[NUM_PORTS];
   logic [QueueCntW-1:0] queue_level[NUM_PORTS][NumTc];
+  logic [QueueCntW-1:0] queue_held[NUM_PORTS][NumTc];
 
   logic fi_req[NUM_PORTS];
   logic [CellW-1:0] fi_head[NUM_PORTS];
@@ -335,9 +338,6 @@ module mts_switch_core
         .rec_valid           (rec_valid[p]),
         .rec_ready           (rec_ready[p]),
         .rec                 (rec[p]),
-        .rxts_valid          (rxts_valid[p]),
-        .rxts                (rxts[p]),
-        .rxts_res            (rxts_res[p]),
         .head_valid          (head_valid[p]),
         .head_desc           (head_desc[p]),
         .deq_valid           (deq_valid[p]),
@@ -522,10 +522,21 @@ module mts_switch_core
       .evt           (adm_evt),
       .evt_tc        (adm_evt_tc),
       .evt_refused   (adm_evt_refused),
+      .rxts_valid    (rxts_valid),
+      .rxts          (adm_rxts),
+      .rxts_res      (adm_rxts_res),
       .core_ready    (core_ready),
       .flush_active  (flush_active),
       .idle          (admission_idle)
   );
+
+  // Receive timestamps of admitted frames, offered to every port's FIFO
+  always_comb begin
+    for (int port = 0; port < int'(NUM_PORTS); port++) begin
+      rxts[port] = adm_rxts;
+      rxts_res[port] = adm_rxts_res;
+    end
+  end
 
   // Stream table
   mts_frer u_frer (
@@ -682,6 +693,7 @@ module mts_switch_core
       .deq_tc         (deq_tc),
       .cfg_queue_limit(cfg_queue_limit),
       .queue_level    (queue_level),
+      .queue_held     (queue_held),
       .flush_active   (flush_active),
       .flush_clear    (flush_clear),
       .flush_req      (flush_req_queues),
@@ -789,6 +801,7 @@ module mts_switch_core
       .tx_ready            (tx_link_up),
       .cells_used          (cells_used),
       .queue_level         (queue_level),
+      .queue_held          (queue_held),
       .mm_cfg              (mm_cfg),
       .mm_class_preempt    (class_preempt),
       .mm_status           (mm_status),
