@@ -172,7 +172,7 @@ the design are in neither model:
 * Changes to the configuration of a stream that is recovering. Each model fixes the algorithm and
   the history length from the start, so a WRITE that changes MATCH or HISTORY_LENGTH without a
   RESET is not checked. Note what the RTL does then. A copy of RecovSeqNum is discarded by both
-  algorithms whatever the history, and the recovery stage asserts this. A match stream that has
+  algorithms whatever the history. A match stream that has
   passed frames since its last reset holds a history of zero, though, so after MATCH is turned off
   a late copy of an older number that match passed finds its bit clear and passes again. A longer
   HISTORY_LENGTH likewise brings zero bits into the window for numbers that were already passed.

@@ -218,9 +218,31 @@ module mts_frer_recovery
   assign x2_kind   = x2_op.kind;
 
 `ifndef SYNTHESIS
-  // A copy of RecovSeqNum is discarded by either algorithm, whatever the history
+  // Distance of the frame behind RecovSeqNum, before and after this stage
+  logic [SeqW-1:0] x2_entry_age;
+  logic [SeqW-1:0] x2_next_age;
+  logic [SeqW-1:0] x2_window;
+  logic x2_vector;
+
+  assign x2_entry_age = x2_entry.recov_seq - x2_op.seq;
+  assign x2_next_age = x2_next.recov_seq - x2_op.seq;
+  assign x2_window = SeqW'(effective_length(x2_entry.cfg.history_length));
+  assign x2_vector = x2_valid && !x2_broken && x2_recover && !x2_entry.cfg.match;
+
+  // Order flags found against the same entry that forwarding chose
   assert property (@(posedge clk) disable iff (!rst_n)
-      x2_valid && !x2_broken && x2_recover && !x2_take_any && x2_duplicate |-> x2_rsp.discard);
+      x2_valid |-> x2_duplicate == (x2_entry_age == '0) &&
+      x2_in_order == (x2_entry_age == '1));
+
+  // A vector pass marks its own number inside the window
+  assert property (@(posedge clk) disable iff (!rst_n)
+      x2_vector && !x2_rsp.discard |-> x2_next_age < x2_window &&
+      x2_next.history[HistoryIdxW'(x2_next_age)]);
+
+  // A vector frame whose number is marked inside the window is discarded
+  assert property (@(posedge clk) disable iff (!rst_n)
+      x2_vector && !x2_take_any && x2_entry_age < x2_window &&
+      x2_entry.history[HistoryIdxW'(x2_entry_age)] |-> x2_rsp.discard);
 `endif
 
 endmodule
