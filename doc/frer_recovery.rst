@@ -172,11 +172,12 @@ the design are in neither model:
 * Changes to the configuration of a stream that is recovering. Each model fixes the algorithm and
   the history length from the start, so a WRITE that changes MATCH or HISTORY_LENGTH without a
   RESET is not checked. Note what the RTL does then. A copy of RecovSeqNum is discarded by both
-  algorithms whatever the history. A match stream that has
-  passed frames since its last reset holds a history of zero, though, so after MATCH is turned off
-  a late copy of an older number that match passed finds its bit clear and passes again. A longer
-  HISTORY_LENGTH likewise brings zero bits into the window for numbers that were already passed.
-  The unit testbench runs these WRITEs against its model. A RESET after such a WRITE avoids both.
+  algorithms whatever the history. A match stream keeps the history that it held when MATCH was
+  set until a RESET or the reset timer clears it, and its own passes never mark a bit, so after
+  MATCH is turned off a late copy of an older number that match passed can find its bit clear and
+  pass again. A longer HISTORY_LENGTH likewise brings zero bits into the window for numbers that
+  were already passed. The unit testbench runs these WRITEs against its model. A RESET after such
+  a WRITE avoids both.
 * Frames without an R-TAG, streams with recovery off, sequence generation and the R-TAG mask.
 * Uncorrectable entries, the answer the FRER gives for them, and their repair by a WRITE.
 * The width of the counters and of the reset timer. The message model counts each frame's
