@@ -1109,8 +1109,12 @@ A WRITE that changes MATCH or HISTORY_LENGTH keeps RecovSeqNum and SequenceHisto
 and the rows above apply to them from the next frame. A copy of RecovSeqNum is therefore
 discarded whatever the history. Match recovery leaves SequenceHistory alone, and a vector stream
 keeps only h bits of it, so after a WRITE that turns MATCH off or makes the history longer, a
-late copy of an older number that was passed before can find its bit clear and pass again. A RESET
-after the WRITE avoids this.
+late copy of an older number that was passed before can find its bit clear and pass again. After
+MATCH is turned off, a number that was never passed can also find a bit set by the vector passes
+before MATCH was set, and is discarded. For example, after a RESET a vector stream with h = 8
+passes 10, 11 and 12, a WRITE sets MATCH and 15 passes, and a WRITE clears MATCH again. The first
+copy of 14 has delta = -1, finds bit 1 set (from 11) and is discarded. A RESET after the WRITE
+avoids both.
 
 The reset timeout is checked when a frame reaches recovery, before the table above. Let t be bits
 63:20 of the residence clock's ns count in that cycle, and t_last the value of t when the stream
