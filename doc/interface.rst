@@ -1843,6 +1843,15 @@ A PORT_QUOTA write and a cell request of that port      A request answered from 
                                                         stay held when the quota drops below
                                                         CELLS_USED. From the line, a frame under
                                                         reception at the write may see either value.
+A PORT_CTRL write that changes ENABLE of port q, and    A lookup answered from the second cycle after
+the lookup of a frame from another port                 the write's access cycle takes the new ENABLE,
+                                                        and an earlier one the old. From the line, a
+                                                        frame that starts after the access cycle takes
+                                                        the new value, and one whose first byte was on
+                                                        the line ``LOOKUP_ANSWER_MAX`` or more before it
+                                                        takes the old, so a long frame can still be
+                                                        enqueued for q when it ends after ENABLE was
+                                                        cleared. Between the two the order is free.
 A cell request and the return of a chain of the same    The request counts the chain as held until
 port (the last release of a frame, or the free of a     FREE_CELLS and CELLS_USED show it back, within
 dropped frame)                                          ``CELL_RETURN_MAX`` of the return being offered
@@ -1996,6 +2005,11 @@ Name                    Value                       Meaning
 ``READY_DELAY``         16 cycles                   at most, in cycles of the slower clock, from the
                                                     release of a port reset (or of the core reset) to
                                                     RX_READY or TX_READY
+``LOOKUP_ANSWER_MAX``   256 ns bus, 128 ns payload  at most, from the first byte of a frame on the line
+                                                    to the lookup answer that gives its egress ports,
+                                                    while every receive gap is at least the minimum, no
+                                                    two frames in a row are shorter than 64 bytes, and
+                                                    no FDB CLEAR or flush runs
 ``FDB_CMD_MAX``         16 cycles                   at most, for INSERT, DELETE, READ and READ_INDEX
 ``FDB_CLEAR_MAX``       160 cycles                  at most, for CLEAR
 ``STREAM_CMD_MAX``      16 cycles                   at most, for every stream table command

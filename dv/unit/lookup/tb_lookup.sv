@@ -119,10 +119,25 @@ module tb_lookup;
     if (!answer.hit) answer.stream = '0;
     answer.mask &= MaxPorts'((1 << NumPorts) - 1);
     answer.mask &= ~(MaxPorts'(1) << port);
-    for (int other = 0; other < NumPorts; other++) begin
-      if (!cfg_port_enable[other]) answer.mask[other] = 1'b0;
-    end
     return answer;
+  endfunction
+
+  // A PORT_CTRL write with access cycle n drives the new enables from cycle n + 1, and the
+  // answers shown from cycle n + 2 leave out the ports it disabled
+  logic [MaxPorts-1:0] enables_last;
+  logic [MaxPorts-1:0] enables_at_grant[$];
+  int answers_in_window;
+
+  function automatic lookup_rsp_t with_enables(input lookup_rsp_t answer,
+                                               input logic [MaxPorts-1:0] enables);
+    answer.mask &= enables;
+    return answer;
+  endfunction
+
+  function automatic logic [MaxPorts-1:0] enables_now();
+    logic [MaxPorts-1:0] enables = '0;
+    for (int port = 0; port < NumPorts; port++) enables[port] = cfg_port_enable[port];
+    return enables;
   endfunction
 
   // Reference command: the table after it and its answer
@@ -243,6 +258,8 @@ module tb_lookup;
   always @(posedge clk) begin
     if (!rst_n) begin
       expected.delete();
+      enables_at_grant.delete();
+      enables_last = enables_now();
     end else begin
       cycle++;
       if (evt_ecc_single) singles_seen++;
@@ -261,11 +278,17 @@ module tb_lookup;
 
       if (rsp_valid) begin
         expect_t item;
+        logic [MaxPorts-1:0] granted_with;
         if (expected.size() == 0) begin
           $error("answer without a request");
           errors++;
         end else begin
           item = expected.pop_front();
+          granted_with = enables_at_grant.pop_front();
+          if ((item.old_rsp.mask & granted_with) != (item.old_rsp.mask & enables_last))
+            answers_in_window++;
+          item.old_rsp = with_enables(item.old_rsp, enables_last);
+          item.new_rsp = with_enables(item.new_rsp, enables_last);
           if (rsp !== item.old_rsp && !(item.either && rsp === item.new_rsp)) begin
             $error("lookup port %0d: got %p, expected %p%s", item.port, rsp, item.old_rsp,
                    item.either ? " or the new entry" : "");
@@ -296,8 +319,10 @@ module tb_lookup;
           item.old_rsp = model_lookup(table_now, PortW'(port), req[port].da, req[port].vid);
           item.new_rsp = model_lookup(table_next, PortW'(port), req[port].da, req[port].vid);
           expected.push_back(item);
+          enables_at_grant.push_back(enables_now());
         end
       end
+      enables_last = enables_now();
 
       if (cmd_valid && cmd_ready) begin
         table_next = table_now;
@@ -370,15 +395,23 @@ module tb_lookup;
     traffic_on = traffic_was;
   endtask
 
-  // Port enables change only with no lookup in flight, since the model reads them at the grant
+  // The enables change at a clock edge, as the register block's flops do, with lookups in flight
   task automatic set_enables(input logic [NumPorts-1:0] enables);
-    bit traffic_was;
-    traffic_was = traffic_on;
-    traffic_on  = 0;
-    for (int port = 0; port < NumPorts; port++) while (req_valid[port]) @(posedge clk);
-    wait_drained();
-    for (int port = 0; port < NumPorts; port++) cfg_port_enable[port] = enables[port];
-    traffic_on = traffic_was;
+    @(posedge clk);
+    for (int port = 0; port < NumPorts; port++) cfg_port_enable[port] <= enables[port];
+  endtask
+
+  // Enables flipped every few cycles under full traffic, so some answers are granted before a
+  // change and shown after it
+  task automatic enable_flips(input int flips);
+    int rate_was;
+    rate_was = traffic_rate;
+    traffic_rate = 100;
+    for (int flip = 0; flip < flips; flip++) begin
+      set_enables(NumPorts'($urandom()));
+      repeat ($urandom_range(Latency + 2)) @(posedge clk);
+    end
+    traffic_rate = rate_was;
   endtask
 
   task automatic reset_cycle(input int low_cycles);
@@ -401,6 +434,7 @@ module tb_lookup;
     doubles_seen = 0;
     cancels_seen = 0;
     corrections_seen = 0;
+    answers_in_window = 0;
     traffic_on = 0;
     traffic_rate = 30;
     cmd_valid = 0;
@@ -447,6 +481,7 @@ module tb_lookup;
       traffic_rate = step % 500 < 250 ? 30 : 90;
       run_command(random_command($urandom_range(KeyPool - 1)));
       if (step % 300 == 150) set_enables(NumPorts'($urandom()));
+      if (step % 300 == 250) enable_flips(40);
       if (step == 1350) set_enables('1);
       if (step == 700) begin
         reset_cycle(2);
@@ -525,9 +560,14 @@ module tb_lookup;
       $error("%0d lookups without an answer", expected.size());
       errors++;
     end
+    if (answers_in_window < 100) begin
+      $error("only %0d answers met an enable change in flight", answers_in_window);
+      errors++;
+    end
     $display("lookups %0d, commands %0d, singles %0d, doubles %0d, cancels %0d, corrections %0d",
              lookups_checked, commands_checked, singles_seen, doubles_seen, cancels_seen,
              corrections_seen);
+    $display("answers with an enable change between grant and answer: %0d", answers_in_window);
     if (errors == 0 && lookups_checked > 10000) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
