@@ -1852,11 +1852,10 @@ A PORT_CTRL write that changes ENABLE of port q, and    A lookup answered from t
 the lookup of a frame from another port                 the write's access cycle takes the new ENABLE,
                                                         and an earlier one the old. From the line, a
                                                         frame that starts after the access cycle takes
-                                                        the new value, and one whose first byte was on
-                                                        the line ``LOOKUP_ANSWER_MAX`` or more before it
-                                                        takes the old, so a long frame can still be
+                                                        the new value, and one that started before it
+                                                        may take either, so a long frame can still be
                                                         enqueued for q when it ends after ENABLE was
-                                                        cleared. Between the two the order is free.
+                                                        cleared.
 A cell request and the return of a chain of the same    The request counts the chain as held until
 port (the last release of a frame, or the free of a     FREE_CELLS and CELLS_USED show it back, within
 dropped frame)                                          ``CELL_RETURN_MAX`` of the return being offered
@@ -2010,11 +2009,6 @@ Name                    Value                       Meaning
 ``READY_DELAY``         16 cycles                   at most, in cycles of the slower clock, from the
                                                     release of a port reset (or of the core reset) to
                                                     RX_READY or TX_READY
-``LOOKUP_ANSWER_MAX``   256 ns bus, 128 ns payload  at most, from the first byte of a frame on the line
-                                                    to the lookup answer that gives its egress ports,
-                                                    while every receive gap is at least the minimum, no
-                                                    two frames in a row are shorter than 64 bytes, and
-                                                    no FDB CLEAR or flush runs
 ``FDB_CMD_MAX``         16 cycles                   at most, for INSERT, DELETE, READ and READ_INDEX
 ``FDB_CLEAR_MAX``       160 cycles                  at most, for CLEAR
 ``STREAM_CMD_MAX``      16 cycles                   at most, for every stream table command
