@@ -499,11 +499,120 @@ task automatic test_repair_link_down();
   check_cells_full();
 endtask
 
+// A broadcast from port 0 while port 1's transmit domain is in reset, and CMD.FLUSH some cycles
+// after its last octet. Port 1 discards its copy two cycles after the enqueue, so a flush that
+// stops the enqueues of the other copies finds that copy gone from its queue. The frame counts
+// DROP_FLUSH at port 0 alone or at the egress ports alone, never more than one per port, and
+// FLUSH_LOST adds exactly those counts.
+task automatic flush_stopped_broadcast(int offset);
+  longint drops_before[MaxPorts];
+  longint drops_after[MaxPorts];
+  longint last;
+  longint sum = 0;
+  longint egress_sum = 0;
+  logic [31:0] lost_before;
+  logic [31:0] lost_after;
+  string step = $sformatf("broadcast, flush %0d cycles after the last octet", offset);
+  for (int port = 0; port < NumPorts; port++) read_counter(port, DropFlush, drops_before[port]);
+  apb_driver.read(RegFlushLost, lost_before);
+  fork
+    send(0, make_frame(48'hFFFF_FFFF_FFFF, 64, 0, 0, 8'(8'h40 + offset)));
+  join_none
+  wait_rx_end(0, last);
+  exact_write(RegCommand, 32'(1) << CommandFlush, last + offset);
+  wait_flush_done();
+  wait fork;
+  #(2us);
+  for (int port = 0; port < NumPorts; port++) begin
+    read_counter(port, DropFlush, drops_after[port]);
+    sum += drops_after[port] - drops_before[port];
+    if (port != 0) egress_sum += drops_after[port] - drops_before[port];
+    if (drops_after[port] - drops_before[port] > 1)
+      $error("%0s: DROP_FLUSH %0d at port %0d", step, drops_after[port] - drops_before[port], port);
+  end
+  apb_driver.read(RegFlushLost, lost_after);
+  $display("%0s: DROP_FLUSH %0d at port 0 and %0d at the egress ports, FLUSH_LOST %0d", step,
+           drops_after[0] - drops_before[0], egress_sum, lost_after - lost_before);
+  if (drops_after[0] - drops_before[0] == 1 && egress_sum != 0)
+    $error("%0s: DROP_FLUSH at port 0 and %0d at the egress ports", step, egress_sum);
+  if (longint'(lost_after - lost_before) != sum)
+    $error("%0s: FLUSH_LOST %0d for DROP_FLUSH %0d in all", step, lost_after - lost_before, sum);
+  scoreboard.retire_lost();
+endtask
+
+// The same with every link up. A frame from port 6 to ports 1 to 5 ends with a broadcast from
+// port 7, so the read-backs of the first frame's takes hold off the enqueues of the broadcast,
+// and port 0 takes the broadcast's first copy while its last copies are still to be enqueued.
+task automatic flush_stopped_held(int offset);
+  longint drops_before[MaxPorts];
+  longint drops_after[MaxPorts];
+  longint sent_before;
+  longint sent_after;
+  longint last;
+  longint sum = 0;
+  logic [31:0] lost_before;
+  logic [31:0] lost_after;
+  string step = $sformatf("held broadcast, flush %0d cycles after the last octet", offset);
+  for (int port = 0; port < NumPorts; port++) read_counter(port, DropFlush, drops_before[port]);
+  read_counter(0, 0, sent_before);
+  apb_driver.read(RegFlushLost, lost_before);
+  fork
+    send(6, make_frame(48'h0A00_0000_00F0, 64, 0, 0, 8'(8'h60 + offset)));
+    send(7, make_frame(48'hFFFF_FFFF_FFFF, 65, 0, 0, 8'(8'h70 + offset)));
+  join_none
+  wait_rx_end(7, last);
+  exact_write(RegCommand, 32'(1) << CommandFlush, last + offset);
+  wait_flush_done();
+  wait fork;
+  #(2us);
+  for (int port = 0; port < NumPorts; port++) begin
+    read_counter(port, DropFlush, drops_after[port]);
+    sum += drops_after[port] - drops_before[port];
+    if (drops_after[port] - drops_before[port] > 2)
+      $error("%0s: DROP_FLUSH %0d at port %0d", step, drops_after[port] - drops_before[port], port);
+  end
+  read_counter(0, 0, sent_after);
+  apb_driver.read(RegFlushLost, lost_after);
+  $display("%0s: DROP_FLUSH %0d at port 7, %0d at port 0, TX_FRAMES %0d at port 0, FLUSH_LOST %0d",
+           step, drops_after[7] - drops_before[7], drops_after[0] - drops_before[0],
+           sent_after - sent_before, lost_after - lost_before);
+  if (drops_after[7] - drops_before[7] == 1 &&
+      drops_after[0] - drops_before[0] + sent_after - sent_before != 0)
+    $error("%0s: the broadcast counts DROP_FLUSH at port 7 and its copy for port 0 counts again",
+           step);
+  if (longint'(lost_after - lost_before) != sum)
+    $error("%0s: FLUSH_LOST %0d for DROP_FLUSH %0d in all", step, lost_after - lost_before, sum);
+  scoreboard.retire_lost();
+endtask
+
+task automatic test_repair_flush_stopped();
+  logic [31:0] value;
+  switch_config.fdb_insert(48'h0A00_0000_00F0, 0, 8'h3E);
+  scoreboard.lossy = 1;
+  for (int offset = 47; offset <= 51; offset++) flush_stopped_held(offset);
+
+  scoreboard.link_is_down[1] = 1;
+  mts_tx_reset(1, 1);
+  tx_rst_n[1] = 1'b0;
+  #(1us);
+  for (int offset = 34; offset <= 41; offset++) flush_stopped_broadcast(offset);
+  scoreboard.lossy = 0;
+  tx_rst_n[1] = 1'b1;
+  mts_tx_reset(1, 0);
+  #(2us);
+  apb_driver.read(switch_config.port_register(1, PortStatus), value);
+  if (!value[1]) $error("port 1: TX_READY clear 2 us after the transmit reset");
+  scoreboard.link_is_down[1] = 0;
+  check_cells_full();
+  finish_without_counters();
+endtask
+
 task automatic run_repair_egress_test(string name, output bit found);
   found = 1;
   case (name)
     "repair_gates": test_repair_gates();
     "repair_flush": test_repair_flush();
+    "repair_flush_stopped": test_repair_flush_stopped();
     "repair_link_down": test_repair_link_down();
     default: found = 0;
   endcase
