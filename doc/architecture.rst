@@ -650,6 +650,10 @@ metadata word waits for the first buffer word, so even a copy cut at once carrie
 header and no runt of bare zero bytes reaches the line. The editor appends those bytes as they are, ends
 the frame there without padding and marks it aborted. The feed stops at that last word, while the
 gap timer still runs for the whole copy, so the time from commit to the next frame is unchanged.
+A cut copy brings fewer words than its length announces and may never reach the release level, so
+the editor also releases a frame once its end word is in the FIFO. Each transmit FIFO flags a last
+word or a metadata word in hand for this. The flag is registered, shows a new word one cycle late
+and drops in the cycle after the word is read.
 
 On XGMII the reader takes one FIFO word a cycle, the same rate at which the path takes edited
 words. Each copy is led by a single metadata word, and the FIFO word is wide enough to carry the

@@ -1236,8 +1236,9 @@ to back, which leaves the mPacket or the change its gap.
 
 A preemptible frame is released to the line only when its editor holds at least
 ``PRE_RELEASE_WORDS`` transmit FIFO words of it, or all of it, against ``RELEASE_WORDS`` for an
-express frame (see the fixed latency table). The preemptible transmit FIFO holds
-``PRE_TX_FIFO_DEPTH`` words.
+express frame (see the fixed latency table). A copy that ends short of its length, such as one cut
+by a flush, is released in either stream once its last word is in the FIFO. The preemptible
+transmit FIFO holds ``PRE_TX_FIFO_DEPTH`` words.
 
 Verify
 ~~~~~~

@@ -12,7 +12,9 @@ module mts_cdc_fifo #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 16,
     parameter int NUM_EVENTS = 1,
-    parameter int EVENT_W = 1
+    parameter int EVENT_W = 1,
+    // Word bits that rd_marked looks for, none by default
+    parameter logic [WIDTH-1:0] MARK_MASK = '0
 ) (
     input logic wr_clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -36,6 +38,7 @@ module mts_cdc_fifo #(
     input logic rd_ready,
     output logic [WIDTH-1:0] rd_data,
     output logic [$clog2(DEPTH):0] rd_level,
+    output logic rd_marked,
     output logic [NUM_EVENTS-1:0] rd_event,
     output logic [NUM_EVENTS-1:0][EVENT_W-1:0] rd_event_data,
     output logic rd_link_up
@@ -320,6 +323,30 @@ module mts_cdc_fifo #(
       rd_pointer_gray <= to_gray(rd_pointer_next);
       if (!rd_link_up) rd_select <= DEPTH'(1);
       else if (rd_pop) rd_select <= {rd_select[DEPTH-2:0], rd_select[DEPTH-1]};
+    end
+  end
+
+  // Marked words in hand. The flag is registered from this cycle's words less the one taken now,
+  // so it never shows a word that has left, and it shows a new word one cycle late.
+  if (MARK_MASK == '0) begin : gen_no_mark
+    assign rd_marked = 1'b0;
+  end else begin : gen_mark
+    logic [DEPTH-1:0] rd_in_hand;
+    logic [DEPTH-1:0] rd_mark_bits;
+    logic             rd_marked_next;
+
+    always_comb begin
+      for (int i = 0; i < DEPTH; i++) begin
+        rd_in_hand[i]   = PtrW'(AddrW'(i) - rd_pointer[AddrW-1:0]) < rd_level;
+        rd_mark_bits[i] = |(storage[i] & MARK_MASK);
+      end
+    end
+
+    assign rd_marked_next = |(rd_in_hand & rd_mark_bits & ~(rd_select &{DEPTH{rd_pop}}));
+
+    always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+      if (!rd_rst_n) rd_marked <= 1'b0;
+      else rd_marked <= rd_link_up && rd_marked_next;
     end
   end
 

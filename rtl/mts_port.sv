@@ -214,11 +214,13 @@ module mts_port
   localparam int unsigned RxExpressEvents = 5;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Levels are not needed on the receive path, and the counter events have no payload
+  // Levels and marks are not needed on the receive path, and the counter events have no payload
   logic [       RxLevelW-1:0] rx_wr_level;
   logic [       RxLevelW-1:0] rx_rd_level;
   logic [       RxLevelW-1:0] rx_pre_wr_level;
   logic [       RxLevelW-1:0] pre_rd_level;
+  logic                       rx_rd_marked;
+  logic                       pre_rd_marked;
   logic [RxExpressEvents-1:0] rx_rd_event_data;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RxExpressEvents-1:0] rx_rd_event;
@@ -244,6 +246,7 @@ module mts_port
       .rd_ready     (rx_ready),
       .rd_data      (rx_word),
       .rd_level     (rx_rd_level),
+      .rd_marked    (rx_rd_marked),
       .rd_event     (rx_rd_event),
       .rd_event_data(rx_rd_event_data),
       .rd_link_up   (rx_link_up)
@@ -282,6 +285,7 @@ module mts_port
       .rd_ready     (pre_rx_ready),
       .rd_data      (pre_rx_word),
       .rd_level     (pre_rd_level),
+      .rd_marked    (pre_rd_marked),
       .rd_event     (pre_rx_event),
       .rd_event_data(pre_rx_event_lane4),
       .rd_link_up   (pre_rd_link_up)
@@ -296,9 +300,10 @@ module mts_port
   logic       tx_respond_seen;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Levels, data and links of the event-only crossing
+  // Levels, marks, data and links of the event-only crossing
   logic [1:0] mm_event_wr_level;
   logic [1:0] mm_event_rd_level;
+  logic       mm_event_marked;
   logic       mm_event_ready;
   logic       mm_event_valid;
   logic       mm_event_data;
@@ -328,16 +333,21 @@ module mts_port
       .rd_ready     (1'b0),
       .rd_data      (mm_event_data),
       .rd_level     (mm_event_rd_level),
+      .rd_marked    (mm_event_marked),
       .rd_event     ({tx_respond_seen, tx_verify_seen}),
       .rd_event_data(mm_event_payload),
       .rd_link_up   (mm_event_rd_link_up)
   );
 
-  // Transmit crossing
+  // Transmit crossing. The FIFO flags a last word or a metadata word in hand, which tells the
+  // editor that the frame it reads has all its words there even when it ends short.
+  localparam tx_word_t FrameEnds = '{meta: 1'b1, last: 1'b1, default: '0};
+
   logic                    edit_fifo_valid;
   logic                    edit_fifo_ready;
   tx_word_t                edit_fifo_word;
   logic     [TxLevelW-1:0] edit_fifo_level;
+  logic                    edit_fifo_end;
   logic                    edit_link_up;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -351,7 +361,8 @@ module mts_port
       .WIDTH     ($bits(tx_word_t)),
       .DEPTH     (TX_FIFO_DEPTH),
       .NUM_EVENTS(1),
-      .EVENT_W   (1)
+      .EVENT_W   (1),
+      .MARK_MASK (FrameEnds)
   ) u_tx_fifo (
       .wr_clk       (clk),
       .wr_rst_n     (rst_n),
@@ -368,6 +379,7 @@ module mts_port
       .rd_ready     (edit_fifo_ready),
       .rd_data      (edit_fifo_word),
       .rd_level     (edit_fifo_level),
+      .rd_marked    (edit_fifo_end),
       .rd_event     (tx_fifo_event),
       .rd_event_data(tx_fifo_event_data),
       .rd_link_up   (edit_link_up)
@@ -418,6 +430,7 @@ module mts_port
   logic                     pre_fifo_ready;
   tx_word_t                 pre_fifo_word;
   logic     [PreLevelW-1:0] pre_fifo_level;
+  logic                     pre_fifo_end;
   logic                     pre_link_up;
   logic                     pre_core_link_up;
 
@@ -432,7 +445,8 @@ module mts_port
       .WIDTH     ($bits(tx_word_t)),
       .DEPTH     (PRE_TX_FIFO_DEPTH),
       .NUM_EVENTS(1),
-      .EVENT_W   (1)
+      .EVENT_W   (1),
+      .MARK_MASK (FrameEnds)
   ) u_pre_tx_fifo (
       .wr_clk       (clk),
       .wr_rst_n     (rst_n),
@@ -449,6 +463,7 @@ module mts_port
       .rd_ready     (pre_fifo_ready),
       .rd_data      (pre_fifo_word),
       .rd_level     (pre_fifo_level),
+      .rd_marked    (pre_fifo_end),
       .rd_event     (pre_fifo_event),
       .rd_event_data(pre_fifo_event_data),
       .rd_link_up   (pre_link_up)
@@ -596,6 +611,7 @@ module mts_port
       .fifo_ready        (edit_fifo_ready),
       .fifo_word         (edit_fifo_word),
       .fifo_level        (edit_fifo_level),
+      .fifo_end          (edit_fifo_end),
       .start_request     (exp_request),
       .start_seq         (exp_request_seq),
       .start_wire        (exp_request_wire),
@@ -623,6 +639,7 @@ module mts_port
       .fifo_ready        (pre_fifo_ready),
       .fifo_word         (pre_fifo_word),
       .fifo_level        (pre_fifo_level),
+      .fifo_end          (pre_fifo_end),
       .start_request     (pre_request),
       .start_seq         (pre_request_seq),
       .start_wire        (pre_request_wire),

@@ -38,6 +38,8 @@ module mts_tx_editor
     output logic                   fifo_ready,
     input  tx_word_t               fifo_word,
     input  logic     [LEVEL_W-1:0] fifo_level,
+    // A last word or a metadata word is in the FIFO
+    input  logic                   fifo_end,
 
     // Start request of the head frame, granted by the merge sublayer
     output logic                  start_request,
@@ -64,6 +66,10 @@ module mts_tx_editor
   // for a strip, and the FIFO fills at 1.7 times line rate or more, so the words in hand cover any
   // fill pause of up to RELEASE_WORDS word times. Edited words beyond the lead count like FIFO
   // words, because the reader has already taken their stored words out of the FIFO.
+  //
+  // A copy cut by a flush, or cut short at its source, brings fewer words than its length says,
+  // so we also release once its end word (its last word, or the next frame's metadata word) is in
+  // the FIFO. It then needs no more fill.
   localparam int unsigned EditDepth = XGMII ? 8 : 4;
   localparam int unsigned EditLead = XGMII ? 5 : 2;
 
@@ -160,8 +166,8 @@ module mts_tx_editor
       EditDepth
   ) + 1)'(EditLead) || (edit_count != '0 && edit_tail_last);
   assign in_hand = (LEVEL_W + 1)'(fifo_level) + (LEVEL_W + 1)'(edit_count);
-  assign enough_stored = stored_left < WordW'(RELEASE_WORDS) ? fifo_level >= LEVEL_W'(stored_left)
-      : in_hand >= (LEVEL_W + 1)'(EditLead + RELEASE_WORDS);
+  assign enough_stored = fifo_end || (stored_left < WordW'(RELEASE_WORDS)
+      ? fifo_level >= LEVEL_W'(stored_left) : in_hand >= (LEVEL_W + 1)'(EditLead + RELEASE_WORDS));
 
   // The reader is still on the head frame only when it is the one frame announced
   assign start_request = link_up && info_count != '0 && !feeding && gap_timer == '0

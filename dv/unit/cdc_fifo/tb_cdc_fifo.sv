@@ -94,6 +94,7 @@ module cdc_fifo_harness #(
       .rd_ready     (rd_ready),
       .rd_data      (rd_data),
       .rd_level     (rd_level),
+      .rd_marked    (),
       .rd_event     (rd_event),
       .rd_event_data(rd_event_data),
       .rd_link_up   (rd_link_up)

@@ -1,8 +1,10 @@
 // One variant of the transmit editor testbench: FIFO model, stamp return, editor, MAC and reference
 module tb_tx_editor_env #(
     parameter bit XGMII = 1'b0,
-    // 0: every case, 1: a run of stripped copies only
-    parameter int SCENARIO = 0
+    // 0: every case, 1: a run of stripped copies only, 2: copies cut by a flush only
+    parameter int SCENARIO = 0,
+    // Transmit FIFO words at release, raised by the FIFO depth for a preemptible editor
+    parameter int RELEASE_WORDS = XGMII ? 8 : 4
 ) (
     output logic done,
     output int   errors
@@ -27,6 +29,7 @@ module tb_tx_editor_env #(
   logic fifo_ready;
   tx_word_t fifo_word;
   logic [LevelW-1:0] fifo_level;
+  logic fifo_end = 0;
   logic commit_event;
   logic egress_stamp_valid = 0;
   logic [ResStampW-1:0] egress_stamp = '0;
@@ -50,7 +53,7 @@ module tb_tx_editor_env #(
 
   mts_tx_editor #(
       .XGMII        (XGMII),
-      .RELEASE_WORDS(XGMII ? 8 : 4),
+      .RELEASE_WORDS(RELEASE_WORDS),
       .LEVEL_W      (LevelW)
   ) u_dut (
       .tx_clk            (clk),
@@ -60,6 +63,7 @@ module tb_tx_editor_env #(
       .fifo_ready        (fifo_ready),
       .fifo_word         (fifo_word),
       .fifo_level        (fifo_level),
+      .fifo_end          (fifo_end),
       .start_request     (start_request),
       .start_seq         (),
       .start_wire        (),
@@ -113,6 +117,7 @@ module tb_tx_editor_env #(
   bit bad_fcs[MaxFrames];
   int bad_word[MaxFrames];
   bit late[MaxFrames];
+  int cut_bytes[MaxFrames];
   int queued = 0;
   int committed = 0;
   int checked = 0;
@@ -149,6 +154,8 @@ module tb_tx_editor_env #(
     endcase
     for (int i = 0; i < pushes && source_q.size() != 0 && fifo_q.size() < FifoDepth; i++)
     fifo_q.push_back(source_q.pop_front());
+    fifo_end = 0;
+    foreach (fifo_q[i]) if (fifo_q[i].meta || fifo_q[i].last) fifo_end = 1;
   end
 
   // Stamp return
@@ -243,6 +250,7 @@ module tb_tx_editor_env #(
     bad_fcs[id] = corrupt_fcs;
     bad_word[id] = bad_index;
     late[id] = late_stamp;
+    cut_bytes[id] = -1;
 
     source_q.push_back('{meta: 1'b1, last: 1'b0, bad: 1'b0, cut: 1'b0, bytes_m1: 3'd7, data: meta[id],
                        res_stamp: ingress[id]});
@@ -257,12 +265,31 @@ module tb_tx_editor_env #(
     end
   endtask
 
+  // A copy cut by a flush after its first read_bytes: those words, then the cut word of eight
+  // zero bytes, and nothing more of the stored frame
+  task automatic add_cut_frame(input int length, input int read_bytes);
+    int id = queued;
+    int words = read_bytes / 8;
+    add_frame(length, RtagKeep, 0, PtpNone, 0, -1, 0);
+    cut_bytes[id] = read_bytes;
+    repeat ((stored[id].size() + 7) / 8 - words) void'(source_q.pop_back());
+    source_q.push_back('{meta: 1'b0, last: 1'b1, bad: 1'b1, cut: 1'b1, bytes_m1: 3'd7,
+                       data: 64'd0, res_stamp: '0});
+  endtask
+
   // Reference edit, written from the rule
   task automatic reference(input int id, output byte edited[$], output bit aborted,
                            output int corr_at);
     int position = meta[id].ctag ? 16 : 12;
     logic [63:0] field;
     logic [47:0] residence;
+    if (cut_bytes[id] >= 0) begin
+      edited = stored[id][0:cut_bytes[id]-1];
+      repeat (8) edited.push_back(8'h00);
+      aborted = 1;
+      corr_at = -1;
+      return;
+    end
     edited = stored[id][0:stored[id].size()-5];
     unique case (meta[id].rtag_action)
       RtagInsert: begin
@@ -321,6 +348,7 @@ module tb_tx_editor_env #(
     byte edited[$];
     bit aborted;
     int corr_at;
+    int wire_bytes;
     int wire_time;
     reference(id, edited, aborted, corr_at);
     if (out_aborted != aborted) begin
@@ -350,8 +378,11 @@ module tb_tx_editor_env #(
       errors++;
     end
 
-    // Commits follow each other by at least the wire time of the frame before
-    wire_time = XGMII ? 1 + (edited.size() + 4 + 12 + 7) / 8 : edited.size() + 4 + 20;
+    // Commits follow each other by at least the wire time of the frame before, the whole copy's
+    // for a cut one
+    wire_bytes = cut_bytes[id] < 0 ? edited.size() : stored[id].size() < 64 ? 60 :
+        stored[id].size() - 4;
+    wire_time = XGMII ? 1 + (wire_bytes + 4 + 12 + 7) / 8 : wire_bytes + 4 + 20;
     if (previous_commit >= 0 && commit_cycle[id] - previous_commit < previous_wire) begin
       $error("frame %0d: committed %0d cycles after the previous one, wire time %0d", id,
              commit_cycle[id] - previous_commit, previous_wire);
@@ -425,6 +456,10 @@ module tb_tx_editor_env #(
     if (SCENARIO == 1) begin
       strip_run();
       done = 1;
+    end else if (SCENARIO == 2) begin
+      cut_copies();
+      report_counts();
+      done = 1;
     end else begin
       every_case();
       done = 1;
@@ -445,6 +480,30 @@ module tb_tx_editor_env #(
     wait_idle();
     back_to_back = 0;
     report_counts();
+  endtask
+
+  // Copies cut by a flush, each alone in the FIFO with no later frame behind it. Each must leave
+  // at once, and the next frame no earlier than the whole cut copy's wire time after it.
+  task automatic cut_copies();
+    int lengths[4] = '{200, 600, 1500, 200};
+    int reads[4] = '{96, 32, 64, 8};
+    foreach (lengths[n]) begin
+      int committed_before = committed;
+      int waited = 0;
+      repeat (100) @(posedge clk);
+      add_cut_frame(lengths[n], reads[n]);
+      while (committed == committed_before && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (committed == committed_before) begin
+        $error("%s: copy of %0d bytes cut after %0d waits in the editor", XGMII ? "XGMII" : "GMII",
+               lengths[n], reads[n]);
+        errors++;
+      end
+      add_frame(100, RtagKeep, 0, PtpNone, 0, -1, 0);
+      wait_idle();
+    end
   endtask
 
   task automatic report_counts();
@@ -521,6 +580,8 @@ module tb_tx_editor_env #(
     end
     wait_idle();
     fill_mode = 0;
+
+    cut_copies();
 
     // Reset in mid-frame, then a frame at once
     add_frame(1500, RtagKeep, 0, PtpL2, 0, -1, 0);
