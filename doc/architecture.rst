@@ -633,6 +633,19 @@ A flush and a transmit reset act on both readers as they did on the one reader o
 each reader cuts or discards its own copy, and the drop events of the two readers reach the
 counters one per cycle, a pulse that meets one of the other reader waiting a cycle.
 
+A copy counts as sent only when it has left the line, so each stream keeps a list, in order, of
+its copies from the cycle their end word enters the FIFO to their frame end. An entry holds two
+bits, whether the copy counts in TX_FRAMES (a cut copy was counted by its flush already) and
+whether it also counts in DROP_UNCORRECTABLE. A frame end takes the oldest entry and counts it. A
+transmit reset clears the lists, and the entries that would have counted go to DROP_LINK_DOWN,
+one event per cycle from a pending count. The lists are 32 deep, enough for the shortest cut
+copies (three words) filling the preemptible FIFO behind the editor and the MAC. On the port side
+the frame ends wait in a short delay line until the MAC has sent the last FCS octet (n + 4 cycles
+after a last word of n bytes on GMII, 2 or 3 cycles on XGMII), so a reset that cuts the FCS off the
+line drops the end as well. For example, a transmit reset with a 64-byte copy whole in the express FIFO and a 1,000-byte
+copy half read counts both in DROP_LINK_DOWN, the first from the list and the second from its
+reader.
+
 Transmit
 ~~~~~~~~
 

@@ -574,7 +574,7 @@ Offset  Register            Counts
 +0x04   RX_BYTES_LO         bytes of those frames, FCS included, bits 31:0, and the read captures bits
                             63:32 for RX_BYTES_HI
 +0x08   RX_BYTES_HI         bits 63:32 as captured by the last read of RX_BYTES_LO
-+0x0C   TX_FRAMES           copies whose last word entered the transmit path of this port
++0x0C   TX_FRAMES           copies that left on the line of this port, counted at their end there
 +0x10   DROP_FCS            reason 1, FCS error
 +0x14   DROP_RX_ERROR       reason 2, receive error or a frame cut by a receive reset
 +0x18   DROP_RUNT           reason 3, under 64 bytes
@@ -585,7 +585,7 @@ Offset  Register            Counts
 +0x2C   DROP_FRER           reason 8, discarded by sequence recovery
 +0x30   DROP_FLUSH          reason 9, lost in a flush
 +0x34   DROP_LINK_DOWN      reason 10, copies discarded at this egress port while its transmit domain
-                            was in reset
+                            was in reset, and copies lost in its transmit path by that reset
 +0x38   DROP_UNCORRECTABLE  reason 11, copies sent aborted from this egress port
 +0x3C   TMR_GATE            cycles in which this port's gate engine copies disagreed
 +0x40   MM_FRAG_TX          continuation fragments sent (Frame preemption)
@@ -905,7 +905,12 @@ R-TAG action. For example, a run of stripped copies of 1,129 bytes on XGMII star
 TX_FRAMES counts every copy whose last word entered the transmit path, aborted ones included,
 except the copies cut short by a flush (DROP_FLUSH) or a transmit reset (DROP_LINK_DOWN).
 DROP_UNCORRECTABLE counts the copies among them that were sent aborted for an uncorrectable buffer
-read.
+read. Both count a copy when the port side reports its end on the line (``tx_frame_end``, see Frame
+preemption). A transmit reset loses the copies still in the transmit FIFOs, in the editors or on
+the line, and each of them counts in DROP_LINK_DOWN instead, unless a flush has already cut it and
+counted it in DROP_FLUSH. A copy that ends on the line less than two transmit cycles before the
+reset asserts can count in TX_FRAMES or in DROP_LINK_DOWN, because its end may still be crossing
+to the core. It never counts in both.
 
 Time base and timestamps
 ------------------------
@@ -1191,9 +1196,9 @@ streams, and frames start on the line in that order. Preemption only cuts a pree
 is already on the line: it never lets a later frame start ahead of an earlier one.
 
 The port side tells the core of every frame's end on the line, express or preemptible, by a pulse of
-one core cycle on the stream's bit of ``tx_frame_end``, once the frame's last octet (its FCS) has
-been handed to the MAC. A frame cut off by a transmit reset gives no pulse, and the core forgets the
-frames it was waiting for when the port's transmit domain has been reset.
+one core cycle on the stream's bit of ``tx_frame_end``, once the MAC has sent the frame's last octet
+(its FCS) on the line. A frame cut off by a transmit reset, its FCS included, gives no pulse, and
+the core forgets the frames it was waiting for when the port's transmit domain has been reset.
 
 While preemption is active on a port, an express frame that is ready while a preemptible frame is on
 the line cuts it. The fragment ends at an allowed octet, with its mCRC, the express frames that are
@@ -1712,9 +1717,10 @@ CMD.FLUSH, starts a flush. It runs in this order:
    The line then stays idle for the rest of the whole copy's wire time. A copy with nothing sent
    yet is dropped without leaving anything on the line or a transmit stamp. A release
    still in flight when the flush starts is suppressed as well, because the rebuild frees every
-   cell anyway. While FLUSH_BUSY is set no copy counts in DROP_LINK_DOWN. A copy being discarded
-   for a transmit reset when the flush starts counts DROP_FLUSH, and no further copy leaves a queue
-   until the clear.
+   cell anyway. While FLUSH_BUSY is set no copy is discarded from a queue for DROP_LINK_DOWN. A
+   copy being discarded for a transmit reset when the flush starts counts DROP_FLUSH, and no
+   further copy leaves a queue until the clear. A copy that the flush leaves whole and that a
+   transmit reset then loses in the transmit path counts in DROP_LINK_DOWN (Transmit).
 #. The flush waits until every ingress, egress, release and enqueue pipeline is idle.
 #. The free list is rebuilt with all 1,024 cells, and every queue, head cache, reservation and
    CELLS_USED count is cleared. Each copy left in a queue counts DROP_FLUSH at its egress port.
@@ -1898,11 +1904,15 @@ transmit of port p  The transmit outputs go to their reset        TX_READY is se
                     the line. The copy being read for port p is   outputs stay idle until the next copy is
                     dropped, and every copy that reaches the      committed, which starts with a full
                     head of its queues is discarded, both         preamble.
-                    counted in DROP_LINK_DOWN. Admission still
-                    enqueues copies for port p. Transmit stamps
-                    of copies not yet captured are lost. The
-                    receive side, registers and other ports
-                    carry on. TX_READY is 0.
+                    counted in DROP_LINK_DOWN. The copies in the
+                    transmit FIFOs, the editors and on the line
+                    are lost and count in DROP_LINK_DOWN too,
+                    not in TX_FRAMES, unless a flush cut them
+                    (Transmit). Admission still enqueues copies
+                    for port p. Transmit stamps of copies not
+                    yet captured are lost. The receive side,
+                    registers and other ports carry on.
+                    TX_READY is 0.
 ==================  ============================================  ============================================
 
 A core reset can cut an APB transfer whose master holds the access phase across the release. The

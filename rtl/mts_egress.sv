@@ -185,10 +185,11 @@ module mts_egress
   tx_word_t rd_tx_word[NumReaders];
   logic rd_info_valid[NumReaders];
   tx_ptp_info_t rd_info[NumReaders];
-  logic rd_evt_tx_frame[NumReaders];
+  logic rd_end_whole[NumReaders];
+  logic rd_end_bad[NumReaders];
+  logic rd_end_cut[NumReaders];
   logic rd_evt_link_down[NumReaders];
   logic rd_evt_flush[NumReaders];
-  logic rd_evt_uncorrectable[NumReaders];
   logic rd_evt_vanish[NumReaders];
 
   assign rd_tx_ready[StreamExpress] = tx_ready;
@@ -234,10 +235,11 @@ module mts_egress
         .tx_word           (rd_tx_word[reader]),
         .tx_info_valid     (rd_info_valid[reader]),
         .tx_info           (rd_info[reader]),
-        .evt_tx_frame      (rd_evt_tx_frame[reader]),
+        .end_whole         (rd_end_whole[reader]),
+        .end_bad           (rd_end_bad[reader]),
+        .end_cut           (rd_end_cut[reader]),
         .evt_drop_link_down(rd_evt_link_down[reader]),
         .evt_drop_flush    (rd_evt_flush[reader]),
-        .evt_uncorrectable (rd_evt_uncorrectable[reader]),
         .evt_vanish        (rd_evt_vanish[reader]),
         .busy              (reader_busy[reader])
     );
@@ -291,24 +293,108 @@ module mts_egress
       .br_valid    (br_valid)
   );
 
-  // Events of both readers, one per cycle for the counters. A pulse that meets one of the
-  // other reader waits a cycle, and no reader pulses in two adjacent cycles.
-  localparam int unsigned NumEvents = 4;
-  logic [NumEvents-1:0] event_in[NumReaders];
-  logic [NumEvents-1:0] event_out;
-  logic [1:0] event_pending[NumEvents];
+  // Copies on their way to the line, per stream and in order, from the cycle their end word
+  // entered the transmit FIFO to their end on the line. A copy counts in TX_FRAMES (and in
+  // DROP_UNCORRECTABLE after a bad read) when it ends there, and a cut copy, already counted by
+  // its flush, in neither. A transmit reset loses every copy still listed, and the ones that would
+  // have counted go to DROP_LINK_DOWN. LineDepth covers the FIFO words, the editor and the MAC
+  // with the shortest cut copies of three words.
+  //
+  // The lists take the link state a cycle late, which keeps tx_link_up off their clear, the
+  // slowest input of the unit. No end word enters or leaves in the first cycle after the link
+  // comes up, and an end in the first cycle after it falls is still listed and then lost.
+  localparam int unsigned LineDepth = 32;
+  localparam int unsigned LineW = $clog2(LineDepth);
+
+  logic [LineDepth-1:0] line_whole[NumReaders];
+  logic [LineDepth-1:0] line_bad[NumReaders];
+  logic [LineW-1:0] line_write[NumReaders];
+  logic [LineW-1:0] line_read[NumReaders];
+  logic [LineW:0] line_count[NumReaders];
+  logic [LineW:0] line_counting[NumReaders];
+  logic [LineW:0] line_counting_next[NumReaders];
+  logic line_push[NumReaders];
+  logic line_pop[NumReaders];
+  logic line_sent[NumReaders];
+  logic line_sent_bad[NumReaders];
+  logic [NumReaders-1:0] line_sent_q;
+  logic [NumReaders-1:0] line_sent_bad_q;
+  logic [LineW+1:0] line_lost;
+  logic line_link_up;
 
   always_comb begin
     for (int reader = 0; reader < int'(NumReaders); reader++) begin
-      event_in[reader] = {
-        rd_evt_uncorrectable[reader],
-        rd_evt_flush[reader],
-        rd_evt_link_down[reader],
-        rd_evt_tx_frame[reader]
-      };
+      line_push[reader] = rd_end_whole[reader] || rd_end_cut[reader];
+      line_pop[reader] = tx_frame_end[reader] && line_count[reader] != '0;
+      line_sent[reader] = line_pop[reader] && line_whole[reader][line_read[reader]];
+      line_sent_bad[reader] = line_sent[reader] && line_bad[reader][line_read[reader]];
+      line_counting_next[reader] = line_counting[reader] + (LineW + 1)'(rd_end_whole[reader]) -
+          (LineW + 1)'(line_sent[reader]);
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int reader = 0; reader < int'(NumReaders); reader++) begin
+        line_whole[reader] <= '0;
+        line_bad[reader] <= '0;
+        line_write[reader] <= '0;
+        line_read[reader] <= '0;
+        line_count[reader] <= '0;
+        line_counting[reader] <= '0;
+      end
+      line_sent_q <= '0;
+      line_sent_bad_q <= '0;
+      line_lost <= '0;
+      line_link_up <= 1'b0;
+    end else if (!line_link_up) begin
+      line_link_up <= tx_link_up;
+      for (int reader = 0; reader < int'(NumReaders); reader++) begin
+        line_write[reader] <= '0;
+        line_read[reader] <= '0;
+        line_count[reader] <= '0;
+        line_counting[reader] <= '0;
+      end
+      for (int reader = 0; reader < int'(NumReaders); reader++) begin
+        line_sent_q[reader] <= line_sent[reader];
+        line_sent_bad_q[reader] <= line_sent_bad[reader];
+      end
+      line_lost <= (LineW + 2)'(line_counting_next[0]) + (LineW + 2)'(line_counting_next[1]);
+    end else begin
+      line_link_up <= tx_link_up;
+      for (int reader = 0; reader < int'(NumReaders); reader++) begin
+        line_sent_q[reader] <= line_sent[reader];
+        line_sent_bad_q[reader] <= line_sent_bad[reader];
+        if (line_push[reader]) begin
+          line_whole[reader][line_write[reader]] <= rd_end_whole[reader];
+          line_bad[reader][line_write[reader]] <= rd_end_bad[reader];
+          line_write[reader] <= line_write[reader] + 1'b1;
+        end
+        if (line_pop[reader]) line_read[reader] <= line_read[reader] + 1'b1;
+        line_count[reader] <= line_count[reader] + (LineW + 1)'(line_push[reader]) -
+            (LineW + 1)'(line_pop[reader]);
+        line_counting[reader] <= line_counting_next[reader];
+      end
+      line_lost <= '0;
+    end
+  end
+
+  // Events for the counters, one per cycle of each kind. Events that meet wait in a count, and
+  // the copies lost at a transmit reset enter the link-down count all at once.
+  localparam int unsigned NumEvents = 4;
+  localparam int unsigned PendingW = LineW + 3;
+  logic [PendingW-1:0] event_in[NumEvents];
+  logic [NumEvents-1:0] event_out;
+  logic [PendingW-1:0] event_pending[NumEvents];
+
+  always_comb begin
+    event_in[0] = PendingW'(line_sent_q[0]) + PendingW'(line_sent_q[1]);
+    event_in[1] = PendingW'(rd_evt_link_down[0]) + PendingW'(rd_evt_link_down[1]) +
+        PendingW'(line_lost);
+    event_in[2] = PendingW'(rd_evt_flush[0]) + PendingW'(rd_evt_flush[1]);
+    event_in[3] = PendingW'(line_sent_bad_q[0]) + PendingW'(line_sent_bad_q[1]);
     for (int kind = 0; kind < int'(NumEvents); kind++) begin
-      event_out[kind] = event_pending[kind] != '0 || event_in[0][kind] || event_in[1][kind];
+      event_out[kind] = event_pending[kind] != '0 || event_in[kind] != '0;
     end
   end
 
@@ -317,8 +403,7 @@ module mts_egress
       for (int kind = 0; kind < int'(NumEvents); kind++) event_pending[kind] <= '0;
     end else begin
       for (int kind = 0; kind < int'(NumEvents); kind++) begin
-        event_pending[kind] <= event_pending[kind] + 2'(event_in[0][kind]) +
-            2'(event_in[1][kind]) - 2'(event_out[kind]);
+        event_pending[kind] <= event_pending[kind] + event_in[kind] - PendingW'(event_out[kind]);
       end
     end
   end
@@ -430,7 +515,7 @@ module mts_egress
   else $error("port %0d loaded two metadata words in one cycle", PORT);
 
   for (genvar kind = 0; kind < NumEvents; kind++) begin : gen_event_check
-    assert property (@(posedge clk) disable iff (!rst_n) event_pending[kind] != 2'd3)
+    assert property (@(posedge clk) disable iff (!rst_n) event_pending[kind] != '1)
     else $error("port %0d event merge overflow", PORT);
   end
 
@@ -440,6 +525,16 @@ module mts_egress
                          (OutstandingW + 1)'(stream_commit[reader]) >=
                          (OutstandingW + 1)'(stream_done[reader]))
     else $error("port %0d frame end of stream %0d with no copy outstanding", PORT, reader);
+
+    // The list of copies on their way to the line never overflows, and every end on the line
+    // has its copy listed
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     line_push[reader] |-> line_count[reader] != (LineW + 1)'(LineDepth))
+    else $error("port %0d stream %0d lists too many copies on their way to the line", PORT, reader);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     tx_link_up && tx_frame_end[reader] |-> line_count[reader] != '0)
+    else $error("port %0d stream %0d frame end with no copy listed", PORT, reader);
 
     // A dropped copy is the one in the reader, which has not loaded its metadata word
     assert property (@(posedge clk) disable iff (!rst_n)

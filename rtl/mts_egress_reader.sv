@@ -64,10 +64,14 @@ module mts_egress_reader
     output logic         tx_info_valid,
     output tx_ptp_info_t tx_info,
 
-    output logic evt_tx_frame,
+    // The end word of a started copy entered the transmit FIFO: its own last word (whole, and bad
+    // after an uncorrectable read) or the cut word
+    output logic end_whole,
+    output logic end_bad,
+    output logic end_cut,
+
     output logic evt_drop_link_down,
     output logic evt_drop_flush,
-    output logic evt_uncorrectable,
     // A copy dropped before any of it entered the transmit FIFO
     output logic evt_vanish,
 
@@ -146,6 +150,7 @@ module mts_egress_reader
   logic out_valid;
   logic out_first_meta;
   logic out_frame_end;
+  logic out_cut_end;
   logic out_copy_bad;
 
   // Conditions of this cycle
@@ -317,7 +322,9 @@ module mts_egress_reader
             releasing <= 1'b1;
             rel_valid <= 1'b1;
           end
-          evt_drop_link_down <= discard && !cutting;
+          // A copy whose last word entered the FIFO is counted by the egress when it leaves the
+          // line or is lost there, even if the preemptible FIFO took it after the link fell
+          evt_drop_link_down <= discard && !cutting && !sent;
           // A flush takes every copy that has not sent its last word, a discard included
           evt_drop_flush <= cutting && !sent;
           evt_vanish <= !started && !discard;
@@ -418,20 +425,24 @@ module mts_egress_reader
       out_valid <= 1'b0;
       out_first_meta <= 1'b0;
       out_frame_end <= 1'b0;
+      out_cut_end <= 1'b0;
       out_copy_bad <= 1'b0;
       tx_info_valid <= 1'b0;
-      evt_tx_frame <= 1'b0;
-      evt_uncorrectable <= 1'b0;
+      end_whole <= 1'b0;
+      end_bad <= 1'b0;
+      end_cut <= 1'b0;
     end else begin
       tx_info_valid <= accepted && out_first_meta;
-      evt_tx_frame <= accepted && out_frame_end;
-      evt_uncorrectable <= accepted && out_frame_end && out_copy_bad;
+      end_whole <= accepted && out_frame_end;
+      end_bad <= accepted && out_frame_end && out_copy_bad;
+      end_cut <= accepted && out_cut_end;
       if (go_discard || (active && discard)) begin
         out_valid <= 1'b0;
       end else if (load_meta || load_data || load_filler) begin
         out_valid <= 1'b1;
         out_first_meta <= load_meta;
         out_frame_end <= load_data && out_left == LenW'(1);
+        out_cut_end <= load_filler;
         out_copy_bad <= copy_bad || stage_bad[stage_read];
       end else if (accepted) begin
         out_valid <= 1'b0;

@@ -745,6 +745,40 @@ module mts_port
     else if (status_arrived) mm_status <= status_arrived_value;
   end
 
+  // Frame ends wait until the MAC has sent the frame's last octet, so that the core counts a frame
+  // as sent only once it has left whole, and a transmit reset that cuts the FCS off the line drops
+  // the end as well. On GMII the n bytes of the last word and the FCS leave n + 4 cycles after the
+  // MAC took the word. On XGMII the FCS leaves 2 cycles after it, or 3 when it spills into a
+  // further word.
+  localparam int unsigned EndDelayMax = XGMII ? 3 : 12;
+  localparam int unsigned EndWaitW = $clog2(EndDelayMax + 1);
+
+  logic [                  3:0]                  end_bytes;
+  logic [         EndWaitW-1:0]                  end_wait;
+  logic [NumStreamsPerPort-1:0][EndDelayMax-1:0] end_delay;
+  logic [NumStreamsPerPort-1:0]                  end_sent;
+
+  assign end_bytes = {1'b0, mac_tx_word.bytes_m1} + 4'd1;
+  assign end_wait  = XGMII ? (end_bytes <= 4'd4 ? EndWaitW'(2) : EndWaitW'(3))
+      : EndWaitW'(end_bytes + 4'd4);
+
+  always_ff @(posedge tx_clk or negedge tx_rst_sync_n) begin
+    if (!tx_rst_sync_n) begin
+      end_delay <= '0;
+    end else if (!edit_link_up || !pre_link_up) begin
+      end_delay <= '0;
+    end else begin
+      for (int stream = 0; stream < int'(NumStreamsPerPort); stream++) begin
+        end_delay[stream] <= (end_delay[stream] >> 1)
+            | (EndDelayMax'(tx_end[stream]) << (end_wait - 1'b1));
+      end
+    end
+  end
+
+  for (genvar stream = 0; stream < NumStreamsPerPort; stream++) begin : gen_end_sent
+    assign end_sent[stream] = end_delay[stream][0];
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
   // The frame-end and fragment events carry no payload
   logic [NumStreamsPerPort:0] end_data;
@@ -756,7 +790,7 @@ module mts_port
       .src_clk    (tx_clk),
       .src_rst_n  (tx_rst_sync_n),
       .src_link_up(edit_link_up),
-      .src_event  (tx_end[0]),
+      .src_event  (end_sent[0]),
       .src_data   (1'b0),
       .dst_clk    (clk),
       .dst_rst_n  (rst_n),
@@ -771,7 +805,7 @@ module mts_port
       .src_clk    (tx_clk),
       .src_rst_n  (tx_rst_sync_n),
       .src_link_up(pre_link_up),
-      .src_event  (tx_end[1]),
+      .src_event  (end_sent[1]),
       .src_data   (1'b0),
       .dst_clk    (clk),
       .dst_rst_n  (rst_n),

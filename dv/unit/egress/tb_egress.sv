@@ -108,7 +108,7 @@ module egress_bench #(
   assign preempt_hold = 1'b0;
   assign next_hold_ns = Never;
   assign mm_status = '0;
-  assign tx_frame_end = '0;
+  assign tx_frame_end = {1'b0, line_end};
   assign pre_tx_ready = 1'b1;
 
   mts_egress #(
@@ -196,6 +196,8 @@ module egress_bench #(
   bit f_released[MaxFrames];
   bit f_flushed[MaxFrames];
   bit f_link_lost[MaxFrames];
+  bit f_line_sent[MaxFrames];
+  bit f_line_lost[MaxFrames];
   int f_enqueue_cycle[MaxFrames];
   int f_commit_cycle[MaxFrames];
   int f_first_word_cycle[MaxFrames];
@@ -302,6 +304,8 @@ module egress_bench #(
     f_released[frame] = 1'b0;
     f_flushed[frame] = 1'b0;
     f_link_lost[frame] = 1'b0;
+    f_line_sent[frame] = 1'b0;
+    f_line_lost[frame] = 1'b0;
     return frame;
   endfunction
 
@@ -571,22 +575,55 @@ module egress_bench #(
     end
   end
 
+  // Line model: each end word that the FIFO took (a last word or a cut word) ends its copy on
+  // the line once the drain has passed it, with a frame-end pulse. A transmit reset loses the
+  // copies still in the FIFO.
+  int words_in;
+  int words_out;
+  bit drain_hold;
+  int line_word[$];
+  int line_frame[$];
+  bit line_whole[$];
+  logic line_end;
+
+  function automatic int line_pending();
+    return line_word.size();
+  endfunction
+
   // Transmit FIFO sink and events
   always @(posedge clk) begin
+    line_end <= 1'b0;
     if (!rst_n || !tx_link_up) begin
       fifo_level   <= 0;
       drain_credit <= 0;
       sink_words   <= 0;
       if (current >= 0 && f_state[current] == CopySending && !tx_link_up && rst_n)
         f_link_lost[current] = 1'b1;
+      if (rst_n) begin
+        foreach (line_frame[index]) if (line_whole[index]) f_line_lost[line_frame[index]] = 1'b1;
+      end
+      line_word.delete();
+      line_frame.delete();
+      line_whole.delete();
+      words_in  = 0;
+      words_out = 0;
     end else begin
       // Line-rate drain, one 8-byte word at a time
       drain_credit <= drain_credit + longint'(cfg_increment[47:16]);
-      if (fifo_level != 0 && drain_credit >= longint'(ByteTime) * 8) begin
+      if (fifo_level != 0 && drain_credit >= longint'(ByteTime) * 8 && !drain_hold) begin
         drain_credit <= drain_credit + longint'(cfg_increment[47:16]) - longint'(ByteTime) * 8;
+        words_out++;
       end
       fifo_level <= fifo_level + int'(tx_valid && tx_ready) -
-          int'(fifo_level != 0 && drain_credit >= longint'(ByteTime) * 8);
+          int'(fifo_level != 0 && drain_credit >= longint'(ByteTime) * 8 && !drain_hold);
+      if (tx_valid && tx_ready) words_in++;
+      if (line_word.size() != 0 && line_word[0] <= words_out) begin
+        line_end <= 1'b1;
+        if (line_whole[0]) f_line_sent[line_frame[0]] = 1'b1;
+        void'(line_word.pop_front());
+        void'(line_frame.pop_front());
+        void'(line_whole.pop_front());
+      end
     end
 
     if (rst_n && pre_tx_valid) fail("preemptible stream written with every class express");
@@ -594,8 +631,6 @@ module egress_bench #(
       if (evt_tx_frame) evt_tx_count++;
       if (evt_drop_link_down) evt_drop_count++;
       if (evt_drop_flush) evt_flush_count++;
-      if (evt_drop_flush && (evt_tx_frame || evt_drop_link_down))
-        fail("flush loss counted together with another end of a copy");
       if (evt_uncorrectable) evt_bad_count++;
       if (evt_uncorrectable && !evt_tx_frame) fail("uncorrectable event without its frame");
       if (tx_info_valid) begin
@@ -648,6 +683,9 @@ module egress_bench #(
         if (f_flushed[frame] && tx_word.last && tx_word.bad && word < words - 1) begin
           f_state[frame] = CopyAborted;
           aborted_frames++;
+          line_word.push_back(words_in);
+          line_frame.push_back(frame);
+          line_whole.push_back(1'b0);
         end else if (word >= words) begin
           fail($sformatf("frame %0d runs past its length", frame));
         end else begin
@@ -668,6 +706,9 @@ module egress_bench #(
           if (tx_word.last) begin
             f_state[frame] = CopyDone;
             f_last_word_cycle[frame] = cycle;
+            line_word.push_back(words_in);
+            line_frame.push_back(frame);
+            line_whole.push_back(1'b1);
             sent_frames++;
             if (f_bad[frame]) sent_bad_frames++;
           end
@@ -698,12 +739,12 @@ module egress_bench #(
   task automatic drain(input string what, input int limit);
     int waited;
     waited = 0;
-    while (!(queues_empty() && idle && !rel_valid) && waited < limit) begin
+    while (!(queues_empty() && idle && !rel_valid && line_pending() == 0) && waited < limit) begin
       cycles(1);
       waited++;
     end
     if (waited >= limit) fail($sformatf("%s: traffic did not drain", what));
-    cycles(4);
+    cycles(8);
   endtask
 
   // Every copy ended as its events and releases say
@@ -719,8 +760,16 @@ module egress_bench #(
     for (int frame = 0; frame < frame_count; frame++) begin
       case (f_state[frame])
         CopyDone: begin
-          done_count++;
-          if (f_bad[frame]) done_bad++;
+          // A copy whose last word entered the FIFO counts once it has left on the line, and
+          // as a discard if a transmit reset lost it there
+          if (f_line_sent[frame]) begin
+            done_count++;
+            if (f_bad[frame]) done_bad++;
+          end else if (f_line_lost[frame]) begin
+            dropped++;
+          end else begin
+            fail($sformatf("%s: frame %0d never left the transmit FIFO", what, frame));
+          end
           if (!f_released[frame] && !f_flushed[frame])
             fail($sformatf("%s: frame %0d sent but not released", what, frame));
         end
@@ -993,6 +1042,61 @@ module egress_bench #(
     drain("link up", max_frame_cycles());
   endtask
 
+  // Transmit reset while a whole copy waits in the FIFO behind the copy being read: the copy in
+  // the FIFO never leaves, so it counts as a discard like the copy being read and the queued
+  // ones. With a flush running, the copy that the flush cuts counts only as a flush loss, and the
+  // whole copy ahead of it in the FIFO still as a discard.
+  task automatic link_down_in_fifo(input bit with_flush);
+    int first;
+    int second;
+    int queued;
+    int after;
+    bit whole_waiting;
+    open_all();
+    drain("FIFO reset setup", max_frame_cycles());
+    first  = make_frame(64, RtagKeep, -1);
+    second = make_frame(1000, RtagKeep, -1);
+    queued = make_frame(80, RtagKeep, -1);
+    // The line is busy, so the copies stay in the FIFO
+    drain_hold = 1'b1;
+    enqueue(first, 6);
+    enqueue(second, 6);
+    enqueue(queued, 6);
+    wait_sent(first, max_frame_cycles(), "first copy into the FIFO");
+    while (!(f_state[second] == CopySending && sink_words >= 3)) cycles(1);
+    if (with_flush) begin
+      flush_active = 1'b1;
+      f_flushed[second] = 1'b1;
+      while (f_state[second] != CopyAborted) cycles(1);
+    end
+    whole_waiting = 1'b0;
+    foreach (line_frame[index]) if (line_frame[index] == first) whole_waiting = 1'b1;
+    if (!whole_waiting) fail("no whole copy waited in the FIFO at the transmit reset");
+    tx_link_up = 1'b0;
+    drain_hold = 1'b0;
+    while (!idle || (!with_flush && !queues_empty())) cycles(1);
+    cycles(40);
+    if (!f_line_lost[first]) fail("copy in the FIFO not lost at the transmit reset");
+    if (with_flush) begin
+      if (f_state[queued] != CopyQueued) fail("copy left its queue during a flush");
+      foreach (queue[6][index]) begin
+        f_flushed[queue[6][index]] = 1'b1;
+        f_state[queue[6][index]]   = CopyNone;
+        free_frame(queue[6][index]);
+      end
+      queue[6].delete();
+      free_frame(second);
+      update_heads();
+      cycles(2);
+    end
+    tx_link_up = 1'b1;
+    flush_active = 1'b0;
+    after = make_frame(100, RtagKeep, -1);
+    enqueue(after, 5);
+    wait_sent(after, max_frame_cycles(), "after the transmit reset");
+    drain("after the transmit reset", max_frame_cycles());
+  endtask
+
   // Flush: cut in mid-copy, right after commit or as the last word leaves, then the queues are
   // cleared. Only a copy stopped before its last word counts as lost at the egress; the copies
   // left in the queues are counted by the flush clear.
@@ -1194,6 +1298,7 @@ module egress_bench #(
     ready_percent = 80;
     step_request = 1'b0;
     unlimited_fifo = 1'b0;
+    drain_hold = 1'b0;
     for (int position = 0; position < int'(NumCells); position++) free_pool.push_back(position);
     free_pool.shuffle();
     for (int tc = 0; tc < int'(NumTc); tc++) begin
@@ -1249,6 +1354,11 @@ module egress_bench #(
 
       link_down();
       settle_check("link down");
+
+      link_down_in_fifo(1'b0);
+      settle_check("transmit reset with a copy in the FIFO");
+      link_down_in_fifo(1'b1);
+      settle_check("transmit reset in a flush with a copy in the FIFO");
 
       flush_abort(FlushMidCopy);
       flush_abort(FlushEarly);

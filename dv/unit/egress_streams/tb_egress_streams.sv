@@ -560,6 +560,44 @@ module tb_egress_streams #(
     drain("after the transmit reset");
   endtask
 
+  // Transmit reset while a copy of each stream has been written whole but not yet ended on the
+  // line: both count as discards and neither as sent. A copy ended before the reset counts as sent.
+  task automatic link_lost_on_line_case();
+    int link_before;
+    int tx_before;
+    class_preempt = 8'b0000_0100;
+    ready_random = 1'b0;
+    enqueue(make_frame(120), 5);
+    drain("copy before the held ends");
+    link_before = link_events;
+    tx_before = tx_events;
+    hold_ends = 1'b1;
+    enqueue(make_frame(200), 2);
+    enqueue(make_frame(150), 5);
+    while (queue[2].size() != 0 || queue[5].size() != 0 || !idle) cycles(1);
+    cycles(40);
+    if (ends_held[0] != 1 || ends_held[1] != 1)
+      fail($sformatf("%0d and %0d ends held on the line", ends_held[0], ends_held[1]));
+    if (tx_events != tx_before)
+      fail($sformatf("%0d copies counted as sent before they ended", tx_events - tx_before));
+    tx_link_up = 1'b0;
+    cycles(20);
+    if (link_events - link_before != 2)
+      fail($sformatf("%0d copies on the line counted as discards, not 2", link_events - link_before));
+    if (tx_events != tx_before)
+      fail($sformatf("%0d copies lost on the line counted as sent", tx_events - tx_before));
+    hold_ends = 1'b0;
+    commit_count = 0;
+    tx_link_up = 1'b1;
+    cycles(10);
+    tx_before = tx_events;
+    enqueue(make_frame(64), 5);
+    enqueue(make_frame(64), 2);
+    drain("after the reset on the line");
+    if (tx_events - tx_before != 2)
+      fail($sformatf("%0d copies sent after the reset counted, not 2", tx_events - tx_before));
+  endtask
+
   task automatic wait_taken(input int tc, input string what);
     int waited = 0;
     while (queue[tc].size() != 0 && waited < 20000) begin
@@ -747,6 +785,7 @@ module tb_egress_streams #(
         change_case();
         flush_case();
         link_case();
+        link_lost_on_line_case();
         reset_all();
         mixed_traffic();
       end

@@ -1370,6 +1370,38 @@ module tb_port_mm_env
     restart_after_reset(1);
   endtask
 
+  // A transmit reset while the MAC sends the FCS of an express frame cuts the frame off the
+  // line, so the core must get no end for it, and a reset two transmit cycles after the last FCS
+  // octet must leave the end counted. The reset comes a given number of transmit cycles after
+  // the cycle in which the MAC took the frame's last word. A 100-byte frame ends in a word of 8
+  // bytes, and a 101-byte frame in a word of one byte.
+  task automatic case_fcs_reset(input int length, input int wait_cycles, input int ended,
+                                input string label);
+    int id;
+    snapshot();
+    commit_frame(0, length, id);
+    @(posedge tx_clk iff u_dut.tx_end[0] === 1'b1);
+    repeat (wait_cycles) @(posedge tx_clk);
+    tx_rst_n = 0;
+    repeat (10) @(posedge tx_clk);
+    start_order.delete();
+    express_q.delete();
+    preempt_q.delete();
+    express_id_q.delete();
+    preempt_id_q.delete();
+    commit_clear(Variant);
+    next_seq = 0;
+    assembly_id = -1;
+    @(negedge tx_clk);
+    tx_rst_n = 1;
+    #(2us);
+    if (tx_link_up !== 1'b1) fail({label, ": transmit link not up 2 us after the reset"});
+    if (ended_seen[0] - base_ended[0] != ended)
+      fail($sformatf("%s: %0d frames ended on the line, expected %0d", label,
+                     ended_seen[0] - base_ended[0], ended));
+    compare(label);
+  endtask
+
   // A reset of either port domain restarts verification, so a new verify mPacket goes out at
   // once instead of after the verify time
   task automatic restart_after_reset(input bit transmit);
@@ -1469,6 +1501,12 @@ module tb_port_mm_env
 
     fork
       begin
+        if (runs("fcs_reset")) begin
+          // The last FCS octet leaves 12 (GMII) or 3 (XGMII) cycles after an 8-byte last word,
+          // and 5 or 2 after a 1-byte one
+          case_fcs_reset(100, XGMII ? 2 : 10, 0, "transmit reset in the FCS");
+          case_fcs_reset(101, XGMII ? 4 : 7, 1, "transmit reset two cycles after the FCS");
+        end
         if (runs("express_receive")) case_express_receive();
         if (runs("inactive")) case_inactive();
         if (runs("preempt")) for (int a = 0; a < 4; a++) case_preempt(a);
