@@ -337,7 +337,9 @@ module mts_cdc_fifo #(
 
     always_comb begin
       for (int i = 0; i < DEPTH; i++) begin
-        rd_in_hand[i]   = PtrW'(AddrW'(i) - rd_pointer[AddrW-1:0]) < rd_level;
+        logic [AddrW-1:0] offset;
+        offset = AddrW'(i) - rd_pointer[AddrW-1:0];
+        rd_in_hand[i] = {1'b0, offset} < rd_level;
         rd_mark_bits[i] = |(storage[i] & MARK_MASK);
       end
     end

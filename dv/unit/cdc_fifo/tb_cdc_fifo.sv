@@ -23,6 +23,8 @@ module cdc_fifo_harness #(
   localparam int NUM_EVENTS = 2;
   localparam int EVENT_W = 16;
   localparam int LevelW = $clog2(DEPTH) + 1;
+  // Words with bit 3 of their number set are marked, eight in a row
+  localparam logic [WIDTH-1:0] MarkMask = WIDTH'(8);
 
   // Handshake time limit after both resets end, in nanoseconds
   localparam real LinkLimit = 16.0 * (WR_PERIOD + RD_PERIOD) / 1000.0;
@@ -72,12 +74,14 @@ module cdc_fifo_harness #(
   logic [NUM_EVENTS-1:0]              rd_event;
   logic [NUM_EVENTS-1:0][EVENT_W-1:0] rd_event_data;
   logic                               rd_link_up;
+  logic                               rd_marked;
 
   mts_cdc_fifo #(
       .WIDTH     (WIDTH),
       .DEPTH     (DEPTH),
       .NUM_EVENTS(NUM_EVENTS),
-      .EVENT_W   (EVENT_W)
+      .EVENT_W   (EVENT_W),
+      .MARK_MASK (MarkMask)
   ) dut (
       .wr_clk       (wr_clk),
       .wr_rst_n     (wr_rst_n),
@@ -94,7 +98,7 @@ module cdc_fifo_harness #(
       .rd_ready     (rd_ready),
       .rd_data      (rd_data),
       .rd_level     (rd_level),
-      .rd_marked    (),
+      .rd_marked    (rd_marked),
       .rd_event     (rd_event),
       .rd_event_data(rd_event_data),
       .rd_link_up   (rd_link_up)
@@ -220,6 +224,40 @@ module cdc_fifo_harness #(
   bit rd_rst_before = 1'b0;
 
   initial rd_ready = 1'b0;
+
+  // The mark flag shows only words not yet read, and shows a marked word from the second cycle
+  // it is in hand
+  bit mark_due = 1'b0;
+  int mark_checks = 0;
+
+  always @(posedge rd_clk) begin
+    automatic bit marked_unread = 1'b0;
+    automatic bit marked_in_hand = 1'b0;
+    automatic int head = int'(dut.rd_pointer) % DEPTH;
+    automatic int written = int'(LevelW'(dut.wr_pointer - dut.rd_pointer));
+    automatic int in_hand = int'(LevelW'(dut.wr_pointer_seen - dut.rd_pointer));
+    if (mark_due && rd_rst_n && rd_link_up) begin
+      mark_checks++;
+      if (!rd_marked) begin
+        $error("%s: a marked word waits without the mark flag", NAME);
+        errors++;
+      end
+    end
+    if (rd_rst_n && wr_rst_n && rd_link_up && wr_link_up) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        automatic int offset = (i + DEPTH - head) % DEPTH;
+        if ((dut.storage[i] & MarkMask) != '0) begin
+          if (offset < written) marked_unread = 1'b1;
+          if (offset < in_hand && !(offset == 0 && rd_valid && rd_ready)) marked_in_hand = 1'b1;
+        end
+      end
+      if (rd_marked && !marked_unread) begin
+        $error("%s: mark flag set with no marked word unread", NAME);
+        errors++;
+      end
+    end
+    mark_due = marked_in_hand && rd_link_up;
+  end
 
   always @(posedge rd_clk) begin
     rd_cycle++;
@@ -443,6 +481,11 @@ module cdc_fifo_harness #(
              words_received_total);
     $display("%s: events %0d sent while up, %0d received", NAME, event_sent_total,
              event_received_total);
+    $display("%s: %0d marked words checked", NAME, mark_checks);
+    if (mark_checks == 0) begin
+      $error("%s: no marked word waited to be checked", NAME);
+      errors++;
+    end
     if (latency_max == 0) $display("%s: write to read latency not measured", NAME);
     else
       $display(

@@ -140,6 +140,8 @@ module tb_port_mm_env
   byte frame_bytes[MaxFrames][$];
   int frame_stream[MaxFrames];
   int frame_seq[MaxFrames];
+  // Bytes read ahead of the cut word of a copy cut by a flush, or -1
+  int frame_cut[MaxFrames];
   real accept_time[MaxFrames];
   bit check_delay[MaxFrames];
   bit baseline_frame[MaxFrames];
@@ -220,6 +222,7 @@ module tb_port_mm_env
       frame_bytes[id].push_back(byte'(mts_mm_enc_octet(0, i)));
     frame_stream[id] = stream;
     frame_seq[id] = next_seq;
+    frame_cut[id] = -1;
     check_delay[id] = 0;
     baseline_frame[id] = 0;
     accept_time[id] = 0;
@@ -251,6 +254,24 @@ module tb_port_mm_env
       if (stream == 0) express_q.push_back(word);
       else preempt_q.push_back(word);
     end
+  endtask
+
+  // A copy cut by a flush after its first read_words words: those words, then the cut word of
+  // eight zero bytes in place of the rest
+  task automatic commit_cut_frame(input int stream, input int length, input int read_words,
+                                  output int id);
+    commit_frame(stream, length, id);
+    frame_cut[id] = 8 * read_words;
+    repeat ((length + 7) / 8 - read_words) begin
+      if (stream == 0) void'(express_q.pop_back());
+      else void'(preempt_q.pop_back());
+    end
+    if (stream == 0)
+      express_q.push_back('{meta: 1'b0, last: 1'b1, bad: 1'b1, cut: 1'b1, bytes_m1: 3'd7,
+                          data: 64'd0, res_stamp: '0});
+    else
+      preempt_q.push_back('{meta: 1'b0, last: 1'b1, bad: 1'b1, cut: 1'b1, bytes_m1: 3'd7,
+                          data: 64'd0, res_stamp: '0});
   endtask
 
   // Transmit line monitor
@@ -495,19 +516,36 @@ module tb_port_mm_env
       if (id >= 0) begin
         frames_checked++;
         ended_seen[frame_stream[id]]++;
-        if (status != 0) fail($sformatf("frame %0d ends with status %0d", id, status));
-        if (length != frame_bytes[id].size()) begin
-          fail($sformatf(
-               "frame %0d reassembled as %0d octets, committed %0d",
-               id,
-               length,
-               frame_bytes[id].size()
-               ));
+        if (frame_cut[id] >= 0) begin
+          // The read bytes, eight zero bytes and the inverted FCS, aborted
+          if (status == 0) fail($sformatf("cut frame %0d ends without an error", id));
+          if (length != frame_cut[id] + 12) begin
+            fail($sformatf(
+                 "cut frame %0d has %0d octets, expected %0d", id, length, frame_cut[id] + 12));
+          end else begin
+            for (int i = 0; i < frame_cut[id] + 8; i++) begin
+              if (byte'(mts_mm_line_frame_byte(line_handle, i)) !=
+                  (i < frame_cut[id] ? frame_bytes[id][i] : 8'h00)) begin
+                fail($sformatf("cut frame %0d octet %0d differs", id, i));
+                break;
+              end
+            end
+          end
         end else begin
-          for (int i = 0; i < length; i++) begin
-            if (byte'(mts_mm_line_frame_byte(line_handle, i)) != frame_bytes[id][i]) begin
-              fail($sformatf("frame %0d octet %0d differs", id, i));
-              break;
+          if (status != 0) fail($sformatf("frame %0d ends with status %0d", id, status));
+          if (length != frame_bytes[id].size()) begin
+            fail($sformatf(
+                 "frame %0d reassembled as %0d octets, committed %0d",
+                 id,
+                 length,
+                 frame_bytes[id].size()
+                 ));
+          end else begin
+            for (int i = 0; i < length; i++) begin
+              if (byte'(mts_mm_line_frame_byte(line_handle, i)) != frame_bytes[id][i]) begin
+                fail($sformatf("frame %0d octet %0d differs", id, i));
+                break;
+              end
             end
           end
         end
@@ -1402,6 +1440,25 @@ module tb_port_mm_env
     compare(label);
   endtask
 
+  // A copy cut by a flush in either stream, alone in its FIFO, leaves at once and aborted
+  task automatic case_cut_copy();
+    int id;
+    int ended;
+    string label = "copies cut by a flush";
+    snapshot();
+    for (int stream = 0; stream < 2; stream++) begin
+      real deadline;
+      ended = ended_seen[stream];
+      commit_cut_frame(stream, 200, 12, id);
+      deadline = $realtime + 3.0e6;
+      while (ended_seen[stream] == ended && $realtime < deadline) @(posedge clk);
+      if (ended_seen[stream] == ended)
+        fail($sformatf("%s: stream %0d copy still waits 3 us after its cut word", label, stream));
+      commit_frame(stream, 100, id);
+      settle(label);
+    end
+  endtask
+
   // A reset of either port domain restarts verification, so a new verify mPacket goes out at
   // once instead of after the verify time
   task automatic restart_after_reset(input bit transmit);
@@ -1507,6 +1564,7 @@ module tb_port_mm_env
           case_fcs_reset(100, XGMII ? 2 : 10, 0, "transmit reset in the FCS");
           case_fcs_reset(101, XGMII ? 4 : 7, 1, "transmit reset two cycles after the FCS");
         end
+        if (runs("cut_copy")) case_cut_copy();
         if (runs("express_receive")) case_express_receive();
         if (runs("inactive")) case_inactive();
         if (runs("preempt")) for (int a = 0; a < 4; a++) case_preempt(a);
