@@ -342,12 +342,17 @@ passes.
 
 An admitted frame then has its frame info and reference count written, and one descriptor per
 reserved place is enqueued, one per cycle. A frame that ends with no destination is freed at once.
+A flush drops a frame only before its first enqueue. Once a copy is in a queue, admission finishes
+the frame's enqueues during the flush, because a copy can leave its queue (a take, or a discard
+for a transmit reset) while later copies of its frame are still to be enqueued, and the clear
+has no way to tell which copies of a half-queued frame are still there.
 
 The record carries the frame's receive stamps, and admission pushes the receive timestamp FIFO
 entry of a PTP event message with the frame's event, after its last enqueue. We push there rather
 than at the ingress because only then is the frame known to be admitted. A frame dropped at any
-step, or stopped by a flush before its last enqueue, leaves no entry, and the entries of a port
-follow the order in which its frames are settled.
+step, a flush before its first enqueue included, leaves no entry. A frame whose enqueues end
+during a flush pushes its entry, and the entries of a port follow the order in which its frames
+are settled.
 
 Cell manager
 ~~~~~~~~~~~~
@@ -884,9 +889,8 @@ admission and allocation, lets every egress abort its copy without releasing it,
 pipeline to go idle, and only then rebuilds the free list and clears the queues. Waiting for idle
 is what keeps a late release from freeing a cell that already belongs to a new frame. The counters
 take the copies lost at the clear from the descriptors each queue holds, not from its level,
-because admission counts every frame it drops for the flush at the frame's ingress. For the same
-reason the copies already enqueued of a frame whose enqueues the flush stopped are left out of the
-clear's count. Tables and schedules survive a flush. The state of the flush sequence, the init done flag and the walk flag
+because the places reserved by a frame that admission drops for the flush are not copies. Such a
+frame has no copy in any queue and counts at its ingress. Tables and schedules survive a flush. The state of the flush sequence, the init done flag and the walk flag
 are held in three copies with a vote, and FLUSH_BUSY and the clear of the queues are decoded from
 the vote, because one upset there could hold every table access off for good or start a walk over
 live cells.

@@ -1707,13 +1707,18 @@ CMD.FLUSH, starts a flush. It runs in this order:
 #. FLUSH_BUSY is set, and admission and cell allocation stop. Frames under reception are cut and
    dropped (DROP_FLUSH at the ingress port) and raise no free, because the rebuild returns their
    cells. Each of them counts with its whole length when it ends on the line (see the Receive
-   section). A frame that has ended but has not had its last copy enqueued is dropped by admission
-   and counts DROP_FLUSH at its ingress port only, so neither its reserved places nor its copies
-   already enqueued count again at the clear. For example, a frame from port 1 to ports 3 and 5
-   whose copy for port 3 is enqueued when the flush starts counts 1 at port 1, nothing at ports 3
-   and 5, and 1 in FLUSH_LOST. Frames that start during the flush are discarded whole and count
-   nowhere. Until FLUSH_BUSY clears, the cell manager takes every admit, free and release offered
-   to it in the cycle it comes and drops it, and a dropped release reads nothing.
+   section). A frame that has ended but has no copy enqueued when the flush starts is dropped by
+   admission and counts DROP_FLUSH at its ingress port, and the places reserved for it count
+   nowhere. A frame with at least one copy enqueued is not stopped. Admission enqueues its other
+   copies during the flush, the frame counts as admitted and pushes its receive timestamp entry,
+   and each of its copies counts once at its egress port like any other copy (TX_FRAMES when it
+   leaves whole, DROP_LINK_DOWN when it was discarded for a transmit reset before the flush, and
+   otherwise DROP_FLUSH in step 2 or 4). For example, in the bus variant with port 1 in transmit
+   reset, a broadcast from port 0 can have its copy for port 1 discarded and its copies for ports
+   4 to 7 still to be enqueued when the flush starts. It then counts 1 DROP_LINK_DOWN at port 1,
+   1 DROP_FLUSH at each of ports 2 to 7 and nothing at port 0, and FLUSH_LOST adds 6. Frames that
+   start during the flush are discarded whole and count nowhere. Until FLUSH_BUSY clears, the cell manager takes every admit, free and
+   release offered to it in the cycle it comes and drops it, and a dropped release reads nothing.
 #. Each egress port cuts the copy it is reading and does not free its cells (DROP_FLUSH at the
    egress port). The copy being read is the one committed last, until its last word has been read
    from the buffer. Copies whose last word has been read are not cut and go out whole, even when
@@ -1733,7 +1738,7 @@ CMD.FLUSH, starts a flush. It runs in this order:
 #. The flush waits until every ingress, egress, release and enqueue pipeline is idle.
 #. The free list is rebuilt with all 1,024 cells, and every queue, head cache, reservation and
    CELLS_USED count is cleared. Each copy left in a queue counts DROP_FLUSH at its egress port,
-   except the copies of a frame that admission dropped in step 1.
+   the copies enqueued during the flush included.
 #. FLUSH_BUSY clears, FLUSH_COUNT counts one and FLUSH_DONE is raised.
 
 The flush ends within ``FLUSH_MAX`` cycles. Tables, schedules, configuration and counters stay. A

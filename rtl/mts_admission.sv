@@ -3,6 +3,7 @@
 // and it waits in an ordered queue for its FRER decision if it names a stream. The head of that
 // queue is settled in order: drops free their cells, an admitted frame writes its frame info and
 // reference count once and then enqueues one copy per cycle, and every frame reports one event.
+// A flush stops a frame only before its first enqueue, so a frame is queued whole or not at all.
 // An admitted PTP event message pushes its receive timestamp along with that event.
 module mts_admission
   import mts_pkg::*;
@@ -382,6 +383,7 @@ module mts_admission
   logic [MaxPorts-1:0] out_left;
   logic [MaxPorts-1:0] out_sent;
   logic [PortW-1:0] next_port;
+  logic out_stopped;
   logic out_done;
 
   assign out = settled[settled_rd[SettledPtrW-1:0]];
@@ -396,14 +398,17 @@ module mts_admission
     end
   end
 
-  assign free_valid = out_valid && out.drop != DropNone && out.free && !flush_active;
-  assign enq_valid  = out_valid && out.drop == DropNone && !flush_active;
+  // A flush finishes a frame that has a copy enqueued. An early copy can already be taken or
+  // discarded, and the clear could not tell it from the copies still in their queues.
+  assign out_stopped = flush_active && !out_started;
+  assign free_valid  = out_valid && out.drop != DropNone && out.free && !flush_active;
+  assign enq_valid   = out_valid && out.drop == DropNone && !out_stopped;
 
   always_comb begin
     out_done = 1'b0;
     if (out_valid) begin
       if (out.drop != DropNone) out_done = !free_valid || free_ready;
-      else if (flush_active) out_done = 1'b1;
+      else if (out_stopped) out_done = 1'b1;
       else out_done = enq_ready && out_left == (MaxPorts'(1) << next_port);
     end
   end
@@ -451,21 +456,20 @@ module mts_admission
     if (out_done) begin
       evt.port <= out.port;
       evt.length <= out.length;
-      evt.drop <= out.drop == DropNone && flush_active ? DropFlush : out.drop;
+      evt.drop <= out.drop == DropNone && out_stopped ? DropFlush : out.drop;
       evt.copies <= out.drop == DropNone ? final_copies : '0;
       evt_tc <= out.tc;
       evt_refused <= out.refused;
     end
   end
 
-  // Receive timestamp of an admitted frame. A frame that the flush stops in the middle of its
-  // enqueues is not admitted, so it pushes nothing.
+  // Receive timestamp of an admitted frame, also one whose enqueues end during a flush
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int port = 0; port < int'(NUM_PORTS); port++) rxts_valid[port] <= 1'b0;
     end else begin
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
-        rxts_valid[port] <= out_done && out.drop == DropNone && !flush_active && out.ptp &&
+        rxts_valid[port] <= out_done && out.drop == DropNone && !out_stopped && out.ptp &&
             out.port == PortW'(port);
       end
     end
@@ -508,6 +512,10 @@ module mts_admission
       {enq_port, enq_tc, enq_desc}
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
+      enq_valid && !enq_ready && out_started |=> enq_valid && $stable(
+      {enq_port, enq_tc, enq_desc}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
       frer_req_valid && !frer_req_ready |=> frer_req_valid && $stable(
       frer_req
   ));
@@ -521,8 +529,10 @@ module mts_admission
   // Reference count equals the copies enqueued, every copy in the granted set and none twice
   assert property (@(posedge clk) disable iff (!rst_n)
       admit_valid |-> admit_refcnt >= 4'd1 && admit_refcnt <= 4'(NUM_PORTS - 1));
-  assert property (@(posedge clk) disable iff (!rst_n || flush_active)
-      out_done && out.drop == DropNone |-> final_copies == out.copies);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_done && out.drop == DropNone && !out_stopped |-> final_copies == out.copies);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_done && out_stopped |-> final_copies == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       enq_valid |-> !out_sent[next_port] && out.copies[next_port]);
   assert property (@(posedge clk) disable iff (!rst_n)

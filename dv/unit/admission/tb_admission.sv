@@ -112,6 +112,7 @@ module tb_admission;
     bit frer_answered;
     frer_rsp_t answer;
     bit flushed;
+    logic [MaxPorts-1:0] at_flush;
     bit admitted_seen;
     logic [MaxPorts-1:0] enqueued;
     int enqueues;
@@ -137,6 +138,7 @@ module tb_admission;
   int last_evt_cycle;
   int first_evt_cycle;
   int rxts_pushed;
+  int completed_in_flush;
   int rxts_held_back[NumDropReasons];
 
   function automatic void fail(input string text);
@@ -283,9 +285,22 @@ module tb_admission;
     if (rst_n) begin
       cycle++;
 
-      // Handshakes stop while a flush runs
-      if (flush_active && (admit_valid || free_valid || enq_valid || resv_valid))
+      // Copies enqueued when the flush was first seen
+      if (flush_active)
+        for (int index = 0; index < frames.size(); index++)
+        if (!frames[index].flushed) begin
+          frames[index].flushed  = 1;
+          frames[index].at_flush = frames[index].enqueued;
+        end
+
+      // Handshakes stop while a flush runs, except the enqueues of a frame already started
+      if (flush_active && (admit_valid || free_valid || resv_valid))
         fail("cell or queue request during a flush");
+      if (flush_active && enq_valid) begin
+        automatic int index = find(enq_desc.head);
+        if (index < 0 || frames[index].at_flush == '0)
+          fail("enqueue during a flush of a frame not started before it");
+      end
 
       // Reservation of the frame taken one cycle ago
       for (int index = 0; index < frames.size(); index++) begin
@@ -434,10 +449,19 @@ module tb_admission;
           if (evt.port !== frame.rec.port || evt.length !== frame.rec.length ||
               evt_tc !== frame.rec.tc)
             fail($sformatf("event fields of frame %0d", frame.rec.head));
-          if (frame.flushed) begin
+          if (frame.flushed && frame.at_flush != '0) begin
+            // Started before the flush, so every granted copy is enqueued
+            if (evt.drop !== DropNone || evt.copies !== frame.grant ||
+                frame.enqueued !== frame.grant)
+              fail($sformatf("flushed frame %0d after its first enqueue: drop %s, copies %h",
+                             frame.rec.head, evt.drop.name(), evt.copies));
+            if (frame.at_flush != frame.grant) completed_in_flush++;
+          end else if (frame.flushed) begin
+            // Dropped, or taken late in the flush and settled after it
             if (evt.drop !== DropFlush && evt.drop !== drop)
               fail($sformatf("flushed frame %0d: drop %s", frame.rec.head, evt.drop.name()));
-            if (evt.drop == DropNone && evt.copies !== frame.grant)
+            if (evt.drop == DropNone ? evt.copies !== frame.grant || frame.enqueued !== frame.grant :
+                evt.copies !== '0 || frame.enqueued !== '0)
               fail($sformatf("flushed frame %0d: copies %h", frame.rec.head, evt.copies));
           end else begin
             if (!outcome_known(frame) || evt.drop !== drop)
@@ -506,6 +530,7 @@ module tb_admission;
     evts_seen = 0;
     admitted = 0;
     rxts_pushed = 0;
+    completed_in_flush = 0;
     first_evt_cycle = -1;
     queue_limit = 4;
     rate_rec = 0;
@@ -550,8 +575,9 @@ module tb_admission;
     rate_ready  = 60;
     run(10000);
 
-    // Flush in mid-traffic: every handshake stops, frames in flight end as drops
-    repeat (4) begin
+    // Flush in mid-traffic: every handshake stops, frames in flight end as drops, and a frame
+    // with a copy enqueued completes its enqueues
+    repeat (12) begin
       run($urandom_range(200, 600));
       flush_active <= 1;
       run($urandom_range(5, 40));
@@ -597,6 +623,8 @@ module tb_admission;
     if (rxts_pushed < 100 || rxts_held_back[DropNoDest] == 0 || rxts_held_back[DropFrer] == 0 ||
         rxts_held_back[DropFlush] == 0)
       fail("too few receive timestamp cases");
+    $display("frames completed during a flush: %0d", completed_in_flush);
+    if (completed_in_flush == 0) fail("no frame completed its enqueues during a flush");
     if (errors == 0 && admitted > 1000) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
