@@ -18,7 +18,10 @@ module mts_csr_counters
 
     // Admission, one event per ended frame
     input logic                        adm_evt_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Copies are counted where they leave or at the clear, so the copy mask is not used here.
     input admit_event_t                adm_evt,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic         [     TcW-1:0] adm_evt_tc,
     input logic         [MaxPorts-1:0] adm_evt_refused,
 
@@ -139,23 +142,8 @@ module mts_csr_counters
   // Copies left in the queues when they are cleared, per port and in all. The per-port sums are
   // registered before the total, and both are zero outside the cycle after a clear. Places that
   // are only reserved are not copies, so the sums take the descriptors held.
-  logic [ FlushPortW-1:0] level_sum   [NUM_PORTS];
+  logic [ FlushPortW-1:0] level_sum[NUM_PORTS];
   logic [FlushTotalW-1:0] port_sum;
-  logic                   stopped_copy[NUM_PORTS];
-
-  // A flush can stop admission between two enqueues of a frame. That frame counts DROP_FLUSH at
-  // its ingress, and its event names the copies already enqueued, so we leave them out here.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int port = 0; port < int'(NUM_PORTS); port++) stopped_copy[port] <= 1'b0;
-    end else begin
-      for (int port = 0; port < int'(NUM_PORTS); port++) begin
-        if (flush_clear) stopped_copy[port] <= 1'b0;
-        else if (adm_evt_valid && adm_evt.drop == DropFlush && adm_evt.copies[port])
-          stopped_copy[port] <= 1'b1;
-      end
-    end
-  end
 
   always_comb begin
     for (int port = 0; port < int'(NUM_PORTS); port++) begin
@@ -163,7 +151,6 @@ module mts_csr_counters
       for (int tc = 0; tc < int'(NumTc); tc++) begin
         level_sum[port] = level_sum[port] + FlushPortW'(queue_held[port][tc]);
       end
-      level_sum[port] = level_sum[port] - FlushPortW'(stopped_copy[port]);
     end
   end
 

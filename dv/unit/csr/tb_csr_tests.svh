@@ -230,7 +230,6 @@ int flushed_amounts[$];
 int flushed_lost;
 longint stage_bytes[Ports];
 logic model_hold[Ports];
-bit model_stopped[Ports];
 bit count_enable = 1;
 
 function automatic int port_counter(int port, int word);
@@ -273,7 +272,6 @@ always @(posedge clk) begin
       stage_bytes[port] = 0;
       bytes_held[port]  = 0;
       model_hold[port]  = 1'b0;
-      model_stopped[port] = 0;
     end
   end else if (count_enable) begin
     automatic int events[$];
@@ -329,18 +327,13 @@ always @(posedge clk) begin
         amounts.push_back(1);
         lost++;
       end
-      // The clear counts the descriptors held, less the copies of a frame whose enqueues the
-      // flush stopped, because that frame counted at its ingress
+      // The clear counts every descriptor held, and no place that is only reserved
       if (flush_clear) begin
         automatic int copies = 0;
         for (int tc = 0; tc < NumTc; tc++) copies += queue_held[port][tc];
-        if (model_stopped[port]) copies--;
         cleared.push_back(port_counter(port, 3 + 9));
         cleared_amounts.push_back(copies);
         cleared_lost += copies;
-        model_stopped[port] = 0;
-      end else if (adm_evt_valid && adm_evt.drop == DropFlush && adm_evt.copies[port]) begin
-        model_stopped[port] = 1;
       end
       if (evt_tmr_gate[port]) begin
         events.push_back(port_counter(port, 15));
@@ -930,26 +923,13 @@ task automatic test_counter_race();
 endtask
 
 task automatic test_flush_counts();
-  longint lost_before;
+  longint lost_before = model_value(32'h34);
   longint drops_before[Ports];
 
-  // A clear first, so that no stopped frame is left over from the random events
-  @(posedge clk);
-  for (int port = 0; port < Ports; port++) begin
-    for (int tc = 0; tc < NumTc; tc++) queue_held[port][tc] <= 7'd1;
-  end
-  flush_clear <= 1'b1;
-  @(posedge clk);
-  flush_clear <= 1'b0;
-  for (int port = 0; port < Ports; port++) begin
-    for (int tc = 0; tc < NumTc; tc++) queue_held[port][tc] <= '0;
-  end
-  repeat (4) @(posedge clk);
-  lost_before = model_value(32'h34);
   for (int port = 0; port < Ports; port++) drops_before[port] = model_value(port_counter(port, 12));
 
-  // A multicast frame from port 2 that the flush stopped after its copies to ports 5 and 7 were
-  // enqueued. It counts at port 2 only.
+  // A frame from port 2 that the flush dropped counts at port 2 only. Its event names copies here
+  // to show that the clear ignores the mask.
   @(posedge clk);
   adm_evt_valid <= 1'b1;
   adm_evt.port <= 3'd2;
@@ -988,16 +968,16 @@ task automatic test_flush_counts();
   end
   repeat (4) @(posedge clk);
 
-  // Each port keeps 8p + 28 copies, ports 5 and 7 one fewer, and port 2 counts three more
+  // Each port keeps 8p + 28 copies, and port 2 counts three more
   for (int port = 0; port < Ports; port++) begin
-    automatic longint expected = 8 * port + 28 - (port == 5 || port == 7) + 3 * (port == 2);
+    automatic longint expected = 8 * port + 28 + 3 * (port == 2);
     check(model_value(port_counter(port, 12)) - drops_before[port] == expected, $sformatf(
           "flush model of port %0d", port));
     read_counter(port_counter(port, 12));
   end
   read_counter(32'h34);
   read_counter(32'h30);
-  check(model_value(32'h34) - lost_before == 3 + 8 * 28 + 8 * 28 - 2, "flush lost model");
+  check(model_value(32'h34) - lost_before == 3 + 8 * 28 + 8 * 28, "flush lost model");
 endtask
 
 // The 64-bit byte count across its low word wrap, read around the carry
