@@ -499,21 +499,37 @@ task automatic test_repair_link_down();
   check_cells_full();
 endtask
 
+// Copies a port has sent whole or lost, from TX_FRAMES, DROP_FLUSH and DROP_LINK_DOWN
+task automatic read_copy_counts(output longint drops[MaxPorts], output longint copies[MaxPorts]);
+  for (int port = 0; port < NumPorts; port++) begin
+    longint sent;
+    longint link_down;
+    read_counter(port, DropFlush, drops[port]);
+    read_counter(port, 0, sent);
+    read_counter(port, DropLinkDown, link_down);
+    copies[port] = drops[port] + sent + link_down;
+  end
+endtask
+
 // A broadcast from port 0 while port 1's transmit domain is in reset, and CMD.FLUSH some cycles
-// after its last octet. Port 1 discards its copy two cycles after the enqueue, so a flush that
-// stops the enqueues of the other copies finds that copy gone from its queue. The frame counts
-// DROP_FLUSH at port 0 alone or at the egress ports alone, never more than one per port, and
-// FLUSH_LOST adds exactly those counts.
+// after its last octet. Port 1 discards its copy two cycles after the enqueue, ahead of the
+// enqueues of the other copies. A flush before the first enqueue drops the frame at port 0 alone.
+// Otherwise all seven copies are enqueued and each counts once at its egress port, whether it
+// leaves whole, is cut, is discarded or is cleared from its queue. FLUSH_LOST adds the DROP_FLUSH
+// counts.
 task automatic flush_stopped_broadcast(int offset);
   longint drops_before[MaxPorts];
   longint drops_after[MaxPorts];
+  longint copies_before[MaxPorts];
+  longint copies_after[MaxPorts];
   longint last;
+  longint ingress;
   longint sum = 0;
   longint egress_sum = 0;
   logic [31:0] lost_before;
   logic [31:0] lost_after;
   string step = $sformatf("broadcast, flush %0d cycles after the last octet", offset);
-  for (int port = 0; port < NumPorts; port++) read_counter(port, DropFlush, drops_before[port]);
+  read_copy_counts(drops_before, copies_before);
   apb_driver.read(RegFlushLost, lost_before);
   fork
     send(0, make_frame(48'hFFFF_FFFF_FFFF, 64, 0, 0, 8'(8'h40 + offset)));
@@ -523,18 +539,24 @@ task automatic flush_stopped_broadcast(int offset);
   wait_flush_done();
   wait fork;
   #(2us);
+  read_copy_counts(drops_after, copies_after);
   for (int port = 0; port < NumPorts; port++) begin
-    read_counter(port, DropFlush, drops_after[port]);
     sum += drops_after[port] - drops_before[port];
     if (port != 0) egress_sum += drops_after[port] - drops_before[port];
     if (drops_after[port] - drops_before[port] > 1)
       $error("%0s: DROP_FLUSH %0d at port %0d", step, drops_after[port] - drops_before[port], port);
   end
   apb_driver.read(RegFlushLost, lost_after);
+  ingress = drops_after[0] - drops_before[0];
   $display("%0s: DROP_FLUSH %0d at port 0 and %0d at the egress ports, FLUSH_LOST %0d", step,
-           drops_after[0] - drops_before[0], egress_sum, lost_after - lost_before);
-  if (drops_after[0] - drops_before[0] == 1 && egress_sum != 0)
+           ingress, egress_sum, lost_after - lost_before);
+  if (ingress == 1 && egress_sum != 0)
     $error("%0s: DROP_FLUSH at port 0 and %0d at the egress ports", step, egress_sum);
+  for (int port = 1; port < NumPorts; port++) begin
+    if (copies_after[port] - copies_before[port] != 1 - ingress)
+      $error("%0s: port %0d counts %0d copies, expected %0d", step, port,
+             copies_after[port] - copies_before[port], 1 - ingress);
+  end
   if (longint'(lost_after - lost_before) != sum)
     $error("%0s: FLUSH_LOST %0d for DROP_FLUSH %0d in all", step, lost_after - lost_before, sum);
   scoreboard.retire_lost();
@@ -543,17 +565,24 @@ endtask
 // The same with every link up. A frame from port 6 to ports 1 to 5 ends with a broadcast from
 // port 7, so the read-backs of the first frame's takes hold off the enqueues of the broadcast,
 // and port 0 takes the broadcast's first copy while its last copies are still to be enqueued.
+// Port 7 receives no copy, so its DROP_FLUSH tells whether the broadcast was dropped at its
+// ingress, and port 6 counts the frame it sent as well as its copy of the broadcast.
 task automatic flush_stopped_held(int offset);
   longint drops_before[MaxPorts];
   longint drops_after[MaxPorts];
+  longint copies_before[MaxPorts];
+  longint copies_after[MaxPorts];
   longint sent_before;
   longint sent_after;
   longint last;
+  longint broadcast_ingress;
+  longint frame_ingress;
+  longint expected;
   longint sum = 0;
   logic [31:0] lost_before;
   logic [31:0] lost_after;
   string step = $sformatf("held broadcast, flush %0d cycles after the last octet", offset);
-  for (int port = 0; port < NumPorts; port++) read_counter(port, DropFlush, drops_before[port]);
+  read_copy_counts(drops_before, copies_before);
   read_counter(0, 0, sent_before);
   apb_driver.read(RegFlushLost, lost_before);
   fork
@@ -565,8 +594,8 @@ task automatic flush_stopped_held(int offset);
   wait_flush_done();
   wait fork;
   #(2us);
+  read_copy_counts(drops_after, copies_after);
   for (int port = 0; port < NumPorts; port++) begin
-    read_counter(port, DropFlush, drops_after[port]);
     sum += drops_after[port] - drops_before[port];
     if (drops_after[port] - drops_before[port] > 2)
       $error("%0s: DROP_FLUSH %0d at port %0d", step, drops_after[port] - drops_before[port], port);
@@ -580,6 +609,19 @@ task automatic flush_stopped_held(int offset);
       drops_after[0] - drops_before[0] + sent_after - sent_before != 0)
     $error("%0s: the broadcast counts DROP_FLUSH at port 7 and its copy for port 0 counts again",
            step);
+
+  // Every copy once at its egress port, unless its frame counted at its ingress
+  broadcast_ingress = copies_after[7] - copies_before[7];
+  frame_ingress = copies_after[6] - copies_before[6] - (1 - broadcast_ingress);
+  if (broadcast_ingress < 0 || broadcast_ingress > 1 || frame_ingress < 0 || frame_ingress > 1)
+    $error("%0s: %0d counts at port 7 and %0d at port 6", step, copies_after[7] - copies_before[7],
+           copies_after[6] - copies_before[6]);
+  for (int port = 0; port < 6; port++) begin
+    expected = (port == 0 ? 0 : 1 - frame_ingress) + 1 - broadcast_ingress;
+    if (copies_after[port] - copies_before[port] != expected)
+      $error("%0s: port %0d counts %0d copies, expected %0d", step, port,
+             copies_after[port] - copies_before[port], expected);
+  end
   if (longint'(lost_after - lost_before) != sum)
     $error("%0s: FLUSH_LOST %0d for DROP_FLUSH %0d in all", step, lost_after - lost_before, sum);
   scoreboard.retire_lost();
@@ -587,15 +629,18 @@ endtask
 
 task automatic test_repair_flush_stopped();
   logic [31:0] value;
-  switch_config.fdb_insert(48'h0A00_0000_00F0, 0, 8'h3E);
   scoreboard.lossy = 1;
-  for (int offset = 47; offset <= 51; offset++) flush_stopped_held(offset);
+  if (VARIANT == 0) begin
+    switch_config.fdb_insert(48'h0A00_0000_00F0, 0, 8'h3E);
+    for (int offset = 42; offset <= 51; offset++) flush_stopped_held(offset);
+  end
 
   scoreboard.link_is_down[1] = 1;
   mts_tx_reset(1, 1);
   tx_rst_n[1] = 1'b0;
   #(1us);
-  for (int offset = 34; offset <= 41; offset++) flush_stopped_broadcast(offset);
+  for (int offset = VARIANT == 0 ? 34 : 20; offset <= (VARIANT == 0 ? 41 : 30); offset++)
+    flush_stopped_broadcast(offset);
   scoreboard.lossy = 0;
   tx_rst_n[1] = 1'b1;
   mts_tx_reset(1, 0);
