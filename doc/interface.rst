@@ -261,7 +261,8 @@ PTP clock registers
 ======  ==========  ====  ========  ======  ===========  ===============================================
 Offset  Register    Bits  Field     Access  Reset        Meaning
 ======  ==========  ====  ========  ======  ===========  ===============================================
-0x100   INC_NS      31:0            RW      0x0000_0001  increment added every core cycle, whole ns
+0x100   INC_NS      31:0            RW      0x0000_0001  increment added every core cycle, whole ns,
+                                                         at most 0xFFFF
 0x104   INC_FRAC    31:0            RW      0xE041_8937  increment, fraction in units of 2^-32 ns (1.876
                                                          ns in all at reset)
 0x108   PTP_CMD     0     SNAPSHOT  WO                   copy the PTP time and the residence clock of
