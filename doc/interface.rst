@@ -1248,7 +1248,7 @@ The verify state machine of IEEE 802.3-2018 clause 99.4.7.3 runs in each port's 
 =========  ========================================================================================
 State      Meaning
 =========  ========================================================================================
-DISABLED   MM_CTRL.VERIFY_DISABLE is set. No verify mPacket is sent.
+DISABLED   MM_CTRL.VERIFY_DISABLE is set, whatever P_ENABLE. No verify mPacket is sent.
 INITIAL    P_ENABLE is clear, or a port reset, a change of VERIFY_DISABLE or a clear of P_ENABLE has
            just restarted verification.
 VERIFYING  P_ENABLE is set. A verify mPacket is sent, and another one every MM_VERIFY_TIME ms while
