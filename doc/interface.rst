@@ -1258,10 +1258,11 @@ FAILED     The verify time ran out after the third verify mPacket with no respon
 =========  ========================================================================================
 
 SUCCEEDED and FAILED hold until P_ENABLE is cleared, VERIFY_DISABLE changes, or the port's transmit
-or receive domain is reset, which return the state to INITIAL. A respond mPacket is sent once for
-every valid verify mPacket received while P_ENABLE is set, in any verify state. Verify and respond
-mPackets go out only between frames, never inside a preemptible frame's fragments, and each delays a
-waiting frame by at most its own 84 octet times (preamble, 64 octets and the gap).
+or receive domain is reset, which return the state to INITIAL. A respond mPacket is sent for every
+valid verify mPacket received while P_ENABLE is set, in any verify state, as long as fewer than
+three responds wait. A verify that arrives while three wait gets none. Verify and respond mPackets
+go out only between frames, never inside a preemptible frame's fragments, and each delays a waiting
+frame by at most its own 84 octet times (preamble, 64 octets and the gap).
 
 Receive
 ~~~~~~~
