@@ -611,10 +611,11 @@ Receive
 
 The GMII receive MAC takes the bytes during which ``gmii_rx_dv`` is high. Every byte up to and
 including the first 0xD5 is preamble and SFD, and the frame starts with the next byte. A burst
-without an SFD is ignored. The XGMII receive MAC takes a frame that starts with /S/ (0xFB with its
-control bit) in lane 0 or lane 4, followed by six preamble bytes and the SFD, and ends at /T/ (0xFD)
-in any lane. A start in another lane, or one without its six preamble bytes and SFD, is ignored
-together with the rest of its frame.
+without an SFD is ignored, except one that Frame preemption takes as an mPacket, an unknown SMD
+included. The XGMII receive MAC takes a frame that starts with /S/ (0xFB with its control bit) in
+lane 0 or lane 4, followed by six preamble bytes and the SFD, and ends at /T/ (0xFD) in any lane. A
+start in another lane, or one without its six preamble bytes and SFD, is ignored together with the
+rest of its frame, except one that Frame preemption takes as an mPacket, an unknown SMD included.
 
 Inside an XGMII frame, any control character other than /T/ stands in place of one data byte. It
 counts in L, makes the frame a receive error, and the frame runs on to its /T/. There are two
