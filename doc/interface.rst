@@ -966,7 +966,9 @@ Whenever GCL_CTRL.GATE_ENABLE is 0, every gate is open and every close time is i
 until the first change time after a core reset, except that a pending first change cuts the close
 times as described under Close times. If the PTP time reaches a boundary in cycle n (the first
 cycle whose time is equal to or later than the boundary), ``gate_state[p]`` and transmission
-selection show the new states from cycle n + ``GATE_LATENCY``.
+selection show the new states from cycle n + ``GATE_LATENCY``. A GATE_ENABLE write whose access
+cycle is n, to set or to clear, changes ``gate_state[p]``, transmission selection and the close
+times from cycle n + 3, and the hold (Hold and release) from cycle n + 4.
 
 Config change
 ~~~~~~~~~~~~~
