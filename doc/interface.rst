@@ -811,8 +811,8 @@ that gets no cell at all (PORT_QUOTA is 0, or FREE_CELLS is 0 when it starts) is
 nothing to free, and the cell manager ignores a free of no cells.
 
 Frames from one ingress port to one egress port and traffic class leave in the order in which they
-ended. Frames from different ingress ports are ordered by the cycle in which the admission pipeline
-settled them, and by ascending ingress port within a cycle.
+ended. Frames of different ingress ports whose last octets are more than ``SETTLE_SKEW`` apart on
+the line are settled in the order of their ends, and closer ones in either order.
 
 The admission pipeline takes at most one frame of a port in a cycle. The frames of one port, in
 both of its streams (Frame preemption), are settled in the order in which they ended on the line,
@@ -2001,4 +2001,12 @@ Name                    Value                       Meaning
                                                     manager to FREE_CELLS and CELLS_USED showing its
                                                     cells back, while no more than ``NUM_PORTS``
                                                     admits and frees are offered in between
+``SETTLE_SKEW``         83 ns bus, 22 ns payload    at most, between the ends of two frames of
+                                                    different ingress ports that are settled against
+                                                    the order of their ends, for express frames of 64
+                                                    bytes or more that are not truncated, with traffic
+                                                    on every port and frames that end together on
+                                                    every port. An end is the receive clock edge that
+                                                    takes the last octet, in any lane of its XGMII
+                                                    word.
 ======================  ==========================  ====================================================
