@@ -1808,8 +1808,12 @@ FDB command and a scrub correction of the same set      The command wins, and th
                                                         cancelled.
 Stream command and a frame of the same stream           Both pass through the recovery pipeline in issue
                                                         order, and the frame sees the entry wholly
-                                                        before or after the command. From outside, the
-                                                        windows are those of the FDB row.
+                                                        before or after the command. A frame that ended
+                                                        on the line at least ``STREAM_CMD_WINDOW``
+                                                        before the STREAM_CMD write sees the old entry,
+                                                        and a frame that starts on the line after BUSY
+                                                        has cleared sees the new one. Between the two
+                                                        the order is free.
 Two frames of one stream in adjacent cycles             They are recovered in admission order, and the
                                                         second sees the state left by the first.
 Two admissions in one cycle                             They are settled in ascending ingress port
@@ -1992,6 +1996,10 @@ Name                    Value                       Meaning
 ``FDB_CMD_MAX``         16 cycles                   at most, for INSERT, DELETE, READ and READ_INDEX
 ``FDB_CLEAR_MAX``       160 cycles                  at most, for CLEAR
 ``STREAM_CMD_MAX``      16 cycles                   at most, for every stream table command
+``STREAM_CMD_WINDOW``   133 ns bus, 67 ns payload   at most, from the end of a frame of a stream (as
+                                                    for ``SETTLE_SKEW``) to the first access cycle of
+                                                    a STREAM_CMD write whose result the frame sees,
+                                                    with traffic on every port
 ``SCRUB_PASS_MAX``      4,096 cycles                at most, for one scrub pass over a table without
                                                     traffic or table accesses
 ``FLUSH_MAX``           2,048 cycles                at most, from the start of a flush to FLUSH_BUSY
