@@ -261,7 +261,8 @@ PTP clock registers
 ======  ==========  ====  ========  ======  ===========  ===============================================
 Offset  Register    Bits  Field     Access  Reset        Meaning
 ======  ==========  ====  ========  ======  ===========  ===============================================
-0x100   INC_NS      31:0            RW      0x0000_0001  increment added every core cycle, whole ns
+0x100   INC_NS      31:0            RW      0x0000_0001  increment added every core cycle, whole ns,
+                                                         at most 0xFFFF
 0x104   INC_FRAC    31:0            RW      0xE041_8937  increment, fraction in units of 2^-32 ns (1.876
                                                          ns in all at reset)
 0x108   PTP_CMD     0     SNAPSHOT  WO                   copy the PTP time and the residence clock of
@@ -611,10 +612,11 @@ Receive
 
 The GMII receive MAC takes the bytes during which ``gmii_rx_dv`` is high. Every byte up to and
 including the first 0xD5 is preamble and SFD, and the frame starts with the next byte. A burst
-without an SFD is ignored. The XGMII receive MAC takes a frame that starts with /S/ (0xFB with its
-control bit) in lane 0 or lane 4, followed by six preamble bytes and the SFD, and ends at /T/ (0xFD)
-in any lane. A start in another lane, or one without its six preamble bytes and SFD, is ignored
-together with the rest of its frame.
+without an SFD is ignored, except one that Frame preemption takes as an mPacket, an unknown SMD
+included. The XGMII receive MAC takes a frame that starts with /S/ (0xFB with its control bit) in
+lane 0 or lane 4, followed by six preamble bytes and the SFD, and ends at /T/ (0xFD) in any lane. A
+start in another lane, or one without its six preamble bytes and SFD, is ignored together with the
+rest of its frame, except one that Frame preemption takes as an mPacket, an unknown SMD included.
 
 Inside an XGMII frame, any control character other than /T/ stands in place of one data byte. It
 counts in L, makes the frame a receive error, and the frame runs on to its /T/. There are two
@@ -810,8 +812,8 @@ that gets no cell at all (PORT_QUOTA is 0, or FREE_CELLS is 0 when it starts) is
 nothing to free, and the cell manager ignores a free of no cells.
 
 Frames from one ingress port to one egress port and traffic class leave in the order in which they
-ended. Frames from different ingress ports are ordered by the cycle in which the admission pipeline
-settled them, and by ascending ingress port within a cycle.
+ended. Frames of different ingress ports whose last octets are more than ``SETTLE_SKEW`` apart on
+the line are settled in the order of their ends, and closer ones in either order.
 
 The admission pipeline takes at most one frame of a port in a cycle. The frames of one port, in
 both of its streams (Frame preemption), are settled in the order in which they ended on the line,
@@ -970,7 +972,9 @@ Whenever GCL_CTRL.GATE_ENABLE is 0, every gate is open and every close time is i
 until the first change time after a core reset, except that a pending first change cuts the close
 times as described under Close times. If the PTP time reaches a boundary in cycle n (the first
 cycle whose time is equal to or later than the boundary), ``gate_state[p]`` and transmission
-selection show the new states from cycle n + ``GATE_LATENCY``.
+selection show the new states from cycle n + ``GATE_LATENCY``. A GATE_ENABLE write whose access
+cycle is n, to set or to clear, changes ``gate_state[p]``, transmission selection and the close
+times from cycle n + 3, and the hold (Hold and release) from cycle n + 4.
 
 Config change
 ~~~~~~~~~~~~~
@@ -1265,7 +1269,7 @@ The verify state machine of IEEE 802.3-2018 clause 99.4.7.3 runs in each port's 
 =========  ========================================================================================
 State      Meaning
 =========  ========================================================================================
-DISABLED   MM_CTRL.VERIFY_DISABLE is set. No verify mPacket is sent.
+DISABLED   MM_CTRL.VERIFY_DISABLE is set, whatever P_ENABLE. No verify mPacket is sent.
 INITIAL    P_ENABLE is clear, or a port reset, a change of VERIFY_DISABLE or a clear of P_ENABLE has
            just restarted verification.
 VERIFYING  P_ENABLE is set. A verify mPacket is sent, and another one every MM_VERIFY_TIME ms while
@@ -1275,10 +1279,11 @@ FAILED     The verify time ran out after the third verify mPacket with no respon
 =========  ========================================================================================
 
 SUCCEEDED and FAILED hold until P_ENABLE is cleared, VERIFY_DISABLE changes, or the port's transmit
-or receive domain is reset, which return the state to INITIAL. A respond mPacket is sent once for
-every valid verify mPacket received while P_ENABLE is set, in any verify state. Verify and respond
-mPackets go out only between frames, never inside a preemptible frame's fragments, and each delays a
-waiting frame by at most its own 84 octet times (preamble, 64 octets and the gap).
+or receive domain is reset, which return the state to INITIAL. A respond mPacket is sent for every
+valid verify mPacket received while P_ENABLE is set, in any verify state, as long as fewer than
+three responds wait. A verify that arrives while three wait gets none. Verify and respond mPackets
+go out only between frames, never inside a preemptible frame's fragments, and each delays a waiting
+frame by at most its own 84 octet times (preamble, 64 octets and the gap).
 
 Receive
 ~~~~~~~
@@ -1832,8 +1837,12 @@ FDB command and a scrub correction of the same set      The command wins, and th
                                                         cancelled.
 Stream command and a frame of the same stream           Both pass through the recovery pipeline in issue
                                                         order, and the frame sees the entry wholly
-                                                        before or after the command. From outside, the
-                                                        windows are those of the FDB row.
+                                                        before or after the command. A frame that ended
+                                                        on the line at least ``STREAM_CMD_WINDOW``
+                                                        before the STREAM_CMD write sees the old entry,
+                                                        and a frame that starts on the line after BUSY
+                                                        has cleared sees the new one. Between the two
+                                                        the order is free.
 Two frames of one stream in adjacent cycles             They are recovered in admission order, and the
                                                         second sees the state left by the first.
 Two admissions in one cycle                             They are settled in ascending ingress port
@@ -2028,6 +2037,10 @@ Name                    Value                       Meaning
 ``FDB_CMD_MAX``         16 cycles                   at most, for INSERT, DELETE, READ and READ_INDEX
 ``FDB_CLEAR_MAX``       160 cycles                  at most, for CLEAR
 ``STREAM_CMD_MAX``      16 cycles                   at most, for every stream table command
+``STREAM_CMD_WINDOW``   133 ns bus, 67 ns payload   at most, from the end of a frame of a stream (as
+                                                    for ``SETTLE_SKEW``) to the first access cycle of
+                                                    a STREAM_CMD write whose result the frame sees,
+                                                    with traffic on every port
 ``SCRUB_PASS_MAX``      4,096 cycles                at most, for one scrub pass over a table without
                                                     traffic or table accesses
 ``FLUSH_MAX``           2,048 cycles                at most, from the start of a flush to FLUSH_BUSY
@@ -2037,4 +2050,12 @@ Name                    Value                       Meaning
                                                     manager to FREE_CELLS and CELLS_USED showing its
                                                     cells back, while no more than ``NUM_PORTS``
                                                     admits and frees are offered in between
+``SETTLE_SKEW``         83 ns bus, 22 ns payload    at most, between the ends of two frames of
+                                                    different ingress ports that are settled against
+                                                    the order of their ends, for express frames of 64
+                                                    bytes or more that are not truncated, with traffic
+                                                    on every port and frames that end together on
+                                                    every port. An end is the receive clock edge that
+                                                    takes the last octet, in any lane of its XGMII
+                                                    word.
 ======================  ==========================  ====================================================
