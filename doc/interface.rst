@@ -1330,7 +1330,8 @@ of the burst, or exactly six for SMD-C, whose fragment count octet follows it. A
 0x55 octets, an octet other than 0x55, SMD-E, SMD-S, SMD-V and SMD-R is an unknown SMD. This
 includes SMD-C, which counts only after six. On XGMII the /S/ in lane 0 or 4 is followed by five
 0x55 octets and then either 0x55 and the SMD, or SMD-C and the fragment count octet. 0x55 followed
-by any other octet, SMD-C included, is an unknown SMD. Any other start is ignored as in release
+by an octet other than 0x55, SMD-E, SMD-S, SMD-V and SMD-R, SMD-C included, is an unknown SMD, and
+0x55 followed by 0x55 is no start. Any other start is ignored as in release
 1.0. A fragment count octet that is none of the four values is a wrong fragment count.
 
 A fragment is non-final when it has at least four octets, its last four octets are a good mCRC and
