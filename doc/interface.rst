@@ -1853,7 +1853,9 @@ Admin accesses during COPY_BUSY                         They wait until the copy
 An admin list access and gate engine fetches            The fetches are served first, and the access
                                                         completes a fixed time after its grant
                                                         (Gate control list registers).
-CONFIG_CANCEL in the cycle of the swap                  The swap wins, and the cancel has no effect.
+CONFIG_CANCEL in the cycle of the swap, the first      The swap wins, and the cancel has no effect. A
+cycle whose time is equal to or later than CT           cancel one cycle earlier clears PENDING, and
+                                                        the swap does not happen.
 A time step during a gate cycle                         Every gate closes until its engine has found its
                                                         place (Time steps).
 A time step while a frame is queued                     The correction is unchanged.

@@ -138,6 +138,16 @@ module mts_gate_engine
   assign entry_reached  = entry_high_greater || entry_high_equal && entry_low_reached;
   assign change_reached = change_high_greater || change_high_equal && change_low_reached;
 
+  // A cancel is taken a cycle late, beside the change time compare. The swap of a change comes
+  // one cycle after the first cycle at its change time, so a cancel written in that cycle must
+  // meet the swap and lose to it rather than clear PENDING ahead of it.
+  logic cancel_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cancel_late <= 1'b0;
+    else cancel_late <= cancel;
+  end
+
   // Sums kept ready for the next boundary
   logic [TimeNsW-1:0] next_entry_end;
   logic [31:0] next_entry_end_high;
@@ -658,7 +668,7 @@ module mts_gate_engine
     endcase
 
     // Cancel, unless the swap takes the change in this cycle
-    if (cancel && voted.pending && !swap) next.pending = 1'b0;
+    if (cancel_late && voted.pending && !swap) next.pending = 1'b0;
 
     next.mode_onehot = onehot(next.mode);
   end

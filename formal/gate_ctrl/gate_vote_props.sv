@@ -267,6 +267,7 @@ module gate_vote_props
       a.change_high_equal == b.change_high_equal && \
       a.change_low_reached == b.change_low_reached && a.extend_high_less == b.extend_high_less && \
       a.extend_high_equal == b.extend_high_equal && a.extend_low_within == b.extend_low_within && \
+      a.cancel_late == b.cancel_late && \
       `GATE_ADDER_SAME(a.u_next_entry, b.u_next_entry) && \
       `GATE_ADDER_SAME(a.u_first_entry, b.u_first_entry) && \
       `GATE_ADDER_SAME(a.u_following_cycle, b.u_following_cycle) && \

@@ -684,13 +684,57 @@ module tb_gate_ctrl
     end
   endtask
 
+  // The checker looks GATE_LATENCY cycles back, so the model drops the change only once the
+  // checker has reached the access cycle of the cancel
   task automatic cancel_change(input int port);
     cancel[port] = 1;
     @(posedge clk);
     #1 cancel[port] = 0;
-    model[port].pending = 0;
-    model[port].valid_until = 0;
-    close_quiet[port] = 12;
+    fork
+      begin
+        repeat (GateLatency - 1) @(negedge clk);
+        #1 model[port].pending = 0;
+        model[port].valid_until = 0;
+        close_quiet[port] = 12;
+      end
+    join_none
+  endtask
+
+  // CONFIG_CANCEL with its access cycle at the given offset from the first cycle whose time is
+  // at or past the change time. The change time is an old cycle start, so the cancel never meets
+  // an old cycle that the change cuts or extends.
+  task automatic cancel_near_swap(input int port, input int offset);
+    longint change;
+    longint previous_start;
+    write_list(port, random_list(3, 500, 2000));
+    config_change(port, base_in_cycle(port, 0, 20000), 1);
+    change = model[port].change_time;
+    previous_start = longint'(oper_start[port]);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < change);
+    if (offset >= 0) begin
+      repeat (offset + 1) @(posedge clk);
+      #1;
+    end
+    if (offset < 0) begin
+      cancel_change(port);
+    end else begin
+      cancel[port] = 1;
+      @(posedge clk);
+      #1 cancel[port] = 0;
+    end
+    repeat (10) @(negedge clk);
+    if (offset < 0) begin
+      if (status_pending[port] || oper_start[port] !== 64'(previous_start))
+        fail($sformatf("cancel one cycle before the change time lost to the swap"));
+    end else if (status_pending[port] || oper_start[port] !== 64'(change)) begin
+      fail($sformatf("cancel %0d cycles after the first cycle at the change time took effect",
+                     offset));
+    end
+    wait_swap(port);
+    repeat (5000) @(negedge clk);
   endtask
 
   task automatic wait_swap(input int port);
@@ -1554,22 +1598,11 @@ module tb_gate_ctrl
       wait_swap(4);
       repeat (5000) @(negedge clk);
 
-      // Cancel in the cycle of the swap: the swap wins
-      write_list(2, random_list(3, 500, 2000));
-      config_change(2, longint'(now_ns) + 20000, 1);
-      do begin
-        @(posedge clk);
-        #1;
-      end while (longint'(now_ns) < model[2].change_time);
-      @(posedge clk);
-      #1 cancel[2] = 1;
-      @(posedge clk);
-      #1 cancel[2] = 0;
-      repeat (10) @(negedge clk);
-      if (status_pending[2] || oper_start[2] !== 64'(model[2].change_time)) begin
-        fail("cancel in the swap cycle took effect");
-      end
-      repeat (5000) @(negedge clk);
+      // Cancel in the first cycle at the change time and in the cycle after it: the swap wins.
+      // One cycle earlier the cancel wins.
+      cancel_near_swap(2, 0);
+      cancel_near_swap(2, 1);
+      cancel_near_swap(2, -1);
 
       // A time step back to before every list's start
       time_step_to(5000);
