@@ -835,14 +835,16 @@ after it. For example, with seven entries of 5 us that open class 0 and then a c
 stores 30 us for class 0, so in entry 0 the class closes 35 us after the cycle start and a 12.3 us
 frame fits.
 
-The engine loads the entry's hold and hold run with its gate states, so the voted hold reaches the
-port's MAC merge sublayer with the same latency as the gates. While the engine looks for its place
-after a time step it shows the hold set, as it shows the gates closed. The next hold time is built
-in the same two stages as the close times, as a ninth lane whose gate is open in every running entry
-and, for the cut at a pending change, in the new list's entry 0 unless that entry holds. The egress
-uses the next hold time as the limit of its preemptible classes. GATE_ENABLE reaches the gate
-states, the hold, the close times and the next hold time in the same cycle, so no cycle shows the
-list's gates with the times of a disabled port or the other way round.
+The engine loads the entry's hold and hold run with its gate states. The voted hold then passes one
+more register in the gate control, because it crosses into the transmit domain and a crossing must
+start at a flop, so it reaches the port's MAC merge sublayer one cycle after the gates. While the
+engine looks for its place after a time step it shows the hold set, as it shows the gates closed.
+The next hold time is built in the same two stages as the close times, as a ninth lane whose gate is
+open in every running entry and, for the cut at a pending change, in the new list's entry 0 unless
+that entry holds. The egress uses the next hold time as the limit of its preemptible classes.
+GATE_ENABLE reaches the gate states, the close times and the next hold time in the same cycle, so no
+cycle shows the list's gates with the times of a disabled port or the other way round, and the hold
+follows a cycle later.
 
 A fetched entry goes to every engine copy of every port, which is 24 copies on the bus variant. The
 store sends it straight from its voter, a cycle ahead of its other readers, and each engine copy

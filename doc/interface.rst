@@ -1378,10 +1378,13 @@ The hold is clear while GATE_ENABLE is 0 or no oper list runs. While the engine 
 after a time step (RESYNC, see Time steps), the hold is set, together with the gates closed, because
 the engine cannot tell whether a hold runs at the new time. It then follows the list again.
 
-The gate engine keeps the hold of the running entry in its three copies with the gate states and
-shows the voted hold with the same ``GATE_LATENCY`` as the gate states, to the port's MAC merge
-sublayer and in HOLD_STATE. An upset of the hold in one copy is outvoted and counted like any upset
-of the engine state.
+The gate engine keeps the hold of the running entry in its three copies with the gate states. The
+voted hold is registered once more before it leaves the gate control, because it crosses into the
+transmit domain and must start at a flop. So the hold shows one core cycle after the gate states,
+``GATE_LATENCY`` + 1 cycles after the boundary, to the port's MAC merge sublayer, to transmission
+selection and in HOLD_STATE. A GATE_ENABLE write with access cycle n changes the gate states from
+cycle n + 3 and the hold from cycle n + 4. An upset of the hold in one copy is outvoted and counted
+like any upset of the engine state.
 
 While the hold is set and preemption is active, no preemptible frame or continuation starts, and a
 preemptible frame on the line is cut at its first allowed octet. The core selects no preemptible
@@ -1402,25 +1405,26 @@ frame that asks for its start) can be on the line. Both follow the active state 
 in MM_STATUS and change only with it. A frame still queued in the core after the release is
 selected as usual and is not covered by releaseAdvance.
 
-The hold reaches the port ``GATE_LATENCY`` after the boundary and crosses into the transmit domain
-through a two-flop synchronizer, which takes up to three transmit cycles. The MAC merge sublayer
-acts in the first transmit cycle that sees the hold, so the worst case is a preemptible frame
-granted in the cycle before. Its commit event comes in that first cycle and its SMD-S
-``TX_EVENT_TO_SFD`` later. While preemption is active, a frame of up to 123 + 64a octets (the run of
-``B`` that cannot be cut) then goes out whole. A longer one is cut after 60 + 64a frame octets and
-its mCRC, and a frame already under way is cut at its next allowed octet, so both end sooner. A
-frame that goes on whole because the next one was granted behind it ends before that one starts.
-While preemption is not active the port does not act on the hold. The core then keeps preemptible
-frames away from the hold by selecting none during it and by checking every one against the next
-hold time, and the figure allows for one frame of the longest size (2,006 octets) granted just
-before the hold arrives. On release the sublayer restarts a paused fragment, or grants a waiting
-frame, in the first transmit cycle that sees the hold clear. A restart reaches the line one cycle
-later, and a grant after the editor path of 16 cycles and one more, which is the worst case.
+The hold reaches the port ``GATE_LATENCY`` + 1 core cycles after the boundary and crosses into the
+transmit domain through a two-flop synchronizer, which takes up to three transmit cycles. The MAC
+merge sublayer acts in the first transmit cycle that sees the hold, so the worst case is a
+preemptible frame granted in the cycle before. Its commit event comes in that first cycle and its
+SMD-S ``TX_EVENT_TO_SFD`` later. While preemption is active, a frame of up to 123 + 64a octets (the
+run of ``B`` that cannot be cut) then goes out whole. A longer one is cut after 60 + 64a frame
+octets and its mCRC, and a frame already under way is cut at its next allowed octet, so both end
+sooner. A frame that goes on whole because the next one was granted behind it ends before that one
+starts. While preemption is not active the port does not act on the hold. The core then keeps
+preemptible frames away from the hold by selecting none during it and by checking every one against
+the next hold time, and the figure allows for one frame of the longest size (2,006 octets) granted
+just before the hold arrives. On release the sublayer restarts a paused fragment, or grants a
+waiting frame, in the first transmit cycle that sees the hold clear. A restart reaches the line one
+cycle later, and a grant after the editor path of 16 cycles and one more, which is the worst case.
 
 ==================================  ===============================  ===============================
 Term                                ``mts_switch_bus``               ``mts_switch_payload``
 ==================================  ===============================  ===============================
 ``GATE_LATENCY`` (G)                4 core cycles                    4 core cycles
+hold register (H)                   1 core cycle                     1 core cycle
 synchronizer (Y)                    3 transmit cycles                3 transmit cycles
 ``TX_EVENT_TO_SFD`` (D)             23 transmit cycles               16 transmit cycles
 SMD octet                           1 transmit cycle                 1 transmit cycle
@@ -1432,25 +1436,25 @@ transmit cycle (T)                  8 ns                             6.4 ns
 
 With the core period of 1/533 MHz, the figures are:
 
-* holdAdvance = ceil(G x 1.876 ns + (Y + D + 1 + R) x T)
-* releaseAdvance = ceil(G x 1.876 ns + (Y + P) x T)
+* holdAdvance = ceil((G + H) x 1.876 ns + (Y + D + 1 + R) x T)
+* releaseAdvance = ceil((G + H) x 1.876 ns + (Y + P) x T)
 
 ==============  ==================  ======================
 holdAdvance     ``mts_switch_bus``  ``mts_switch_payload``
 ==============  ==================  ======================
-active, a = 0   1,208 ns            238 ns
-active, a = 1   1,720 ns            290 ns
-active, a = 2   2,232 ns            341 ns
-active, a = 3   2,744 ns            392 ns
-not active      16,272 ns           1,742 ns
+active, a = 0   1,210 ns            240 ns
+active, a = 1   1,722 ns            291 ns
+active, a = 2   2,234 ns            343 ns
+active, a = 3   2,746 ns            394 ns
+not active      16,274 ns           1,744 ns
 ==============  ==================  ======================
 
-releaseAdvance is 168 ns on the bus variant and 136 ns on the payload variant, in every state.
+releaseAdvance is 170 ns on the bus variant and 138 ns on the payload variant, in every state.
 
-For example, on the bus variant with a = 0 the hold shows at the port after 7.5 ns and the
+For example, on the bus variant with a = 0 the hold shows at the port after 9.4 ns and the
 synchronizer adds up to 24 ns. A frame of 123 octets granted just before then has its SMD-S 184 ns
 later, and its last octet ends 992 ns after the SMD-S starts, so the line is free of preemptible
-octets 1,208 ns after the boundary. Note that a boundary at a PTP time between two core cycles is
+octets 1,210 ns after the boundary. Note that a boundary at a PTP time between two core cycles is
 counted from the later cycle, so against the boundary itself a figure can be up to one core period
 short.
 

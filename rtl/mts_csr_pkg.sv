@@ -259,10 +259,11 @@ package mts_csr_pkg;
 
   // Hold and release advance
   //
-  // Each figure counts from the first core cycle that reaches the boundary: the gate latency in
-  // core cycles, then transmit cycles. We take the core period as 1,877 ps, just above 1/533 MHz,
-  // so the rounding up to whole ns never comes out short.
+  // Each figure counts from the first core cycle that reaches the boundary: the gate latency and
+  // the hold register in core cycles, then transmit cycles. We take the core period as 1,877 ps,
+  // just above 1/533 MHz, so the rounding up to whole ns never comes out short.
   localparam int unsigned GateLatencyCycles = 4;
+  localparam int unsigned HoldRegisterCycles = 1;
   localparam int unsigned CorePeriodPs = 1877;
   localparam int unsigned GmiiPeriodPs = 8000;
   localparam int unsigned XgmiiPeriodPs = 6400;
@@ -271,7 +272,8 @@ package mts_csr_pkg;
 
   function automatic logic [31:0] advance_ns(input int unsigned port_cycles,
                                              input int unsigned period_ps);
-    return 32'((GateLatencyCycles * CorePeriodPs + port_cycles * period_ps + 999) / 1000);
+    return 32'(((GateLatencyCycles + HoldRegisterCycles) * CorePeriodPs + port_cycles * period_ps +
+                999) / 1000);
   endfunction
 
   // Transmit cycles on the line for a run of frame octets, FCS included, behind its SMD

@@ -8,7 +8,7 @@
 // pending, with or without a running list, a time past the change time is cut to the change time
 // plus the time the class stays open in the new list from its entry 0. These times are computed
 // from the voted state in two stages, so they change in the same cycle as the gate states,
-// GATE_LATENCY cycles after a boundary.
+// GATE_LATENCY cycles after a boundary. The MAC hold follows a cycle later.
 module mts_gate_ctrl
   import mts_pkg::*;
   import mts_gcl_pkg::*;
@@ -243,7 +243,13 @@ module mts_gate_ctrl
   end
 
   assign gate_state = enable ? out.shown : '1;
-  assign gate_hold  = enable && out.mac_hold_shown;
+
+  // MAC hold, one cycle after the gate states. It crosses into the transmit domain, so it leaves
+  // from a flop: the AND of the enable and the voted hold can pulse when both change in one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gate_hold <= 1'b0;
+    else gate_hold <= enable && out.mac_hold_shown;
+  end
 
   // Change time plus the time each class stays open in the new list from its entry 0, in
   // 16-bit steps. Change time and new list stay put while the change is pending, so these
@@ -425,8 +431,8 @@ module mts_gate_ctrl
   end
 
   // The hold shows only with a running list and the gates driven by it
-  assert property (@(posedge clk) disable iff (!rst_n) gate_hold |-> enable && $past(
-      out.oper_valid, 2
+  assert property (@(posedge clk) disable iff (!rst_n) gate_hold |-> $past(enable) && $past(
+      out.oper_valid, 3
   ));
 `endif
 

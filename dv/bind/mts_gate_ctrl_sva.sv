@@ -42,7 +42,8 @@ module mts_gate_ctrl_sva
 
   localparam int unsigned GateLatency = 4;
   localparam int unsigned LateCycles = 2;
-  localparam int unsigned HistoryW = GateLatency + LateCycles + 1;
+  // One cycle more for the hold, which shows a cycle after the gates
+  localparam int unsigned HistoryW = GateLatency + LateCycles + 2;
 
   // Cycles since the last time step, and the recent resync, enable and step flags
   int unsigned since_step;
@@ -90,7 +91,7 @@ module mts_gate_ctrl_sva
   else $error("gates %h open while finding the place after a time step", $sampled(gate_state));
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   &resync_last[GateLatency-2:0] && &enable_last[GateLatency-2:0] |-> gate_hold)
+                   &resync_last[GateLatency-1:1] && &enable_last[GateLatency-1:1] |-> gate_hold)
   else $error("hold clear while finding the place after a time step");
 
   // One upset is outvoted on the next cycle. Testbench upsets are deposited on a falling edge
@@ -256,29 +257,37 @@ module mts_gate_ctrl_sva
     return '0;
   endfunction
 
-  // Once the place is found, the gates follow the list GATE_LATENCY cycles behind the time. A
-  // boundary after an entry cut short by the cycle end may show up to two cycles later.
+  // Once the place is found, the gates follow the list GATE_LATENCY cycles behind the time, and
+  // the hold one cycle later. A boundary after an entry cut short by the cycle end may show up to
+  // two cycles later.
   logic following;
   logic [NumTc+1:0] listed_now;
   logic [NumTc+1:0] listed_late;
   logic [NumTc+1:0] listed_later;
-  logic [NumTc:0] shown;
-
-  assign shown = {gate_hold, gate_state};
+  logic [NumTc+1:0] listed_latest;
 
   assign following = oper_known && !status_pending && time_last[HistoryW-1] >= oper_start &&
       &enable_last && resync_last == '0 && !status_resync && step_last == '0 && !time_step;
   assign listed_now = listed_gates(time_last[GateLatency-1]);
   assign listed_late = listed_gates(time_last[GateLatency]);
   assign listed_later = listed_gates(time_last[GateLatency+1]);
+  assign listed_latest = listed_gates(time_last[GateLatency+2]);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    following && listed_now[NumTc+1] && listed_late[NumTc+1] &&
                    listed_later[NumTc+1] |->
-                   shown == listed_now[NumTc:0] ||
-                   shown == listed_late[NumTc:0] && listed_late != listed_now ||
-                   shown == listed_later[NumTc:0] && listed_later != listed_now)
-  else $error("hold and gates %h, listed %h", $sampled(shown), $sampled(listed_now[NumTc:0]));
+                   gate_state == listed_now[NumTc-1:0] ||
+                   gate_state == listed_late[NumTc-1:0] && listed_late != listed_now ||
+                   gate_state == listed_later[NumTc-1:0] && listed_later != listed_now)
+  else $error("gates %h, listed %h", $sampled(gate_state), $sampled(listed_now[NumTc-1:0]));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   following && listed_late[NumTc+1] && listed_later[NumTc+1] &&
+                   listed_latest[NumTc+1] |->
+                   gate_hold == listed_late[NumTc] ||
+                   gate_hold == listed_later[NumTc] && listed_later != listed_late ||
+                   gate_hold == listed_latest[NumTc] && listed_latest != listed_late)
+  else $error("hold %b, listed %b", $sampled(gate_hold), $sampled(listed_late[NumTc]));
 
 endmodule
 

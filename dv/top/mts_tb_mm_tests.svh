@@ -35,18 +35,19 @@ typedef struct {
 mm_stamp_t mm_stamps[NumPorts][2][$];
 bit stamp_polling;
 
-// holdAdvance and releaseAdvance in whole ns, as Hold and release derives them: the gate latency,
-// three transmit cycles of the synchronizer, and then a frame granted just before the hold runs
+// holdAdvance and releaseAdvance in whole ns, as Hold and release derives them: the gate latency
+// and the hold register, three transmit cycles of the synchronizer, and then a frame granted just before the hold runs
 // from its commit event to its SMD and on for the longest run that cannot be cut (a whole frame
 // of 2,006 octets while not active), or a waiting frame's grant reaches the line
 function automatic int mm_hold_advance_spec(bit active, int add_frag_size);
   int octets = active ? 123 + 64 * add_frag_size : 2006;
   int run = VARIANT == 0 ? octets : (octets + 7) / 8;
-  return int'($ceil((GateLatency * CorePeriod + (3 + TxEventToSfd + 1 + run) * PortPeriod) / 1ns));
+  return int'($ceil(((GateLatency + 1) * CorePeriod + (3 + TxEventToSfd + 1 + run) * PortPeriod) /
+                    1ns));
 endfunction
 
 function automatic int mm_release_advance_spec();
-  return int'($ceil((GateLatency * CorePeriod + (3 + 16 + 1) * PortPeriod) / 1ns));
+  return int'($ceil(((GateLatency + 1) * CorePeriod + (3 + 16 + 1) * PortPeriod) / 1ns));
 endfunction
 
 // MM_HOLD_ADVANCE and MM_RELEASE_ADVANCE of a port against the spec for the state that the line

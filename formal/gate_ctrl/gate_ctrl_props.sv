@@ -411,16 +411,29 @@ module gate_ctrl_props
   logic following;
   logic follow_ok;
 
+  // The hold shows a cycle after the gates
+  logic following_last;
+  logic ref_hold_last;
+  logic [NumTc-1:0] gate_last;
+
+  always_ff @(posedge clk) begin
+    following_last <= checking && following;
+    ref_hold_last <= ref_hold;
+    gate_last <= gate_state;
+  end
+
   always_comb begin
     change_ok = !change_ready || !change_rsp.refused;
     if (status_pending && change_time != oper_start) change_ok = 1'b0;
     divide_ok = !div_grant || div_d == cycle;
     resync_ok = !(stepped && status_resync && since_step >= 8'(RESYNC_CYCLES));
     swap_ok = due_cycles < 8'(RESYNC_CYCLES);
-    closed_ok = !(&resync_last[GateLatency-2:0] && (gate_state != '0 || !gate_hold));
+    closed_ok = !(&resync_last[GateLatency-2:0] && gate_state != '0) &&
+        !(&resync_last[GateLatency-1:1] && !gate_hold);
     following = shown_time >= oper_start && change_done && status_oper_valid && &oper_last &&
         !status_resync && resync_last == '0 && step_last == '0 && !time_step;
-    follow_ok = !following || gate_state == ref_gates && gate_hold == ref_hold;
+    follow_ok = (!following || gate_state == ref_gates) &&
+        (!following_last || gate_hold == ref_hold_last);
   end
 
   assert property (@(posedge clk) !checking || change_ok);
@@ -439,13 +452,6 @@ module gate_ctrl_props
   // A resync that ends, and a boundary followed while running
   logic resync_ended;
   logic boundary_followed;
-  logic following_last;
-  logic [NumTc-1:0] gate_last;
-
-  always_ff @(posedge clk) begin
-    following_last <= checking && following;
-    gate_last <= gate_state;
-  end
 
   assign resync_ended = stepped && !status_resync && resync_last[0];
   assign boundary_followed = following && following_last && gate_last != gate_state && follow_ok;

@@ -514,9 +514,11 @@ module tb_gate_ctrl
     return base + ((target - base + cycle - 1) / cycle) * cycle;
   endfunction
 
-  // Output checker: the outputs of cycle k show the schedule at the time of cycle k - 4
+  // Output checker: the outputs of cycle k show the schedule at the time of cycle k - 4, and the
+  // hold that of cycle k - 5
   longint time_history[GateLatency+1];
-  bit resync_history[NumPorts][3];
+  bit resync_history[NumPorts][4];
+  bit quiet_history[NumPorts];
   int quiet[NumPorts];
   int close_quiet[NumPorts];
   bit checking = 0;
@@ -529,9 +531,11 @@ module tb_gate_ctrl
     for (int i = GateLatency; i > 0; i--) time_history[i] = time_history[i-1];
     time_history[0] = now_ns;
     for (int p = 0; p < NumPorts; p++) begin
+      resync_history[p][3] = resync_history[p][2];
       resync_history[p][2] = resync_history[p][1];
       resync_history[p][1] = resync_history[p][0];
       resync_history[p][0] = status_resync[p];
+      quiet_history[p] = quiet[p] != 0;
       if (quiet[p] > 0) quiet[p]--;
       if (close_quiet[p] > 0) close_quiet[p]--;
     end
@@ -540,27 +544,36 @@ module tb_gate_ctrl
         automatic longint t = time_history[GateLatency];
         automatic logic [7:0] previous = model[p].gates;
         automatic bit previous_hold = model[p].hold;
+        automatic bit hold_quiet = quiet_history[p] || quiet[p] != 0;
         if (t >= model[p].valid_until || model[p].valid_until == 0) begin
           evaluate(p, t);
           if (model[p].gates != previous) boundaries_checked++;
           if (model[p].hold != previous_hold) hold_changes++;
         end
+        if (!hold_quiet) begin
+          if (resync_history[p][3] && model[p].enable) begin
+            if (gate_hold[p] !== 1'b1)
+              fail($sformatf("port %0d hold clear while finding its place", p));
+            else resync_holds++;
+          end else if (gate_hold[p] !== previous_hold) begin
+            fail($sformatf(
+                 "port %0d a cycle before %0d ns: hold %0b, expected %0b",
+                 p,
+                 t,
+                 gate_hold[p],
+                 previous_hold
+                 ));
+          end
+        end
         if (quiet[p] != 0) continue;
         if (resync_history[p][2] && model[p].enable) begin
           if (gate_state[p] !== 8'h00)
             fail($sformatf("port %0d gates %h while finding its place", p, gate_state[p]));
-          if (gate_hold[p] !== 1'b1)
-            fail($sformatf("port %0d hold clear while finding its place", p));
-          else resync_holds++;
           continue;
         end
         if (gate_state[p] !== model[p].gates) begin
           fail($sformatf(
                "port %0d at %0d ns: gates %h, expected %h", p, t, gate_state[p], model[p].gates));
-        end
-        if (gate_hold[p] !== model[p].hold) begin
-          fail($sformatf(
-               "port %0d at %0d ns: hold %0b, expected %0b", p, t, gate_hold[p], model[p].hold));
         end
         if (gate_hold[p]) held_cycles++;
         if (close_quiet[p] != 0) continue;
@@ -1265,7 +1278,8 @@ module tb_gate_ctrl
       fail($sformatf("%0d mismatch cycles for 2 hold run upsets", mismatch_cycles - mismatch_before));
 
     // A time step during the acceptance of a change on port 4, whose lists never hold and never
-    // close every gate: the hold is set in exactly the cycles in which the gates show closed
+    // close every gate: the hold is set in exactly the cycles after those in which the gates show
+    // closed
     checking = 0;
     list = hold_list(3, 700, 2100, '{0, 2, 0}, '{8'h01, 8'h02, 8'h04});
     write_list(4, list);
@@ -1280,6 +1294,7 @@ module tb_gate_ctrl
       begin
         int closed_cycles;
         int mismatched;
+        bit closed_before;
         closed_cycles = 0;
         mismatched = 0;
         repeat (3) @(negedge clk);
@@ -1287,15 +1302,86 @@ module tb_gate_ctrl
         for (int k = 0; k < ChangeAcceptMax + ResyncCycles; k++) begin
           @(negedge clk);
           if (gate_state[4] === 8'h00) closed_cycles++;
-          if (gate_hold[4] !== (gate_state[4] === 8'h00)) mismatched++;
+          if (k > 0 && gate_hold[4] !== closed_before) mismatched++;
+          closed_before = gate_state[4] === 8'h00;
         end
         if (closed_cycles == 0) fail("the step during the acceptance closed no gate");
         if (mismatched != 0)
-          fail($sformatf("hold differs from the closed gates in %0d cycles after the step",
+          fail($sformatf("hold differs from the gates closed a cycle before in %0d cycles",
                          mismatched));
       end
     join
     check_late_swap(4, resync_count);
+  endtask
+
+  task automatic wait_first_cycle_at(input longint t);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (longint'(now_ns) < t);
+  endtask
+
+  // Cycles from the one in which GATE_ENABLE is driven to the first that shows the gates and the
+  // hold changed. The register block drives it in the cycle after the write's access cycle.
+  task automatic enable_edge_cycles(input int port, input bit value, output int gates_from,
+                                    output int hold_from);
+    logic [7:0] gates_before;
+    logic hold_before;
+    gates_before = gate_state[port];
+    hold_before = gate_hold[port];
+    set_enable(port, value);
+    gates_from = -1;
+    hold_from = -1;
+    for (int k = 0; k < 8; k++) begin
+      @(posedge clk);
+      #1;
+      if (gates_from < 0 && gate_state[port] !== gates_before) gates_from = k + 1;
+      if (hold_from < 0 && gate_hold[port] !== hold_before) hold_from = k + 1;
+    end
+  endtask
+
+  // GATE_ENABLE in mid-entry of a Set-And-Hold-MAC entry, then set in the cycles around the one in
+  // which a Set-And-Release-MAC boundary drops the voted hold and cleared around the one in which
+  // a Set-And-Hold-MAC boundary raises it. The enable reaches the engine outputs two cycles after
+  // it is driven, and a boundary four cycles after its first cycle. The output checker compares
+  // the hold with the list in every cycle, a cycle after the gates.
+  task automatic enable_meets_hold();
+    list_t list;
+    longint boundary;
+    int gates_from;
+    int hold_from;
+    list = hold_list(2, 3000, 6000, '{1, 2}, '{8'h0F, 8'hF0});
+    write_list(1, list);
+    config_change(1, longint'(now_ns) + 20000, 1);
+    wait_swap(1);
+    repeat (2000) @(negedge clk);
+
+    set_enable(1, 0);
+    repeat (100) @(negedge clk);
+    wait_first_cycle_at(base_in_cycle(1, 1000, 1000));
+    enable_edge_cycles(1, 1, gates_from, hold_from);
+    if (gates_from != 2 || hold_from != 3)
+      fail($sformatf("GATE_ENABLE set: gates from cycle %0d and hold from cycle %0d, expected 2 and 3",
+                     gates_from, hold_from));
+    wait_first_cycle_at(base_in_cycle(1, 1000, 1000));
+    enable_edge_cycles(1, 0, gates_from, hold_from);
+    if (gates_from != 2 || hold_from != 3)
+      fail($sformatf("GATE_ENABLE clear: gates from cycle %0d and hold from cycle %0d, expected 2 and 3",
+                     gates_from, hold_from));
+
+    for (int delay = 0; delay <= 4; delay++) begin
+      boundary = base_in_cycle(1, 3000, 1000);
+      wait_first_cycle_at(boundary);
+      repeat (delay) @(posedge clk);
+      #1 set_enable(1, 1);
+      boundary = base_in_cycle(1, 0, 1000);
+      wait_first_cycle_at(boundary);
+      repeat (delay) @(posedge clk);
+      #1 set_enable(1, 0);
+      repeat (100) @(negedge clk);
+    end
+    set_enable(1, 1);
+    repeat (1000) @(negedge clk);
   endtask
 
   // GATE_ENABLE set in mid-entry on a port whose list holds: the next hold time and the close
@@ -1412,6 +1498,7 @@ module tb_gate_ctrl
       reset_in_precompute();
     end else if (SCENARIO == 4) begin
       enable_alignment();
+      enable_meets_hold();
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
