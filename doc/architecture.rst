@@ -860,6 +860,18 @@ worst case. After the swap, the new oper list is copied back into the admin bank
 always reads back what software wrote. On a clock step each engine closes its gates, asks the
 divider for its place in the cycle at the new time, and restarts there.
 
+An extended last old cycle runs the list as 802.1Q does, past the point where the cycle time cuts
+it. The precompute therefore stores each entry's end from the cycle start uncut, and all ones for
+the last entry of the list. The engine cuts an entry that reaches the cycle time at the cycle end
+itself, from a flag it registers while the entry waits to be loaded, and keeps the entry's uncut end
+beside it. When a cycle reaches its end with the change pending and within the extension, the engine
+switches to the uncut end and goes on through the rest of the list, whose next entry the cut entry
+fetched while it ran. The stored open runs wrap into the next cycle, which an extended cycle never
+reaches, so the gate control stops every close time at the cycle end until then and uses the end of
+the running entry after it. The engine knows that a cycle is extended from its first cycle on,
+because it also compares the change time with the end and the extension limit of the cycle after the
+running one.
+
 Triple modular redundancy
 -------------------------
 

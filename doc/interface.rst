@@ -532,13 +532,14 @@ The wait for the grant is at most ``GCL_GRANT_MAX`` cycles while every engine fo
 no copy-back of the addressed port runs or waits, and at most one upset is being corrected. We get
 that figure from the arbiter's order. An engine asks for one fetch per entry that it enters, and an
 entry that fetches lasts at least ``MIN_INTERVAL`` (20 cycles at an increment of 3.2 ns), because a
-cut entry is the last of its cycle and fetches nothing. A copy-back takes at most two of every five
-cycles, and each upset read adds one write-back. Over a wait of L cycles the other sources then take
-at most 1 + 8 x (1 + floor((L - 1) / 20)) + 2 x ceil(L / 5) cycles, which is less than L for every L
-over 43. The precompute of a ConfigChange never meets an admin access, because the ConfigChange
-write completes only after it. Within ``RESYNC_CYCLES`` of a time step the engines search for their
-place with a fetch every few cycles, so a grant can then come as late as ``RESYNC_CYCLES`` +
-``GCL_GRANT_MAX`` cycles after the step.
+cut entry is the last of its cycle and fetches nothing. The one exception is the cut entry of an
+extended cycle, which fetches the next entry and then runs its whole interval (Config change). A
+copy-back takes at most two of every five cycles, and each upset read adds one write-back. Over a
+wait of L cycles the other sources then take at most 1 + 8 x (1 + floor((L - 1) / 20)) +
+2 x ceil(L / 5) cycles, which is less than L for every L over 43. The precompute of a ConfigChange
+never meets an admin access, because the ConfigChange write completes only after it. Within
+``RESYNC_CYCLES`` of a time step the engines search for their place with a fetch every few cycles,
+so a grant can then come as late as ``RESYNC_CYCLES`` + ``GCL_GRANT_MAX`` cycles after the step.
 
 The open-run precompute of a ConfigChange and the copy-back after a swap are jobs of the store's
 writer, which runs one at a time. When it is free, it takes the copy-back of a port whose own
@@ -1004,6 +1005,19 @@ set, and ADMIN_GATES and ADMIN_INTERVAL accesses wait until it is done. The admi
 reads back the list that software last wrote, and a new change needs only the parameters that
 differ.
 
+An extended cycle follows IEEE 802.1Q-2018, 8.6.9. Its entries run in order for their whole
+intervals, past the point where OperCycleTime cuts the others, and once the list is exhausted the
+gate states and the hold of the last entry hold until CT. Entries that the cycle time cuts off in
+every other cycle run here too, with the hold that Hold and release gives them. For example, with
+the oper list {gates 0x8A for 884 ns, gates 0x7C for 290 ns}, OperCycleTime 562 ns and
+OperCycleTimeExtension 1,542 ns, every cycle shows 0x8A throughout. When CT falls 1,735 ns after the
+start S of a cycle, that cycle is extended because 1,735 ns is within 562 + 1,542 ns, and it shows
+0x8A until S + 884 ns and 0x7C from there until CT. The engine fetches the entry after the cut while
+the cut entry runs, so when the change is armed less than about 20 cycles before the end of the cut
+entry, the entry after it can show up to that much later. The engine keeps the end of each entry
+from the cycle start as a 32-bit number of ns, so the entries after one that ends 2^32 - 1 ns or
+more after the cycle start do not run, and that entry holds.
+
 While a change is pending, writes to ADMIN_BASE_LO, ADMIN_BASE_HI, ADMIN_CYCLE, ADMIN_EXTENSION,
 ADMIN_LENGTH, ADMIN_GATES, ADMIN_INTERVAL and a further CONFIG_CHANGE are refused with ``pslverr``,
 have no effect and set ERR_WRITE. A refused CONFIG_CHANGE does not raise GCL_REFUSED. Reads and ADMIN_INDEX writes are served. CONFIG_CANCEL clears
@@ -1026,8 +1040,18 @@ than CT is cut to CT plus the time the class stays open in the new list from its
 entry 0 closes it). This holds before the first change as well, when no oper list runs and the
 close times would otherwise be infinite, so a copy sent just before CT never runs into a gate that
 the new list closes. The cut takes effect 2 cycles after PENDING is set, and for its first 7 cycles
-it goes to CT itself while the sums are formed. From then on the close time is never later than the
-gate really closes, and is earlier only when a run saturates or the last old cycle is extended.
+it goes to CT itself while the sums are formed.
+
+The open runs follow the cut list, which an extended last old cycle leaves at its cycle end. So in
+that cycle, until its cycle end S + OperCycleTime, a close time or next hold time later than the
+cycle end is cut to the cycle end. From the cycle end on, every close time and the next hold time
+are the end of the running entry, cut at CT as above, which gives CT plus the new list's time for
+the last entry. The cut at the cycle end takes effect from the start of the cycle, or 3 cycles after
+PENDING is set when the change is armed within the cycle. In the example under Config change, class
+3 is open in both entries. Its close time is S + 562 ns until the cycle end, S + 884 ns in the rest
+of entry 0, and CT plus the time class 3 stays open in the new list in entry 1. From 7 cycles after
+PENDING is set the close time is never later than the gate really closes, and is earlier only when
+a run saturates or the last old cycle is extended.
 
 For example, a list of seven entries of 5 us with class 0 open, then 65 us with every gate closed,
 gives entry 0 an open run of 30 us for class 0. In entry 0 the close time of class 0 is the cycle
@@ -1365,14 +1389,15 @@ written, stored in all three copies, copied back, voted and scrubbed with the ga
 
 The hold of an entry depends on the list alone. It is the one left by the latest Set-And-Hold-MAC or
 Set-And-Release-MAC entry at or before it in the cycle, and for a SetGateStates entry ahead of the
-first such entry, the one left by the last such entry of the cycle. Entries that the cycle time
-cuts off do not count. A list with neither operation never holds. So every cycle holds alike, the
-first one after a config change included, and at the change time the hold follows the new list from
-its entry 0 whatever the old list did. For example, with entries 0 to 3 of 3 us in a 12 us cycle and
-the operations SetGateStates, Set-And-Release-MAC, SetGateStates and Set-And-Hold-MAC, the hold is
-set in entries 3 and 0 and clear in entries 1 and 2, from the first cycle on. Note that IEEE 802.1Q
-carries the hold over from the old list into the new list's first SetGateStates entries, which we
-do not.
+first such entry, the one left by the last such entry of the cycle. Entries that the cycle time cuts
+off do not count for the entries that run in every cycle. Only an extended cycle runs them (Config
+change), and there each takes the hold left by the latest such entry at or before it. A list with
+neither operation never holds. So every cycle holds alike, the first one after a config change
+included, and at the change time the hold follows the new list from its entry 0 whatever the old
+list did. For example, with entries 0 to 3 of 3 us in a 12 us cycle and the operations
+SetGateStates, Set-And-Release-MAC, SetGateStates and Set-And-Hold-MAC, the hold is set in entries 3
+and 0 and clear in entries 1 and 2, from the first cycle on. Note that IEEE 802.1Q carries the hold
+over from the old list into the new list's first SetGateStates entries, which we do not.
 
 The hold is clear while GATE_ENABLE is 0 or no oper list runs. While the engine finds its place
 after a time step (RESYNC, see Time steps), the hold is set, together with the gates closed, because

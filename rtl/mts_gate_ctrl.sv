@@ -6,7 +6,9 @@
 // run, and that of a closed class is the end of the entry. The next hold time is built as the
 // close time of a ninth class that only a Set-And-Hold-MAC entry closes. While a change is
 // pending, with or without a running list, a time past the change time is cut to the change time
-// plus the time the class stays open in the new list from its entry 0. These times are computed
+// plus the time the class stays open in the new list from its entry 0. In an extended last old
+// cycle the stored runs do not hold past the cycle end, so times stop there, and past it every
+// time is the end of the running entry. These times are computed
 // from the voted state in two stages, so they change in the same cycle as the gate states,
 // GATE_LATENCY cycles after a boundary. The MAC hold follows a cycle later.
 module mts_gate_ctrl
@@ -270,6 +272,7 @@ module mts_gate_ctrl
   assign new_lane_run = {out.new_first.hold_run, out.new_first.run};
 
   logic [2:0] pending_age;
+  logic [IntervalW-1:0] new_first_end;
   logic [Lanes-1:0][IntervalW:0] new_open;
 
   // Open run added to a 32-bit time
@@ -306,13 +309,19 @@ module mts_gate_ctrl
     else if (pending_age != 3'd7) pending_age <= pending_age + 3'd1;
   end
 
+  // The new list's entry 0 ends at its cycle time at the latest
+  always_ff @(posedge clk) begin
+    new_first_end <= out.new_first.end_offset < out.new_cycle ? out.new_first.end_offset :
+        out.new_cycle;
+  end
+
   always_ff @(posedge clk) begin
     open_base <= out.change_time;
     low_base  <= open_base[TimeNsW-1:16];
     word_base <= low_base[TimeNsW-1:32];
     for (int c = 0; c < Lanes; c++) begin
       logic [16:0] word_sum;
-      new_open[c] <= new_lane_open[c] ? add_run(out.new_first.end_offset, new_lane_run[c]) : '0;
+      new_open[c] <= new_lane_open[c] ? add_run(new_first_end, new_lane_run[c]) : '0;
       {open_low_carry[c], open_low[c]} <= {1'b0, open_base[15:0]} + {1'b0, new_open[c][15:0]};
       open_upper[c] <= new_open[c][IntervalW:16];
       word_sum = {1'b0, low_base[31:16]} + {1'b0, open_upper[c][31:16]} + 17'(open_low_carry[c]);
@@ -336,7 +345,7 @@ module mts_gate_ctrl
       enable_close <= 1'b0;
     end else begin
       cut_enable <= out.pending;
-      cut_ready <= pending_age == 3'd7;
+      cut_ready <= pending_age == 3'd7 && !(out.extended && !out.stretch);
       // Taken beside enable_early, because the close times have one register stage more to go
       // than the gate states and the hold, and a change of GATE_ENABLE must reach all of them
       // in one cycle
@@ -345,7 +354,7 @@ module mts_gate_ctrl
         logic [IntervalW:0] low_sum;
         low_sum = add_run(out.entry_end[31:0], lane_run[c]);
         if (!out.oper_valid) close_early[c] <= '1;
-        else if (out.show && lane_open[c]) begin
+        else if (out.show && lane_open[c] && !out.stretch) begin
           close_early[c] <= {
             low_sum[IntervalW] ? out.entry_end_high_next : out.entry_end[63:32], low_sum[31:0]
           };
@@ -354,11 +363,13 @@ module mts_gate_ctrl
     end
   end
 
-  // Second stage: the cut at the change time
-  logic [TimeNsW-1:0] change_time_q;
+  // Second stage: the cut at the change time, or in an extended cycle at its cycle end, which
+  // comes first. The time to cut at is picked a stage ahead, so each lane has one compare.
+  logic [TimeNsW-1:0] cut_time_q;
   logic [Lanes-1:0][TimeNsW-1:0] lane_close;
 
-  always_ff @(posedge clk) change_time_q <= out.change_time;
+  always_ff @(posedge clk) cut_time_q <= out.extended && !out.stretch ? out.cycle_end :
+      out.change_time;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,11 +377,11 @@ module mts_gate_ctrl
     end else begin
       for (int c = 0; c < Lanes; c++) begin
         logic later;
-        later = close_early[c][63:32] > change_time_q[63:32] ||
-            close_early[c][63:32] == change_time_q[63:32] &&
-            close_early[c][31:0] > change_time_q[31:0];
+        later = close_early[c][63:32] > cut_time_q[63:32] ||
+            close_early[c][63:32] == cut_time_q[63:32] &&
+            close_early[c][31:0] > cut_time_q[31:0];
         if (!enable_close) lane_close[c] <= '1;
-        else if (cut_enable && later) lane_close[c] <= cut_ready ? change_close[c] : change_time_q;
+        else if (cut_enable && later) lane_close[c] <= cut_ready ? change_close[c] : cut_time_q;
         else lane_close[c] <= close_early[c];
       end
     end
@@ -401,10 +412,11 @@ module mts_gate_ctrl
   ));
   assert property (@(posedge clk) disable iff (!rst_n) evt_swapped |-> out.pending);
 
-  // Close times never fall while the entry, the pending change and the enable stay put
-  logic [TimeNsW+1:0] entry_key;
+  // Close times never fall while the entry, the pending change, its extension and the enable
+  // stay put
+  logic [TimeNsW+3:0] entry_key;
 
-  assign entry_key = {out.pending, out.show, out.entry_end};
+  assign entry_key = {out.pending, out.extended, out.stretch, out.show, out.entry_end};
 
   // Past values are kept at module level, because the simulator used for coverage takes the
   // past of a signal in a generate loop from its first instance.

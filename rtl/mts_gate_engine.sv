@@ -159,11 +159,14 @@ module mts_gate_engine
   logic [TimeNsW-1:0] change_cycle_end;
   logic [TimeNsW-1:0] extension_limit;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only entry ends feed close times, which need the high word plus one.
   logic [31:0] following_cycle_end_high;
   logic [31:0] change_cycle_end_high;
+  logic [TimeNsW-1:0] next_extension_limit;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only entry and cycle ends feed close times, which need the high word plus one.
   logic [31:0] extension_limit_high;
+  logic [31:0] next_extension_limit_high;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mts_gate_adder u_next_entry (
@@ -214,19 +217,63 @@ module mts_gate_engine
       .sum_high_next(extension_limit_high)
   );
 
-  // The last old cycle runs on to the change time when that is within the extension
-  logic extend_high_less;
-  logic extend_high_equal;
-  logic extend_low_within;
+  mts_gate_adder u_next_extension (
+      .clk          (clk),
+      .base         (following_cycle_end),
+      .offset       (voted.extension),
+      .sum          (next_extension_limit),
+      .sum_high_next(next_extension_limit_high)
+  );
+
+  // The last old cycle runs on to the change time when that is within the extension. The same
+  // is found for the cycle after the running one, so an extended cycle is known from its start.
+  function automatic logic [2:0] compare_parts(input logic [TimeNsW-1:0] a,
+                                               input logic [TimeNsW-1:0] b);
+    return {a[63:32] < b[63:32], a[63:32] == b[63:32], a[31:0] <= b[31:0]};
+  endfunction
+
+  function automatic logic not_later(input logic [2:0] parts);
+    return parts[2] || parts[1] && parts[0];
+  endfunction
+
+  logic [2:0] extend_parts;
+  logic [2:0] change_within_parts;
+  logic [2:0] next_extend_parts;
+  logic [2:0] next_within_parts;
   logic extend;
+  logic change_after_end;
+  logic next_extend;
+  logic next_after_end;
 
   always_ff @(posedge clk) begin
-    extend_high_less  <= voted.change_time[63:32] < extension_limit[63:32];
-    extend_high_equal <= voted.change_time[63:32] == extension_limit[63:32];
-    extend_low_within <= voted.change_time[31:0] <= extension_limit[31:0];
+    extend_parts <= compare_parts(voted.change_time, extension_limit);
+    change_within_parts <= compare_parts(voted.change_time, voted.cycle_end);
+    next_extend_parts <= compare_parts(voted.change_time, next_extension_limit);
+    next_within_parts <= compare_parts(voted.change_time, following_cycle_end);
   end
 
-  assign extend = extend_high_less || extend_high_equal && extend_low_within;
+  assign extend = not_later(extend_parts);
+  assign change_after_end = !not_later(change_within_parts);
+  assign next_extend = not_later(next_extend_parts);
+  assign next_after_end = !not_later(next_within_parts);
+
+  // Entries that reach the cycle time end at the cycle end, and the last entry of the list has an
+  // end offset of all ones
+  logic next_cut;
+  logic first_cut;
+  logic new_first_cut;
+  logic next_final;
+  logic first_final;
+  logic new_first_final;
+
+  always_ff @(posedge clk) begin
+    next_cut <= voted.next.end_offset >= voted.cycle;
+    first_cut <= voted.first.end_offset >= voted.cycle;
+    new_first_cut <= voted.new_first.end_offset >= voted.new_cycle;
+    next_final <= &voted.next.end_offset;
+    first_final <= &voted.first.end_offset;
+    new_first_final <= &voted.new_first.end_offset;
+  end
 
   // Store requests
   logic [GclIdxW:0] search_candidate;
@@ -239,7 +286,10 @@ module mts_gate_engine
     fetch_req   = 1'b0;
     fetch_index = voted.entry + 1'b1;
     if (!voted.fetching) begin
-      if (voted.mode_onehot[ModeRun]) fetch_req = !voted.last && !voted.next_valid;
+      // In an extended cycle the cut entry fetches the one after it as well
+      if (voted.mode_onehot[ModeRun]) begin
+        fetch_req = (!voted.last || voted.extended && !voted.list_last) && !voted.next_valid;
+      end
       if (voted.mode_onehot[ModeSearch]) begin
         fetch_req   = voted.search_ready && voted.search_hit;
         fetch_index = GclIdxW'(voted.search_index);
@@ -334,6 +384,7 @@ module mts_gate_engine
   /* verilator lint_on UNOPTFLAT */
   logic advance;
   logic new_cycle;
+  logic stretch_start;
 
   assign swapped = swap;
 
@@ -342,6 +393,7 @@ module mts_gate_engine
     swap = 1'b0;
     advance = 1'b0;
     new_cycle = 1'b0;
+    stretch_start = 1'b0;
 
     next.hold = 1'b0;
     if (voted.age != 3'd7) next.age = voted.age + 3'd1;
@@ -383,9 +435,13 @@ module mts_gate_engine
       if (change_due) begin
         swap = 1'b1;
       end else if (!voted.hold) begin
-        if (entry_reached) begin
+        if (voted.stretch && !voted.pending) begin
+          // Cancelled past the cycle end: on with the next cycle
+          new_cycle = voted.age >= 3'd4;
+        end else if (entry_reached) begin
           if (!voted.last) advance = voted.next_valid && voted.age >= 3'd3;
-          else new_cycle = voted.age >= 3'd4 && !(voted.pending && extend);
+          else if (!(voted.pending && extend)) new_cycle = voted.age >= 3'd4;
+          else stretch_start = !voted.stretch;
         end else if (voted.last || voted.next_valid && voted.age >= 3'd3) begin
           // Gates reopen after a time step once the engine is in the running entry and
           // ready for its end
@@ -394,15 +450,31 @@ module mts_gate_engine
       end
     end
 
+    // Past the cycle end of an extended cycle the running entry goes on to its own end. Close
+    // times then take no open run, so the high word plus one is not needed.
+    if (stretch_start) begin
+      next.stretch = 1'b1;
+      next.entry_end = voted.full_end;
+      next.last = voted.list_last;
+      next.hold = 1'b1;
+    end
+
     if (advance) begin
       next.entry = voted.entry + 1'b1;
-      next.entry_end = next_entry_end;
-      next.entry_end_high_next = next_entry_end_high;
+      if (voted.stretch || !next_cut) begin
+        next.entry_end = next_entry_end;
+        next.entry_end_high_next = next_entry_end_high;
+      end else begin
+        next.entry_end = voted.cycle_end;
+        next.entry_end_high_next = voted.cycle_end_high_next;
+      end
+      next.full_end = next_entry_end;
+      next.list_last = next_final;
       next.gates = voted.next.gates;
       next.run = voted.next.run;
       next.mac_hold = voted.next.hold;
       next.hold_run = voted.next.hold_run;
-      next.last = voted.next.end_offset == voted.cycle;
+      next.last = voted.stretch ? next_final : next_cut;
       next.next_valid = 1'b0;
       next.hold = 1'b1;
     end
@@ -410,15 +482,27 @@ module mts_gate_engine
     if (new_cycle) begin
       next.cycle_start = voted.cycle_end;
       next.cycle_end = following_cycle_end;
+      next.cycle_end_high_next = following_cycle_end_high;
       next.entry = '0;
-      next.entry_end = first_entry_end;
-      next.entry_end_high_next = first_entry_end_high;
+      if (first_cut) begin
+        next.entry_end = following_cycle_end;
+        next.entry_end_high_next = following_cycle_end_high;
+      end else begin
+        next.entry_end = first_entry_end;
+        next.entry_end_high_next = first_entry_end_high;
+      end
+      next.full_end = first_entry_end;
+      next.list_last = first_final;
       next.gates = voted.first.gates;
       next.run = voted.first.run;
       next.mac_hold = voted.first.hold;
       next.hold_run = voted.first.hold_run;
-      next.last = voted.first.end_offset == voted.cycle;
+      next.last = first_cut;
+      next.extended = voted.pending && next_extend && next_after_end;
+      next.stretch = 1'b0;
       next.next_valid = 1'b0;
+      // A fetch that the cut entry of a cancelled extension started is stale
+      next.fetch_stale = voted.fetching && !fetch_returned || fetch_grant;
       next.hold = 1'b1;
       next.age = '0;
     end
@@ -473,6 +557,7 @@ module mts_gate_engine
     if (voted.mode_onehot[ModeCycleEnd]) begin
       if (voted.age >= 3'd3) begin
         next.cycle_end = following_cycle_end;
+        next.cycle_end_high_next = following_cycle_end_high;
         next.search_low = '0;
         next.search_step = 3'(GclIdxW - 1);
         next.search_ready = 1'b0;
@@ -511,13 +596,20 @@ module mts_gate_engine
     end
     if (voted.mode_onehot[ModeEnter]) begin
       if (voted.age >= 3'd3) begin
-        next.entry_end = next_entry_end;
-        next.entry_end_high_next = next_entry_end_high;
+        if (next_cut) begin
+          next.entry_end = voted.cycle_end;
+          next.entry_end_high_next = voted.cycle_end_high_next;
+        end else begin
+          next.entry_end = next_entry_end;
+          next.entry_end_high_next = next_entry_end_high;
+        end
+        next.full_end = next_entry_end;
+        next.list_last = next_final;
         next.gates = voted.next.gates;
         next.run = voted.next.run;
         next.mac_hold = voted.next.hold;
         next.hold_run = voted.next.hold_run;
-        next.last = voted.next.end_offset == voted.cycle;
+        next.last = next_cut;
         next.next_valid = 1'b0;
         next.hold = 1'b1;
         next.mode = ModeRun;
@@ -542,15 +634,25 @@ module mts_gate_engine
       next.length = voted.new_length;
       next.cycle_start = voted.change_time;
       next.cycle_end = change_cycle_end;
+      next.cycle_end_high_next = change_cycle_end_high;
       next.entry = '0;
-      next.entry_end = change_entry_end;
-      next.entry_end_high_next = change_entry_end_high;
+      if (new_first_cut) begin
+        next.entry_end = change_cycle_end;
+        next.entry_end_high_next = change_cycle_end_high;
+      end else begin
+        next.entry_end = change_entry_end;
+        next.entry_end_high_next = change_entry_end_high;
+      end
+      next.full_end = change_entry_end;
+      next.list_last = new_first_final;
       next.gates = voted.new_first.gates;
       next.run = voted.new_first.run;
       next.mac_hold = voted.new_first.hold;
       next.hold_run = voted.new_first.hold_run;
       next.first = voted.new_first;
-      next.last = voted.new_first.end_offset == voted.new_cycle;
+      next.last = new_first_cut;
+      next.extended = 1'b0;
+      next.stretch = 1'b0;
       next.pending = 1'b0;
       next.oper_valid = 1'b1;
       next.next_valid = 1'b0;
@@ -579,6 +681,8 @@ module mts_gate_engine
     if (time_step && (voted.oper_valid || voted.pending)) begin
       next.show = 1'b0;
       next.next_valid = 1'b0;
+      next.extended = 1'b0;
+      next.stretch = 1'b0;
       next.hold = 1'b1;
       if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
       if (next.mode == ModeDivideWait) next.restart = 1'b1;
@@ -670,15 +774,24 @@ module mts_gate_engine
     // Cancel, unless the swap takes the change in this cycle
     if (cancel_late && voted.pending && !swap) next.pending = 1'b0;
 
+    // An extended cycle is known once the change is pending and the compares of the cycle have
+    // settled, which they have wherever the engine runs
+    if (voted.pending && extend && change_after_end && voted.mode_onehot[ModeRun]) begin
+      next.extended = 1'b1;
+    end
+    if (!next.pending) next.extended = 1'b0;
+
     next.mode_onehot = onehot(next.mode);
   end
 
 `ifndef SYNTHESIS
   // Entries of at least the minimum interval leave time to fetch the next one, so the engine
   // never waits at a boundary
+  // The entry after the cut of an extended cycle is fetched once the extension is known, which
+  // can be too late when the change is armed within the cut entry.
   assert property (@(posedge clk) disable iff (!rst_n)
       voted.mode == ModeRun && voted.show && !voted.hold && entry_reached && !voted.last &&
-      !change_due && !time_step |-> advance);
+      !change_due && !time_step && !(voted.stretch && !voted.next_valid) |-> advance);
 
   // Decoded mode follows the mode. This reads the voted state, which an upset of one copy does
   // not reach.

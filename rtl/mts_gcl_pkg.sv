@@ -27,9 +27,9 @@ package mts_gcl_pkg;
 
   // One list entry as stored in each copy. The interval sits in bits 31:0 and the gate states
   // in bits 39:32, which the TMR injection register counts on. The end offset (end of the
-  // entry from the cycle start, cut at the cycle time), the open runs, the hold in force during
-  // the entry and the run to the next Set-And-Hold-MAC boundary are written by the precompute
-  // at a config change.
+  // entry from the cycle start, not cut at the cycle time, all ones for the last entry of the
+  // list), the open runs, the hold in force during the entry and the run to the next
+  // Set-And-Hold-MAC boundary are written by the precompute at a config change.
   typedef struct packed {
     logic [OpenRunW-1:0] hold_run;
     logic hold;
@@ -168,6 +168,7 @@ package mts_gcl_pkg;
     logic scan_borrow;
     logic scan_low_borrow;
     logic scan_low_carry;
+    logic scan_sum_carry;
     logic scan_live;
     logic scan_last;
     logic [GclIdxW-1:0] last_running;
@@ -175,6 +176,8 @@ package mts_gcl_pkg;
     logic all_free;
     logic hold_now;
     logic hold_known;
+    logic hold_seen;
+    logic hold_seen_known;
     logic interval_error;
 
     // Backward passes and copy-back
@@ -230,6 +233,16 @@ package mts_gcl_pkg;
     logic mac_hold_shown;
     logic hold;
     logic [2:0] age;
+
+    // End of the running cycle plus one in the high word, and the running entry's end before the
+    // cut at the cycle end. In the last old cycle of a pending change that runs on to the change
+    // time (extended), close times stop at the cycle end, and past it the list runs on uncut
+    // (stretch).
+    logic [31:0] cycle_end_high_next;
+    logic [TimeNsW-1:0] full_end;
+    logic list_last;
+    logic extended;
+    logic stretch;
 
     // Entry 0, always loaded, and the prefetched next entry
     gate_entry_t first;

@@ -1,7 +1,7 @@
 // One copy of the list store's writer, which runs the open-run precompute and the admin copy-back.
 //
 // The precompute reads the admin list into the state, scans it forward for the effective durations
-// and end offsets, runs backward once for the open runs that wrap into the next cycle and again to
+// and the end offsets (uncut, since an extended cycle runs past the cut), runs backward once for the open runs that wrap into the next cycle and again to
 // write every entry, and refuses a list with a short interval before writing anything. The
 // copy-back copies a port's oper bank into its admin bank after a swap. Each of the store's three
 // copies takes its next state and its own RAM copy's requests from its own vote of the three
@@ -167,7 +167,7 @@ module mts_gcl_precompute
   assign pc_entry0 = voted.entry0;
 
   // Word written by the second backward pass. Entries after the last one that runs keep no
-  // runs and end at the cycle time. An entry ahead of the first that sets or clears the hold
+  // runs, since only an extended cycle reaches them. An entry ahead of the first that sets or clears the hold
   // takes the hold that the last such entry of the cycle leaves, so every cycle holds alike.
   logic running_entry;
   logic [NumTc-1:0][OpenRunW-1:0] run_step;
@@ -255,7 +255,7 @@ module mts_gcl_precompute
   end
 
   // Scan step: the time left in the cycle and the entry's end, in 16-bit halves, then the
-  // entry's effective duration and end offset, cut at the cycle end
+  // entry's effective duration, cut at the cycle end, and its end offset, saturated
   logic scan_running;
   logic scan_cut;
   logic [31:0] scan_duration;
@@ -266,7 +266,7 @@ module mts_gcl_precompute
   assign scan_running = voted.scan_live;
   assign scan_cut = voted.scan_borrow || voted.scan_last;
   assign scan_duration = !scan_running ? '0 : scan_cut ? voted.remaining : voted.scan_interval;
-  assign scan_end = !scan_running || scan_cut ? voted.cycle : voted.scan_sum;
+  assign scan_end = voted.scan_sum_carry ? '1 : voted.scan_sum;
   assign remaining_next = !scan_running || scan_cut ? '0 : voted.scan_difference;
   assign load_index = GclIdxW'(voted.load_received);
 
@@ -306,8 +306,8 @@ module mts_gcl_precompute
       next.scan_last = voted.count == 7'(voted.index) + 7'd1;
       {next.scan_borrow, next.scan_difference[31:16]} = {1'b0, voted.remaining[31:16]} -
           {1'b0, voted.scan_interval[31:16]} - 17'(voted.scan_low_borrow);
-      next.scan_sum[31:16] = voted.elapsed[31:16] + voted.scan_interval[31:16] +
-          16'(voted.scan_low_carry);
+      {next.scan_sum_carry, next.scan_sum[31:16]} = {1'b0, voted.elapsed[31:16]} +
+          {1'b0, voted.scan_interval[31:16]} + 17'(voted.scan_low_carry);
     end
 
     // List flops
@@ -317,7 +317,7 @@ module mts_gcl_precompute
       next.list_interval[load_index] = seq_read_word.interval;
     end
     if (voted.step == SeqScanOffset) begin
-      next.list_end[voted.index] = scan_end;
+      next.list_end[voted.index] = voted.scan_last ? '1 : scan_end;
       next.list_duration[voted.index] = |scan_duration[31:OpenRunW] ? OpenRunCap :
           scan_duration[OpenRunW-1:0];
     end
@@ -344,6 +344,8 @@ module mts_gcl_precompute
           next.all_free = 1'b1;
           next.hold_now = 1'b0;
           next.hold_known = 1'b0;
+          next.hold_seen = 1'b0;
+          next.hold_seen_known = 1'b0;
           next.interval_error = 1'b0;
           next.step = SeqLoad;
         end
@@ -378,21 +380,24 @@ module mts_gcl_precompute
         end
       end
 
-      // Forward scan
+      // Forward scan. The hold that the cycle end carries into the next cycle counts the entries
+      // that run, and the hold of each entry counts every entry up to it, for an extended cycle.
       SeqScanStep: next.step = SeqScanHigh;
       SeqScanHigh: next.step = SeqScanOffset;
       SeqScanOffset: begin
+        if (voted.list_op[voted.index] inside {OpSetAndHold, OpSetAndRelease}) begin
+          next.hold_seen = is_hold(voted.list_op[voted.index]);
+          next.hold_seen_known = 1'b1;
+        end
         if (scan_running) begin
           next.last_running = voted.index;
           next.all_open = voted.all_open & voted.list_gates[voted.index];
           next.all_free = voted.all_free && !is_hold(voted.list_op[voted.index]);
-          if (voted.list_op[voted.index] inside {OpSetAndHold, OpSetAndRelease}) begin
-            next.hold_now   = is_hold(voted.list_op[voted.index]);
-            next.hold_known = 1'b1;
-          end
+          next.hold_now = next.hold_seen;
+          next.hold_known = next.hold_seen_known;
         end
-        next.list_hold[voted.index] = next.hold_now;
-        next.list_hold_known[voted.index] = next.hold_known;
+        next.list_hold[voted.index] = next.hold_seen;
+        next.list_hold_known[voted.index] = next.hold_seen_known;
         next.remaining = remaining_next;
         next.elapsed = scan_end;
         next.index = voted.index + 1'b1;

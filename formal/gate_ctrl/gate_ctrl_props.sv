@@ -80,8 +80,7 @@ module gate_ctrl_props
     end
   end
 
-  // Entry ends as the precompute stores them: the running sum, cut at the cycle time, and the
-  // cycle time for the last entry
+  // Entry ends as the precompute stores them: the running sum, and all ones for the last entry
   logic [GclDepth-1:0][SumW-1:0] list_sum;
   logic [GclDepth-1:0][IntervalW-1:0] list_end;
 
@@ -91,7 +90,7 @@ module gate_ctrl_props
     for (int i = 0; i < GclDepth; i++) begin
       sum = sum + SumW'(interval[i]);
       list_sum[i] = sum;
-      if (i == int'(length) - 1 || IntervalW'(sum) >= cycle) list_end[i] = cycle;
+      if (i == int'(length) - 1) list_end[i] = '1;
       else list_end[i] = IntervalW'(sum);
     end
   end

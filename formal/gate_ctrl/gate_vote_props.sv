@@ -238,7 +238,8 @@ module gate_vote_props
       u_disturbed.cut_enable == u_intact.cut_enable &&
       u_disturbed.cut_ready == u_intact.cut_ready &&
       u_disturbed.close_early == u_intact.close_early &&
-      u_disturbed.change_time_q == u_intact.change_time_q &&
+      u_disturbed.cut_time_q == u_intact.cut_time_q &&
+      u_disturbed.new_first_end == u_intact.new_first_end &&
       u_disturbed.open_base == u_intact.open_base &&
       u_disturbed.low_base == u_intact.low_base &&
       u_disturbed.word_base == u_intact.word_base &&
@@ -265,15 +266,20 @@ module gate_vote_props
       a.entry_low_reached == b.entry_low_reached && \
       a.change_high_greater == b.change_high_greater && \
       a.change_high_equal == b.change_high_equal && \
-      a.change_low_reached == b.change_low_reached && a.extend_high_less == b.extend_high_less && \
-      a.extend_high_equal == b.extend_high_equal && a.extend_low_within == b.extend_low_within && \
+      a.change_low_reached == b.change_low_reached && a.extend_parts == b.extend_parts && \
+      a.change_within_parts == b.change_within_parts && \
+      a.next_extend_parts == b.next_extend_parts && a.next_within_parts == b.next_within_parts && \
+      a.next_cut == b.next_cut && a.first_cut == b.first_cut && \
+      a.new_first_cut == b.new_first_cut && a.next_final == b.next_final && \
+      a.first_final == b.first_final && a.new_first_final == b.new_first_final && \
       a.cancel_late == b.cancel_late && \
       `GATE_ADDER_SAME(a.u_next_entry, b.u_next_entry) && \
       `GATE_ADDER_SAME(a.u_first_entry, b.u_first_entry) && \
       `GATE_ADDER_SAME(a.u_following_cycle, b.u_following_cycle) && \
       `GATE_ADDER_SAME(a.u_change_entry, b.u_change_entry) && \
       `GATE_ADDER_SAME(a.u_change_cycle, b.u_change_cycle) && \
-      `GATE_ADDER_SAME(a.u_extension, b.u_extension))
+      `GATE_ADDER_SAME(a.u_extension, b.u_extension) && \
+      `GATE_ADDER_SAME(a.u_next_extension, b.u_next_extension))
 
   logic engines_ok;
 

@@ -308,6 +308,7 @@ module tb_gate_ctrl
     longint cycle;
     longint extension;
     longint finish[GclDepth];
+    longint full[GclDepth];
     longint duration[GclDepth];
     int last_running;
     longint run[GclDepth][NumTc];
@@ -333,6 +334,7 @@ module tb_gate_ctrl
 
   port_model_t model[NumPorts];
   list_t admin[NumPorts];
+  int stretched_evaluations = 0;
 
   function automatic longint floor_div(input longint a, input longint b);
     longint q = a / b;
@@ -345,6 +347,9 @@ module tb_gate_ctrl
     list.last_running = 0;
     for (int i = 0; i < list.length; i++) begin
       longint finish = start + list.interval[i];
+      // An extended cycle runs past the cut, where the last entry holds to the change time. The
+      // engine keeps these ends as 32-bit offsets, saturated.
+      list.full[i] = i == list.length - 1 || finish > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : finish;
       if (i == list.length - 1 || finish > list.cycle) finish = list.cycle;
       if (start >= list.cycle) finish = list.cycle;
       list.finish[i]   = finish;
@@ -386,6 +391,17 @@ module tb_gate_ctrl
       end
       list.hold_run[i] = hold_time > 65535 ? 65535 : hold_time;
     end
+
+    // Entries cut off run only in an extended cycle, after every entry ahead of them
+    for (int i = list.last_running + 1; i < list.length; i++) begin
+      list.hold[i] = list.hold[list.last_running];
+      for (int j = i; j > list.last_running; j--) begin
+        if (list.op[j] == 2'd1 || list.op[j] == 2'd2) begin
+          list.hold[i] = list.op[j] == 2'd1;
+          break;
+        end
+      end
+    end
   endfunction
 
   // Next hold time cut at a pending change: the change time when the new list holds in its entry
@@ -408,6 +424,7 @@ module tb_gate_ctrl
     longint entry_end;
     int entry;
     bit extended = 0;
+    bit stretched = 0;
     port_model_t m = model[port];
 
     if (m.pending && t >= m.change_time) begin
@@ -438,29 +455,40 @@ module tb_gate_ctrl
       armed_start = m.oper_start +
           floor_div(m.armed_at - m.oper_start, m.oper.cycle) * m.oper.cycle;
       if (extended_start < armed_start) extended_start = armed_start;
+      if (start >= extended_start && m.change_time > extended_start + m.oper.cycle) extended = 1;
       if (start > extended_start) begin
         start = extended_start;
-        extended = 1;
+        stretched = 1;
       end
     end
 
-    if (extended) begin
+    // Past the end of an extended cycle the entries run on for their whole intervals, and every
+    // close time and the next hold time are the end of the running entry. Before it they stop at
+    // the cycle end.
+    if (stretched) begin
+      stretched_evaluations++;
       entry = m.oper.last_running;
+      while (entry < m.oper.length - 1 && t - start >= m.oper.full[entry]) entry++;
+      entry_end = start + m.oper.full[entry];
     end else begin
       entry = 0;
       while (t - start >= m.oper.finish[entry]) entry++;
+      entry_end = start + m.oper.finish[entry];
     end
-    entry_end = start + m.oper.finish[entry];
-    if (!extended && entry_end < m.valid_until) m.valid_until = entry_end;
+    if (entry_end < m.valid_until) m.valid_until = entry_end;
 
     m.gates = m.oper.gates[entry];
     for (int c = 0; c < NumTc; c++) begin
-      m.close[c] = m.gates[c] ? entry_end + m.oper.run[entry][c] : entry_end;
-      if (m.pending && m.close[c] > m.change_time) m.close[c] = change_close(m, c);
+      m.close[c] = m.gates[c] && !stretched ? entry_end + m.oper.run[entry][c] : entry_end;
+      if (extended && !stretched && m.close[c] > start + m.oper.cycle)
+        m.close[c] = start + m.oper.cycle;
+      else if (m.pending && m.close[c] > m.change_time) m.close[c] = change_close(m, c);
     end
     m.hold = m.oper.hold[entry];
-    m.hold_ns = entry_end + m.oper.hold_run[entry];
-    if (m.pending && m.hold_ns > m.change_time) m.hold_ns = change_hold(m);
+    m.hold_ns = stretched ? entry_end : entry_end + m.oper.hold_run[entry];
+    if (extended && !stretched && m.hold_ns > start + m.oper.cycle)
+      m.hold_ns = start + m.oper.cycle;
+    else if (m.pending && m.hold_ns > m.change_time) m.hold_ns = change_hold(m);
     model[port] = m;
   endfunction
 
@@ -1108,6 +1136,70 @@ module tb_gate_ctrl
   endtask
 
 
+  // Gates shown once the time has passed t
+  task automatic expect_gates_at(input int port, input longint t, input logic [7:0] value,
+                                 input string what);
+    while (longint'(now_ns) < t) @(negedge clk);
+    repeat (GateLatency + 1) @(negedge clk);
+    if (gate_state[port] !== value)
+      fail($sformatf("%s: gates %h, expected %h", what, gate_state[port], value));
+  endtask
+
+  // An extended last old cycle whose entry 0 the cycle time cuts in every cycle: entry 0 of 884 ns
+  // runs for its whole interval past the cut at 562 ns, and entry 1 then holds to the change time
+  // at 1,735 ns. The output checker follows the close and hold times as well.
+  task automatic extended_cut_entry(input int port);
+    list_t list;
+    longint change;
+    longint start;
+    list = hold_list(2, 884, 562, '{0, 0}, '{8'h8A, 8'h7C});
+    list.interval[1] = 290;
+    list.extension = 1542;
+    write_list(port, list);
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+    write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h01}));
+    change = base_in_cycle(port, 1735, 20000);
+    start = change - 1735;
+    config_change(port, change, 1);
+    expect_gates_at(port, start - 100, 8'h8A, "extended cycle, entry 0 of the cycle before");
+    expect_gates_at(port, start + 500, 8'h8A, "extended cycle, entry 0 before the cut");
+    expect_gates_at(port, start + 800, 8'h8A, "extended cycle, entry 0 past the cut");
+    expect_gates_at(port, start + 900, 8'h7C, "extended cycle, entry 1");
+    expect_gates_at(port, start + 1700, 8'h7C, "extended cycle, entry 1 held");
+    expect_gates_at(port, change + 100, 8'h01, "new list");
+    wait_swap(port);
+    repeat (2000) @(negedge clk);
+  endtask
+
+  // Random lists that the cycle time cuts, each followed by a change whose time lies past the end
+  // of an extended cycle, checked by the output checker
+  task automatic extended_cycles(input int port, input int count);
+    for (int n = 0; n < count; n++) begin
+      list_t list;
+      longint start = 0;
+      longint total = 0;
+      list = random_list($urandom_range(2, 6), 200, 1500);
+      for (int i = 0; i < list.length; i++) total += list.interval[i];
+      list.cycle = $urandom_range(400, int'(total));
+      for (int i = 0; i < list.length; i++) begin
+        if (start < list.cycle && list.cycle - start < 200) list.cycle = start + 200;
+        start += list.interval[i];
+      end
+      list.extension = $urandom_range(1, 3 * int'(list.cycle));
+      write_list(port, list);
+      config_change(port, longint'(now_ns) + 20000, 1);
+      wait_swap(port);
+      repeat (200) @(negedge clk);
+      write_list(port, random_list(3, 300, 1500));
+      config_change(port, base_in_cycle(port, list.cycle + $urandom_range(1, int'(list.extension)),
+                                        20000), 1);
+      wait_swap(port);
+      repeat (500) @(negedge clk);
+    end
+  endtask
+
   // Hold edge cases, each against values worked out from the list by hand. The output checker
   // runs as well wherever the model covers the case.
   localparam logic [63:0] Infinite = '1;
@@ -1651,6 +1743,9 @@ module tb_gate_ctrl
       config_change(5, base, 1);
       wait_swap(5);
       repeat (5000) @(negedge clk);
+      extended_cut_entry(5);
+      extended_cycles(5, 8);
+      $display("extended cycles: %0d checks past the cycle end", stretched_evaluations);
 
       // Time steps forward and backward, every port finds its place within the bound
       time_step_to(longint'(now_ns) + 123456789);

@@ -229,9 +229,10 @@ module tb_gcl_store
       longint finish;
       start[i] = time_sum;
       finish   = time_sum + admin_interval[port][i];
+      // The stored end is not cut at the cycle time, saturates, and is all ones for the last entry
+      result.end_offset[i] = i == length - 1 || finish > 64'hFFFF_FFFF ? '1 : 32'(finish);
       if (i == length - 1 || finish > cycle) finish = cycle;
       if (start[i] >= cycle) finish = cycle;
-      result.end_offset[i] = 32'(finish);
       duration[i] = start[i] < cycle ? finish - start[i] : 0;
       if (start[i] < cycle) result.last_running = i;
       time_sum = time_sum + admin_interval[port][i];
@@ -249,7 +250,8 @@ module tb_gcl_store
     end
 
     // Hold in force: set by the latest Set-And-Hold-MAC entry, cleared by the latest
-    // Set-And-Release-MAC entry, looking back through the previous cycle, clear without either
+    // Set-And-Release-MAC entry, looking back through the previous cycle, clear without either.
+    // An entry that the cycle cuts off runs only after every entry ahead of it.
     for (int i = 0; i <= result.last_running; i++) begin
       int j = i;
       result.hold[i] = 0;
@@ -259,6 +261,15 @@ module tb_gcl_store
           break;
         end
         j = j == 0 ? result.last_running : j - 1;
+      end
+    end
+    for (int i = result.last_running + 1; i < length; i++) begin
+      result.hold[i] = result.hold[result.last_running];
+      for (int j = i; j > result.last_running; j--) begin
+        if (admin_op[port][j] == 2'd1 || admin_op[port][j] == 2'd2) begin
+          result.hold[i] = admin_op[port][j] == 2'd1;
+          break;
+        end
       end
     end
 
@@ -335,9 +346,16 @@ module tb_gcl_store
     end
     for (int i = expected.last_running + 1; i < length; i++) begin
       fetch(port, !oper_bank[port], i, entry);
-      if (entry.end_offset !== cycle)
+      if (entry.end_offset !== expected.end_offset[i] || entry.hold !== expected.hold[i])
         fail($sformatf(
-             "port %0d entry %0d after the cycle end ends at %0d", port, i, entry.end_offset));
+             "port %0d entry %0d after the cycle end ends at %0d with hold %0b, expected %0d %0b",
+             port,
+             i,
+             entry.end_offset,
+             entry.hold,
+             expected.end_offset[i],
+             expected.hold[i]
+             ));
     end
   endtask
 
@@ -516,8 +534,7 @@ module tb_gcl_store
     gate_entry_t entry;
     for (int i = 0; i < length; i++) begin
       fetch(port, bank, i, entry);
-      if (entry.gates !== admin_gates[port][i] || entry.end_offset !== (i <= expected.last_running ?
-          expected.end_offset[i] : cycle)) begin
+      if (entry.gates !== admin_gates[port][i] || entry.end_offset !== expected.end_offset[i]) begin
         fail($sformatf("%s: entry %0d gates %h end %0d", what, i, entry.gates, entry.end_offset));
       end
       for (int c = 0; c < NumTc; c++) begin
@@ -525,7 +542,7 @@ module tb_gcl_store
           fail($sformatf("%s: entry %0d class %0d run %0d", what, i, c, entry.run[c]));
       end
       if (entry.hold_run !== (i <= expected.last_running ? expected.hold_run[i] : 16'd0) ||
-          i <= expected.last_running && entry.hold !== expected.hold[i])
+          entry.hold !== expected.hold[i])
         fail($sformatf("%s: entry %0d hold %0b run %0d", what, i, entry.hold, entry.hold_run));
     end
   endtask
