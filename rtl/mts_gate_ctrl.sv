@@ -309,10 +309,13 @@ module mts_gate_ctrl
     else if (pending_age != 3'd7) pending_age <= pending_age + 3'd1;
   end
 
-  // The new list's entry 0 ends at its cycle time at the latest
+  // The new list's entry 0 ends at its cycle time at the latest. The compare is a cycle ahead of
+  // the select, which is fine because both stay put while the change is pending.
+  logic new_first_short;
+
   always_ff @(posedge clk) begin
-    new_first_end <= out.new_first.end_offset < out.new_cycle ? out.new_first.end_offset :
-        out.new_cycle;
+    new_first_short <= out.new_first.end_offset < out.new_cycle;
+    new_first_end <= new_first_short ? out.new_first.end_offset : out.new_cycle;
   end
 
   always_ff @(posedge clk) begin

@@ -116,10 +116,16 @@ module mts_gate_engine
 
   always_ff @(posedge clk) fetch_word <= fetch_entry;
 
-  // Boundary compares: high and low halves apart, combined a cycle later
+  // Boundary compares: the top and high quarters and the low half apart, combined a cycle later.
+  // The time arrives late in the cycle, and a 32-bit compare of the high half after it came
+  // within 60 ps of the clock in one engine copy.
+  logic entry_top_greater;
+  logic entry_top_equal;
   logic entry_high_greater;
   logic entry_high_equal;
   logic entry_low_reached;
+  logic change_top_greater;
+  logic change_top_equal;
   logic change_high_greater;
   logic change_high_equal;
   logic change_low_reached;
@@ -127,16 +133,22 @@ module mts_gate_engine
   logic change_reached;
 
   always_ff @(posedge clk) begin
-    entry_high_greater <= now_ns[63:32] > voted.entry_end[63:32];
-    entry_high_equal <= now_ns[63:32] == voted.entry_end[63:32];
+    entry_top_greater <= now_ns[63:48] > voted.entry_end[63:48];
+    entry_top_equal <= now_ns[63:48] == voted.entry_end[63:48];
+    entry_high_greater <= now_ns[47:32] > voted.entry_end[47:32];
+    entry_high_equal <= now_ns[47:32] == voted.entry_end[47:32];
     entry_low_reached <= now_ns[31:0] >= voted.entry_end[31:0];
-    change_high_greater <= now_ns[63:32] > voted.change_time[63:32];
-    change_high_equal <= now_ns[63:32] == voted.change_time[63:32];
+    change_top_greater <= now_ns[63:48] > voted.change_time[63:48];
+    change_top_equal <= now_ns[63:48] == voted.change_time[63:48];
+    change_high_greater <= now_ns[47:32] > voted.change_time[47:32];
+    change_high_equal <= now_ns[47:32] == voted.change_time[47:32];
     change_low_reached <= now_ns[31:0] >= voted.change_time[31:0];
   end
 
-  assign entry_reached  = entry_high_greater || entry_high_equal && entry_low_reached;
-  assign change_reached = change_high_greater || change_high_equal && change_low_reached;
+  assign entry_reached = entry_top_greater || entry_top_equal &&
+      (entry_high_greater || entry_high_equal && entry_low_reached);
+  assign change_reached = change_top_greater || change_top_equal &&
+      (change_high_greater || change_high_equal && change_low_reached);
 
   // A cancel is taken a cycle late, beside the change time compare. The swap of a change comes
   // one cycle after the first cycle at its change time, so a cancel written in that cycle must

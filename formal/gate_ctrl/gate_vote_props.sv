@@ -239,6 +239,7 @@ module gate_vote_props
       u_disturbed.cut_ready == u_intact.cut_ready &&
       u_disturbed.close_early == u_intact.close_early &&
       u_disturbed.cut_time_q == u_intact.cut_time_q &&
+      u_disturbed.new_first_short == u_intact.new_first_short &&
       u_disturbed.new_first_end == u_intact.new_first_end &&
       u_disturbed.open_base == u_intact.open_base &&
       u_disturbed.low_base == u_intact.low_base &&
@@ -262,6 +263,8 @@ module gate_vote_props
 
   `define GATE_ENGINE_SAME(a, b) ( \
       a.fetch_returned == b.fetch_returned && a.fetch_word == b.fetch_word && \
+      a.entry_top_greater == b.entry_top_greater && a.entry_top_equal == b.entry_top_equal && \
+      a.change_top_greater == b.change_top_greater && a.change_top_equal == b.change_top_equal && \
       a.entry_high_greater == b.entry_high_greater && a.entry_high_equal == b.entry_high_equal && \
       a.entry_low_reached == b.entry_low_reached && \
       a.change_high_greater == b.change_high_greater && \
