@@ -308,6 +308,7 @@ module tb_gate_ctrl
     longint cycle;
     longint extension;
     longint finish[GclDepth];
+    longint full[GclDepth];
     longint duration[GclDepth];
     int last_running;
     longint run[GclDepth][NumTc];
@@ -333,6 +334,7 @@ module tb_gate_ctrl
 
   port_model_t model[NumPorts];
   list_t admin[NumPorts];
+  int stretched_evaluations = 0;
 
   function automatic longint floor_div(input longint a, input longint b);
     longint q = a / b;
@@ -345,6 +347,9 @@ module tb_gate_ctrl
     list.last_running = 0;
     for (int i = 0; i < list.length; i++) begin
       longint finish = start + list.interval[i];
+      // An extended cycle runs past the cut, where the last entry holds to the change time. The
+      // engine keeps these ends as 32-bit offsets, saturated.
+      list.full[i] = i == list.length - 1 || finish > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : finish;
       if (i == list.length - 1 || finish > list.cycle) finish = list.cycle;
       if (start >= list.cycle) finish = list.cycle;
       list.finish[i]   = finish;
@@ -386,6 +391,17 @@ module tb_gate_ctrl
       end
       list.hold_run[i] = hold_time > 65535 ? 65535 : hold_time;
     end
+
+    // Entries cut off run only in an extended cycle, after every entry ahead of them
+    for (int i = list.last_running + 1; i < list.length; i++) begin
+      list.hold[i] = list.hold[list.last_running];
+      for (int j = i; j > list.last_running; j--) begin
+        if (list.op[j] == 2'd1 || list.op[j] == 2'd2) begin
+          list.hold[i] = list.op[j] == 2'd1;
+          break;
+        end
+      end
+    end
   endfunction
 
   // Next hold time cut at a pending change: the change time when the new list holds in its entry
@@ -408,6 +424,7 @@ module tb_gate_ctrl
     longint entry_end;
     int entry;
     bit extended = 0;
+    bit stretched = 0;
     port_model_t m = model[port];
 
     if (m.pending && t >= m.change_time) begin
@@ -438,29 +455,40 @@ module tb_gate_ctrl
       armed_start = m.oper_start +
           floor_div(m.armed_at - m.oper_start, m.oper.cycle) * m.oper.cycle;
       if (extended_start < armed_start) extended_start = armed_start;
+      if (start >= extended_start && m.change_time > extended_start + m.oper.cycle) extended = 1;
       if (start > extended_start) begin
         start = extended_start;
-        extended = 1;
+        stretched = 1;
       end
     end
 
-    if (extended) begin
+    // Past the end of an extended cycle the entries run on for their whole intervals, and every
+    // close time and the next hold time are the end of the running entry. Before it they stop at
+    // the cycle end.
+    if (stretched) begin
+      stretched_evaluations++;
       entry = m.oper.last_running;
+      while (entry < m.oper.length - 1 && t - start >= m.oper.full[entry]) entry++;
+      entry_end = start + m.oper.full[entry];
     end else begin
       entry = 0;
       while (t - start >= m.oper.finish[entry]) entry++;
+      entry_end = start + m.oper.finish[entry];
     end
-    entry_end = start + m.oper.finish[entry];
-    if (!extended && entry_end < m.valid_until) m.valid_until = entry_end;
+    if (entry_end < m.valid_until) m.valid_until = entry_end;
 
     m.gates = m.oper.gates[entry];
     for (int c = 0; c < NumTc; c++) begin
-      m.close[c] = m.gates[c] ? entry_end + m.oper.run[entry][c] : entry_end;
-      if (m.pending && m.close[c] > m.change_time) m.close[c] = change_close(m, c);
+      m.close[c] = m.gates[c] && !stretched ? entry_end + m.oper.run[entry][c] : entry_end;
+      if (extended && !stretched && m.close[c] > start + m.oper.cycle)
+        m.close[c] = start + m.oper.cycle;
+      else if (m.pending && m.close[c] > m.change_time) m.close[c] = change_close(m, c);
     end
     m.hold = m.oper.hold[entry];
-    m.hold_ns = entry_end + m.oper.hold_run[entry];
-    if (m.pending && m.hold_ns > m.change_time) m.hold_ns = change_hold(m);
+    m.hold_ns = stretched ? entry_end : entry_end + m.oper.hold_run[entry];
+    if (extended && !stretched && m.hold_ns > start + m.oper.cycle)
+      m.hold_ns = start + m.oper.cycle;
+    else if (m.pending && m.hold_ns > m.change_time) m.hold_ns = change_hold(m);
     model[port] = m;
   endfunction
 
@@ -514,9 +542,11 @@ module tb_gate_ctrl
     return base + ((target - base + cycle - 1) / cycle) * cycle;
   endfunction
 
-  // Output checker: the outputs of cycle k show the schedule at the time of cycle k - 4
+  // Output checker: the outputs of cycle k show the schedule at the time of cycle k - 4, and the
+  // hold that of cycle k - 5
   longint time_history[GateLatency+1];
-  bit resync_history[NumPorts][3];
+  bit resync_history[NumPorts][4];
+  bit quiet_history[NumPorts];
   int quiet[NumPorts];
   int close_quiet[NumPorts];
   bit checking = 0;
@@ -529,9 +559,11 @@ module tb_gate_ctrl
     for (int i = GateLatency; i > 0; i--) time_history[i] = time_history[i-1];
     time_history[0] = now_ns;
     for (int p = 0; p < NumPorts; p++) begin
+      resync_history[p][3] = resync_history[p][2];
       resync_history[p][2] = resync_history[p][1];
       resync_history[p][1] = resync_history[p][0];
       resync_history[p][0] = status_resync[p];
+      quiet_history[p] = quiet[p] != 0;
       if (quiet[p] > 0) quiet[p]--;
       if (close_quiet[p] > 0) close_quiet[p]--;
     end
@@ -540,27 +572,36 @@ module tb_gate_ctrl
         automatic longint t = time_history[GateLatency];
         automatic logic [7:0] previous = model[p].gates;
         automatic bit previous_hold = model[p].hold;
+        automatic bit hold_quiet = quiet_history[p] || quiet[p] != 0;
         if (t >= model[p].valid_until || model[p].valid_until == 0) begin
           evaluate(p, t);
           if (model[p].gates != previous) boundaries_checked++;
           if (model[p].hold != previous_hold) hold_changes++;
         end
+        if (!hold_quiet) begin
+          if (resync_history[p][3] && model[p].enable) begin
+            if (gate_hold[p] !== 1'b1)
+              fail($sformatf("port %0d hold clear while finding its place", p));
+            else resync_holds++;
+          end else if (gate_hold[p] !== previous_hold) begin
+            fail($sformatf(
+                 "port %0d a cycle before %0d ns: hold %0b, expected %0b",
+                 p,
+                 t,
+                 gate_hold[p],
+                 previous_hold
+                 ));
+          end
+        end
         if (quiet[p] != 0) continue;
         if (resync_history[p][2] && model[p].enable) begin
           if (gate_state[p] !== 8'h00)
             fail($sformatf("port %0d gates %h while finding its place", p, gate_state[p]));
-          if (gate_hold[p] !== 1'b1)
-            fail($sformatf("port %0d hold clear while finding its place", p));
-          else resync_holds++;
           continue;
         end
         if (gate_state[p] !== model[p].gates) begin
           fail($sformatf(
                "port %0d at %0d ns: gates %h, expected %h", p, t, gate_state[p], model[p].gates));
-        end
-        if (gate_hold[p] !== model[p].hold) begin
-          fail($sformatf(
-               "port %0d at %0d ns: hold %0b, expected %0b", p, t, gate_hold[p], model[p].hold));
         end
         if (gate_hold[p]) held_cycles++;
         if (close_quiet[p] != 0) continue;
@@ -684,13 +725,57 @@ module tb_gate_ctrl
     end
   endtask
 
+  // The checker looks GATE_LATENCY cycles back, so the model drops the change only once the
+  // checker has reached the access cycle of the cancel
   task automatic cancel_change(input int port);
     cancel[port] = 1;
     @(posedge clk);
     #1 cancel[port] = 0;
-    model[port].pending = 0;
-    model[port].valid_until = 0;
-    close_quiet[port] = 12;
+    fork
+      begin
+        repeat (GateLatency - 1) @(negedge clk);
+        #1 model[port].pending = 0;
+        model[port].valid_until = 0;
+        close_quiet[port] = 12;
+      end
+    join_none
+  endtask
+
+  // CONFIG_CANCEL with its access cycle at the given offset from the first cycle whose time is
+  // at or past the change time. The change time is an old cycle start, so the cancel never meets
+  // an old cycle that the change cuts or extends.
+  task automatic cancel_near_swap(input int port, input int offset);
+    longint change;
+    longint previous_start;
+    write_list(port, random_list(3, 500, 2000));
+    config_change(port, base_in_cycle(port, 0, 20000), 1);
+    change = model[port].change_time;
+    previous_start = longint'(oper_start[port]);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < change);
+    if (offset >= 0) begin
+      repeat (offset + 1) @(posedge clk);
+      #1;
+    end
+    if (offset < 0) begin
+      cancel_change(port);
+    end else begin
+      cancel[port] = 1;
+      @(posedge clk);
+      #1 cancel[port] = 0;
+    end
+    repeat (10) @(negedge clk);
+    if (offset < 0) begin
+      if (status_pending[port] || oper_start[port] !== 64'(previous_start))
+        fail($sformatf("cancel one cycle before the change time lost to the swap"));
+    end else if (status_pending[port] || oper_start[port] !== 64'(change)) begin
+      fail($sformatf("cancel %0d cycles after the first cycle at the change time took effect",
+                     offset));
+    end
+    wait_swap(port);
+    repeat (5000) @(negedge clk);
   endtask
 
   task automatic wait_swap(input int port);
@@ -1051,6 +1136,70 @@ module tb_gate_ctrl
   endtask
 
 
+  // Gates shown once the time has passed t
+  task automatic expect_gates_at(input int port, input longint t, input logic [7:0] value,
+                                 input string what);
+    while (longint'(now_ns) < t) @(negedge clk);
+    repeat (GateLatency + 1) @(negedge clk);
+    if (gate_state[port] !== value)
+      fail($sformatf("%s: gates %h, expected %h", what, gate_state[port], value));
+  endtask
+
+  // An extended last old cycle whose entry 0 the cycle time cuts in every cycle: entry 0 of 884 ns
+  // runs for its whole interval past the cut at 562 ns, and entry 1 then holds to the change time
+  // at 1,735 ns. The output checker follows the close and hold times as well.
+  task automatic extended_cut_entry(input int port);
+    list_t list;
+    longint change;
+    longint start;
+    list = hold_list(2, 884, 562, '{0, 0}, '{8'h8A, 8'h7C});
+    list.interval[1] = 290;
+    list.extension = 1542;
+    write_list(port, list);
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+    write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h01}));
+    change = base_in_cycle(port, 1735, 20000);
+    start = change - 1735;
+    config_change(port, change, 1);
+    expect_gates_at(port, start - 100, 8'h8A, "extended cycle, entry 0 of the cycle before");
+    expect_gates_at(port, start + 500, 8'h8A, "extended cycle, entry 0 before the cut");
+    expect_gates_at(port, start + 800, 8'h8A, "extended cycle, entry 0 past the cut");
+    expect_gates_at(port, start + 900, 8'h7C, "extended cycle, entry 1");
+    expect_gates_at(port, start + 1700, 8'h7C, "extended cycle, entry 1 held");
+    expect_gates_at(port, change + 100, 8'h01, "new list");
+    wait_swap(port);
+    repeat (2000) @(negedge clk);
+  endtask
+
+  // Random lists that the cycle time cuts, each followed by a change whose time lies past the end
+  // of an extended cycle, checked by the output checker
+  task automatic extended_cycles(input int port, input int count);
+    for (int n = 0; n < count; n++) begin
+      list_t list;
+      longint start = 0;
+      longint total = 0;
+      list = random_list($urandom_range(2, 6), 200, 1500);
+      for (int i = 0; i < list.length; i++) total += list.interval[i];
+      list.cycle = $urandom_range(400, int'(total));
+      for (int i = 0; i < list.length; i++) begin
+        if (start < list.cycle && list.cycle - start < 200) list.cycle = start + 200;
+        start += list.interval[i];
+      end
+      list.extension = $urandom_range(1, 3 * int'(list.cycle));
+      write_list(port, list);
+      config_change(port, longint'(now_ns) + 20000, 1);
+      wait_swap(port);
+      repeat (200) @(negedge clk);
+      write_list(port, random_list(3, 300, 1500));
+      config_change(port, base_in_cycle(port, list.cycle + $urandom_range(1, int'(list.extension)),
+                                        20000), 1);
+      wait_swap(port);
+      repeat (500) @(negedge clk);
+    end
+  endtask
+
   // Hold edge cases, each against values worked out from the list by hand. The output checker
   // runs as well wherever the model covers the case.
   localparam logic [63:0] Infinite = '1;
@@ -1221,7 +1370,8 @@ module tb_gate_ctrl
       fail($sformatf("%0d mismatch cycles for 2 hold run upsets", mismatch_cycles - mismatch_before));
 
     // A time step during the acceptance of a change on port 4, whose lists never hold and never
-    // close every gate: the hold is set in exactly the cycles in which the gates show closed
+    // close every gate: the hold is set in exactly the cycles after those in which the gates show
+    // closed
     checking = 0;
     list = hold_list(3, 700, 2100, '{0, 2, 0}, '{8'h01, 8'h02, 8'h04});
     write_list(4, list);
@@ -1236,6 +1386,7 @@ module tb_gate_ctrl
       begin
         int closed_cycles;
         int mismatched;
+        bit closed_before;
         closed_cycles = 0;
         mismatched = 0;
         repeat (3) @(negedge clk);
@@ -1243,15 +1394,86 @@ module tb_gate_ctrl
         for (int k = 0; k < ChangeAcceptMax + ResyncCycles; k++) begin
           @(negedge clk);
           if (gate_state[4] === 8'h00) closed_cycles++;
-          if (gate_hold[4] !== (gate_state[4] === 8'h00)) mismatched++;
+          if (k > 0 && gate_hold[4] !== closed_before) mismatched++;
+          closed_before = gate_state[4] === 8'h00;
         end
         if (closed_cycles == 0) fail("the step during the acceptance closed no gate");
         if (mismatched != 0)
-          fail($sformatf("hold differs from the closed gates in %0d cycles after the step",
+          fail($sformatf("hold differs from the gates closed a cycle before in %0d cycles",
                          mismatched));
       end
     join
     check_late_swap(4, resync_count);
+  endtask
+
+  task automatic wait_first_cycle_at(input longint t);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (longint'(now_ns) < t);
+  endtask
+
+  // Cycles from the one in which GATE_ENABLE is driven to the first that shows the gates and the
+  // hold changed. The register block drives it in the cycle after the write's access cycle.
+  task automatic enable_edge_cycles(input int port, input bit value, output int gates_from,
+                                    output int hold_from);
+    logic [7:0] gates_before;
+    logic hold_before;
+    gates_before = gate_state[port];
+    hold_before = gate_hold[port];
+    set_enable(port, value);
+    gates_from = -1;
+    hold_from = -1;
+    for (int k = 0; k < 8; k++) begin
+      @(posedge clk);
+      #1;
+      if (gates_from < 0 && gate_state[port] !== gates_before) gates_from = k + 1;
+      if (hold_from < 0 && gate_hold[port] !== hold_before) hold_from = k + 1;
+    end
+  endtask
+
+  // GATE_ENABLE in mid-entry of a Set-And-Hold-MAC entry, then set in the cycles around the one in
+  // which a Set-And-Release-MAC boundary drops the voted hold and cleared around the one in which
+  // a Set-And-Hold-MAC boundary raises it. The enable reaches the engine outputs two cycles after
+  // it is driven, and a boundary four cycles after its first cycle. The output checker compares
+  // the hold with the list in every cycle, a cycle after the gates.
+  task automatic enable_meets_hold();
+    list_t list;
+    longint boundary;
+    int gates_from;
+    int hold_from;
+    list = hold_list(2, 3000, 6000, '{1, 2}, '{8'h0F, 8'hF0});
+    write_list(1, list);
+    config_change(1, longint'(now_ns) + 20000, 1);
+    wait_swap(1);
+    repeat (2000) @(negedge clk);
+
+    set_enable(1, 0);
+    repeat (100) @(negedge clk);
+    wait_first_cycle_at(base_in_cycle(1, 1000, 1000));
+    enable_edge_cycles(1, 1, gates_from, hold_from);
+    if (gates_from != 2 || hold_from != 3)
+      fail($sformatf("GATE_ENABLE set: gates from cycle %0d and hold from cycle %0d, expected 2 and 3",
+                     gates_from, hold_from));
+    wait_first_cycle_at(base_in_cycle(1, 1000, 1000));
+    enable_edge_cycles(1, 0, gates_from, hold_from);
+    if (gates_from != 2 || hold_from != 3)
+      fail($sformatf("GATE_ENABLE clear: gates from cycle %0d and hold from cycle %0d, expected 2 and 3",
+                     gates_from, hold_from));
+
+    for (int delay = 0; delay <= 4; delay++) begin
+      boundary = base_in_cycle(1, 3000, 1000);
+      wait_first_cycle_at(boundary);
+      repeat (delay) @(posedge clk);
+      #1 set_enable(1, 1);
+      boundary = base_in_cycle(1, 0, 1000);
+      wait_first_cycle_at(boundary);
+      repeat (delay) @(posedge clk);
+      #1 set_enable(1, 0);
+      repeat (100) @(negedge clk);
+    end
+    set_enable(1, 1);
+    repeat (1000) @(negedge clk);
   endtask
 
   // GATE_ENABLE set in mid-entry on a port whose list holds: the next hold time and the close
@@ -1368,6 +1590,7 @@ module tb_gate_ctrl
       reset_in_precompute();
     end else if (SCENARIO == 4) begin
       enable_alignment();
+      enable_meets_hold();
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
@@ -1520,6 +1743,9 @@ module tb_gate_ctrl
       config_change(5, base, 1);
       wait_swap(5);
       repeat (5000) @(negedge clk);
+      extended_cut_entry(5);
+      extended_cycles(5, 8);
+      $display("extended cycles: %0d checks past the cycle end", stretched_evaluations);
 
       // Time steps forward and backward, every port finds its place within the bound
       time_step_to(longint'(now_ns) + 123456789);
@@ -1554,22 +1780,11 @@ module tb_gate_ctrl
       wait_swap(4);
       repeat (5000) @(negedge clk);
 
-      // Cancel in the cycle of the swap: the swap wins
-      write_list(2, random_list(3, 500, 2000));
-      config_change(2, longint'(now_ns) + 20000, 1);
-      do begin
-        @(posedge clk);
-        #1;
-      end while (longint'(now_ns) < model[2].change_time);
-      @(posedge clk);
-      #1 cancel[2] = 1;
-      @(posedge clk);
-      #1 cancel[2] = 0;
-      repeat (10) @(negedge clk);
-      if (status_pending[2] || oper_start[2] !== 64'(model[2].change_time)) begin
-        fail("cancel in the swap cycle took effect");
-      end
-      repeat (5000) @(negedge clk);
+      // Cancel in the first cycle at the change time and in the cycle after it: the swap wins.
+      // One cycle earlier the cancel wins.
+      cancel_near_swap(2, 0);
+      cancel_near_swap(2, 1);
+      cancel_near_swap(2, -1);
 
       // A time step back to before every list's start
       time_step_to(5000);
