@@ -1431,9 +1431,8 @@ The gate engine keeps the hold of the running entry in its three copies with the
 voted hold is registered once more before it leaves the gate control, because it crosses into the
 transmit domain and must start at a flop. So the hold shows one core cycle after the gate states,
 ``GATE_LATENCY`` + 1 cycles after the boundary, to the port's MAC merge sublayer, to transmission
-selection and in HOLD_STATE. A GATE_ENABLE write with access cycle n changes the gate states from
-cycle n + 3 and the hold from cycle n + 4. An upset of the hold in one copy is outvoted and counted
-like any upset of the engine state.
+selection and in HOLD_STATE. An upset of the hold in one copy is outvoted and counted like any upset
+of the engine state.
 
 While the hold is set and preemption is active, no preemptible frame or continuation starts, and a
 preemptible frame on the line is cut at its first allowed octet. The core selects no preemptible
