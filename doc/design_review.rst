@@ -802,7 +802,7 @@ run on the committed design. A test marked planned does not exist yet.
      - MM_HOLD_ADVANCE and MM_RELEASE_ADVANCE read 0, so software that schedules a
        Set-And-Hold-MAC entry that far ahead of an express window leaves no time for the hold. Case:
        bus variant with preemption active at a = 0, a 123-octet preemptible frame granted in the
-       transmit cycle before the hold is seen, whose last octet leaves 1,208 ns after the boundary.
+       transmit cycle before the hold is seen, whose last octet leaves 1,210 ns after the boundary.
      - medium
      - Both registers read a constant table by the variant and the active state and addFragSize in
        MM_STATUS. The specification derives every entry from the gate latency, the hold

@@ -127,7 +127,7 @@ measured again. Detail is in [doc/verification.rst](doc/verification.rst) and
 | mixed express and preemptible traffic at line rate, every port | 1.0068 (bus) and 1.0132 (payload) of an ideal schedule of the same traffic that counts each cut's cost | `make test-top_mm_traffic`, `make test-top_payload_mm_traffic` |
 | express latency in the mixed traffic, ingress end to SFD, min / median / 90% / 99% / max | bus 550 / 815 / 3,025 / 4,882 / 5,047 ns, payload 270 / 331 / 588 / 764 / 810 ns, on commit b07854c before the early grant of waiting preemptible frames | the same |
 | longest express wait behind a preemptible remainder, a = 0 / 1 / 2 / 3 | payload 70 / 122 / 173 / 224 ns against B of 115 / 166 / 218 / 269 ns | `make test-top_payload_mm_block` |
-| latest preemptible octet after a Set-And-Hold-MAC boundary | 91 ns bus, 87 ns payload, against MM_HOLD_ADVANCE (1,208 ns and 238 ns at a = 0) | `make test-top_mm_hold`, `make test-top_payload_mm_hold` |
+| latest preemptible octet after a Set-And-Hold-MAC boundary | 91 ns bus, 87 ns payload, against MM_HOLD_ADVANCE (1,210 ns and 240 ns at a = 0) | `make test-top_mm_hold`, `make test-top_payload_mm_hold` |
 | 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
 | full-size synthesis, slow corner, 1,876 ps | bus: worst setup slack +9.7 ps (met), 1,080,424 cells; payload: -2.1 ps at two endpoints (TNS -4.2 ps), 729,105 cells; every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
