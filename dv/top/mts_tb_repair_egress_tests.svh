@@ -652,12 +652,77 @@ task automatic test_repair_flush_stopped();
   finish_without_counters();
 endtask
 
+// GEN_SEQ of a stream, read through STREAM_CMD READ
+task automatic generated_seq(int stream, output int value);
+  logic [31:0] status;
+  logic [31:0] word;
+  int waited = 0;
+  apb_driver.write(RegStreamIndex, stream);
+  apb_driver.write(RegStreamCommand, StreamRead);
+  do begin
+    apb_driver.read(RegStreamStatus, status);
+    if (++waited > 100) $fatal(1, "stream READ still busy after %0d reads", waited);
+  end while (status[0]);
+  apb_driver.read(RegStreamSeq, word);
+  value = word[15:0];
+endtask
+
+// A frame of a stream with GEN_ENABLE from port 1 to port 3, and CMD.FLUSH some cycles after its
+// last octet. The frame takes GEN_SEQ only when it is admitted, so a frame that counts DROP_FLUSH
+// at port 1 leaves GEN_SEQ as it was.
+localparam bit [47:0] FlushStream = 48'h0A00_0000_0B0B;
+
+task automatic test_repair_flush_stream();
+  int stream = 11;
+  int dropped = 0;
+  int admitted = 0;
+  learn_stations();
+  switch_config.stream_config(stream, 1, 0, 0, 0, 0, 0);
+  switch_config.stream_reset(stream);
+  switch_config.fdb_insert(FlushStream, 0, 1 << 3, 1, stream);
+  scoreboard.lossy = 1;
+  for (int offset = VARIANT == 0 ? 22 : 16; offset <= (VARIANT == 0 ? 34 : 30); offset++) begin
+    longint ingress_before;
+    longint ingress_after;
+    longint last;
+    int seq_before;
+    int seq_after;
+    read_counter(1, DropFlush, ingress_before);
+    generated_seq(stream, seq_before);
+    fork
+      send(1, make_frame(FlushStream, 64, 0, 0, 8'(offset)));
+    join_none
+    wait_rx_end(1, last);
+    exact_write(RegCommand, 32'(1) << CommandFlush, last + offset);
+    wait_flush_done();
+    wait fork;
+    #(1us);
+    read_counter(1, DropFlush, ingress_after);
+    generated_seq(stream, seq_after);
+    $display("stream frame, flush %0d cycles after the last octet: DROP_FLUSH %0d at port 1, GEN_SEQ %0d to %0d",
+             offset, ingress_after - ingress_before, seq_before, seq_after);
+    if (ingress_after - ingress_before == 1) dropped++;
+    else admitted++;
+    if (ingress_after - ingress_before == 1 && seq_after != seq_before)
+      $error("stream frame, flush %0d cycles after the last octet: dropped at port 1 but GEN_SEQ went from %0d to %0d",
+             offset, seq_before, seq_after);
+    scoreboard.retire_lost();
+    tap_clear();
+  end
+  scoreboard.lossy = 0;
+  if (dropped == 0)
+    $error("stream frame: no flush dropped it at port 1, %0d left it alone", admitted);
+  check_cells_full();
+  finish_without_counters();
+endtask
+
 task automatic run_repair_egress_test(string name, output bit found);
   found = 1;
   case (name)
     "repair_gates": test_repair_gates();
     "repair_flush": test_repair_flush();
     "repair_flush_stopped": test_repair_flush_stopped();
+    "repair_flush_stream": test_repair_flush_stream();
     "repair_link_down": test_repair_link_down();
     default: found = 0;
   endcase
