@@ -5,13 +5,17 @@ set gmii_period 8000
 set xgmii_period 6400
 set max_ports 8
 
-# The payload variant is the one with XGMII ports
-set payload [expr {[llength [get_ports -quiet xgmii_*]] > 0}]
+# Variant
+# The tops name their line pins after the MAC (xgmii_* or gmii_*). The port
+# side has 64-bit phy_* pins in both variants, so there we look for the XGMII
+# MACs that its XGMII parameter generates (gen_xgmii_rx, gen_xgmii_tx).
+set payload [expr {[llength [get_ports -quiet xgmii_*]] > 0 ||
+  [llength [get_cells -quiet -hierarchical *gen_xgmii_*]] > 0}]
 set port_period [expr {$payload ? $xgmii_period : $gmii_period}]
 
 # Core clock
 create_clock -name clk -period $core_period [get_ports clk]
-set clock_groups [list clk]
+set clock_periods [dict create clk $core_period]
 
 # Port clocks
 # Each port clock is its own domain. A unit synthesized alone may have one
@@ -21,25 +25,48 @@ foreach direction {rx tx} {
     set pin [get_ports -quiet "${direction}_clk\[$port\]"]
     if {[llength $pin] > 0} {
       create_clock -name ${direction}_clk_$port -period $port_period $pin
-      lappend clock_groups ${direction}_clk_$port
+      dict set clock_periods ${direction}_clk_$port $port_period
     }
   }
   set pin [get_ports -quiet ${direction}_clk]
   if {[llength $pin] > 0 && [llength [get_clocks -quiet ${direction}_clk_*]] == 0} {
     create_clock -name ${direction}_clk -period $port_period $pin
-    lappend clock_groups ${direction}_clk
+    dict set clock_periods ${direction}_clk $port_period
   }
 }
 
 # Crossings
-# Every crossing goes through a synchronizer, a gray-coded FIFO pointer or a
-# held register with a toggle, so no path between domains is timed.
-if {[llength $clock_groups] > 1} {
-  set command [list set_clock_groups -asynchronous]
-  foreach clock $clock_groups {
-    lappend command -group [get_clocks $clock]
+# The clocks are asynchronous, and every path from one clock to another starts
+# at a FIFO storage word, a gray pointer, a link flag, an event toggle or a
+# held payload register and ends at its first flop in the other domain. We
+# bound each such path by the shorter of the two periods, without clock
+# latency. The bits of a gray pointer then differ by less than one cycle of
+# either side, so the other side reads the old or the new pointer. A pointer
+# cleared by a reset also arrives at least one destination cycle after its
+# link flag, as the CDC FIFO requires. Hold and removal between the clocks are
+# not timed, because a synchronizer takes an arrival at any time.
+dict for {launch launch_period} $clock_periods {
+  dict for {capture capture_period} $clock_periods {
+    if {$launch eq $capture} {
+      continue
+    }
+    set bound [expr {min($launch_period, $capture_period)}]
+    set_max_delay -ignore_clock_latency $bound -from [get_clocks $launch] -to [get_clocks $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
   }
-  {*}$command
+}
+
+# A CDC FIFO word is read only after the pointer that announces it has passed
+# its synchronizer, so the word needs to reach a port clock's flops within one
+# destination period. Into clk the shorter period is already the destination
+# period. Only the CDC FIFO has registers named storage.
+set fifo_storage [get_cells -quiet -hierarchical *.storage*]
+if {[llength $fifo_storage] > 0} {
+  dict for {capture capture_period} $clock_periods {
+    if {$capture ne "clk"} {
+      set_max_delay -ignore_clock_latency $capture_period -from $fifo_storage -to [get_clocks $capture]
+    }
+  }
 }
 
 # Port data
@@ -51,15 +78,15 @@ if {$payload} {
   set receive_min [expr {0.05 * $xgmii_period}]
   set transmit_max [expr {0.4 * $xgmii_period}]
   set transmit_min 0
-  set receive_ports {xgmii_rxd xgmii_rxc rx_rst_n}
-  set transmit_ports {xgmii_txd xgmii_txc tx_rst_n}
+  set receive_ports {xgmii_rxd xgmii_rxc phy_rxd phy_rxc rx_rst_n}
+  set transmit_ports {xgmii_txd xgmii_txc phy_txd phy_txc tx_rst_n}
 } else {
   set receive_max [expr {$gmii_period - 2000}]
   set receive_min 0
   set transmit_max 2000
   set transmit_min 0
-  set receive_ports {gmii_rxd gmii_rx_dv gmii_rx_er rx_rst_n}
-  set transmit_ports {gmii_txd gmii_tx_en gmii_tx_er tx_rst_n}
+  set receive_ports {gmii_rxd gmii_rx_dv gmii_rx_er phy_rxd phy_rxc rx_rst_n}
+  set transmit_ports {gmii_txd gmii_tx_en gmii_tx_er phy_txd phy_txc tx_rst_n}
 }
 
 # Bits of one port
@@ -153,9 +180,13 @@ if {[llength $core_outputs] > 0} {
 }
 
 # Resets
-# Every reset input is asserted asynchronously and released through a reset
-# synchronizer in its own domain, so the path from the pin is not timed.
+# A reset input that feeds a reset synchronizer is asserted asynchronously and
+# released on the synchronizer's clock, so only its path into the synchronizer
+# is not timed. In a unit laid out alone, rst_n is the core reset that the
+# top's synchronizer has already released on clk, and recovery and removal are
+# timed wherever it meets a register's reset pin.
 set reset_pins [get_ports -quiet {rst_n rx_rst_n* tx_rst_n*}]
-if {[llength $reset_pins] > 0} {
-  set_false_path -from $reset_pins
+set reset_synchronizers [get_cells -quiet -hierarchical *_reset_sync*]
+if {[llength $reset_pins] > 0 && [llength $reset_synchronizers] > 0} {
+  set_false_path -from $reset_pins -to $reset_synchronizers
 }
