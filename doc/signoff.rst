@@ -6,9 +6,11 @@ reasonable time, so we lay the design out unit by unit. Each unit is synthesized
 default parameters, which are those of the bus variant, with the core constraints
 (``syn/mts_core.sdc``). The stock OpenROAD flow then places and routes it on ASAP7 from one config,
 ``pnr/config.mk``, which takes the unit's name and netlist. Every unit is timed at 533 MHz (1,876 ps)
-with extracted wires at the slow corner (WC, SS cells) and the fast corner (BC, FF cells). The SDC
-gives every input and output its own minimum and maximum delay, so hold is checked at the ports as
-well as between registers. Finally the routed netlist is proved equal to the unit's RTL.
+with extracted wires at the slow corner (WC, SS cells) and the fast corner (BC, FF cells), and the
+port side also at its port clocks, 8,000 ps for GMII (125 MHz) and 6,400 ps for XGMII
+(156.25 MHz). The SDC gives every input and output its own minimum and maximum delay, so hold is
+checked at the ports as well as between registers. Finally the routed netlist is proved equal to
+the unit's RTL.
 
 The units are the ones the core instantiates, plus the port side and three parts of the gate
 scheduler (one port's gate control, the gate list store and the shared divider), because the whole
@@ -19,6 +21,55 @@ information and reference count RAMs, the FDB, the gate lists and the FRER strea
 Paths between units are timed only against the port delays of the SDC, which give each side 30% of
 the period. The full-size top is synthesized and timed by ``make synth TOP=mts_switch_bus``, which
 is where paths that cross units are found and fixed.
+
+Constraints
+-----------
+
+One SDC serves the two tops and every unit laid out alone, so it finds the clocks, the variant and
+the line pins from the ports and cells of whatever design it is read with.
+
+The port side (``mts_port``) has the same line pins in both variants (``phy_rxd`` and ``phy_txd``
+of 64 bits, ``phy_rxc`` and ``phy_txc`` of 8), and an SDC cannot read its ``XGMII`` parameter. We
+take the payload variant from the XGMII MACs that the parameter generates (the cells under
+``gen_xgmii_rx`` and ``gen_xgmii_tx``), and in the tops from their ``xgmii_*`` pins. The line pins
+are timed against their own port clock, the receive pins against ``rx_clk`` and the transmit pins
+against ``tx_clk``:
+
+=======  =======================  =======================  ======================
+Variant  Port clock               Receive input (max/min)  Transmit output (max/min)
+=======  =======================  =======================  ======================
+bus      8,000 ps (GMII)          6,000 / 0 ps             2,000 / 0 ps
+payload  6,400 ps (XGMII)         2,560 / 320 ps           2,560 / 0 ps
+=======  =======================  =======================  ======================
+
+A reset input that feeds a reset synchronizer is asserted asynchronously and released on the
+synchronizer's clock, so only its path into the synchronizer is a false path. These inputs are
+``rst_n`` of the tops and ``rx_rst_n`` and ``tx_rst_n`` of the tops and the port side. In a unit
+laid out alone, ``rst_n`` is the core reset that the top has already released on ``clk``, so it is
+timed like data, and recovery and removal are checked at every register's reset pin. In the routed
+payload queue manager, for example, ``rst_n`` reaches 1,213 reset pins with at least 1,039 ps of
+recovery slack at WC and 96 ps of removal slack at BC, after the repair had put hold buffers into
+the reset tree.
+
+The clocks are asynchronous, but every crossing has a bound. A path between two clocks starts at a
+FIFO storage word, a gray pointer, a link flag, an event toggle or a held payload, and it must reach
+its first flop in the other domain within the shorter of the two periods, without clock latency
+(``set_max_delay -ignore_clock_latency``). The bits of a gray pointer then differ by less than a
+cycle of either side, so the other side reads the old or the new pointer, and a pointer that a
+reset clears arrives at least a destination cycle after its link flag, as the CDC FIFO needs. A
+FIFO word is read only after the pointer that announces it has passed its synchronizer, so from
+the storage into a port clock the bound is the destination period. Hold and removal between clocks
+are not timed, because a synchronizer takes an arrival at any time.
+
+==================  ==================  ====================================  ======================
+From                To                  Paths                                 Bound
+==================  ==================  ====================================  ======================
+``clk``             port clock          pointers, flags, toggles, payloads,   1,876 ps
+                                        enable and hold synchronizers
+FIFO storage        port clock          transmit FIFO words                   port period
+port clock          ``clk``             all                                   1,876 ps
+``rx_clk``          ``tx_clk``          MAC merge verify and respond events   port period
+==================  ==================  ====================================  ======================
 
 Running it
 ----------
@@ -56,7 +107,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 ``mts_buffer``        3,658   27,492      496 / 0   63 / 0   651 / 0   17 / 0   0    all     proved       192 + 12     ``make pnr``
 ``mts_cell_mgr``      16,652  11,600      90 / 0    54 / 0   447 / 0   20 / 0   0    all     proved       2367 + 57    ``make pnr``
-``mts_queue_mgr``     31,286  7,522       166 / 0   52 / 0   742 / 0   18 / 0   0    all     proved       1,337 + 111  ``make pnr``
+``mts_queue_mgr``     34,839  7,832       203 / 0   46 / 0   525 / 0   20 / 0   0    all     proved       211 + 7      ``make pnr``
 ``mts_egress``        13,466  1,902       465 / 0   32 / 0   908 / 0   21 / 0   0    all     proved       211 + 7      ``make pnr``
 ``mts_ptp_clock``     95,231  12,569      150 / 0   42 / 0   447 / 0   13 / 0   0    all     proved       2349 + 131   ``make pnr``
 ``mts_frer``          53,461  8,330       614 / 0   48 / 0   694 / 0   20 / 0   0    all     proved       627 + 25     ``make pnr``
@@ -65,25 +116,28 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_ingress``       12,911  1,832       658 / 0   33 / 0   705 / 0   25 / 0   0    all     not proved   556          ``make pnr``
 ``mts_csr``           61,731  9,342       245 / 0   43 / 0   500 / 0   25 / 0   0    all     proved       700 + 26     ``make pnr``
 ``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26     ``make pnr``
-``mts_port``          24,242  3,487       527 / 0   35 / 0   920 / 0   29 / 0   0    all     proved       1553 + 111   ``make pnr``
+``mts_port``          63,526  8,937       411 / 0   43 / 0   851 / 0   30 / 0   0    all     proved       545 + 26     ``make pnr``
 ``mts_gcl_store``     51,517  40,508      121 / 0   79 / 0   452 / 0   36 / 0   0    all     proved       3348 + 84    ``make pnr``
 ``mts_gate_divider``  3,961   483         127 / 0   32 / 0   460 / 0   40 / 0   0    all     proved       619 + 20     ``make pnr``
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
 
-The rows come from several runs of ``make pnr``, each on the RTL of its time. The rows of
-``mts_gate_ctrl``, ``mts_ptp_clock`` and ``mts_port`` are from the present RTL and config, with a
-tie cell for every tie load (see the TMR section below), and ``mts_port`` is proved under the
-strict rule for unknown values. The ``mts_cell_mgr`` row has the tie setting too, and with a tie
-cell for each of the write mask pins of its register files it still routes with no violation. The
-rows of ``mts_queue_mgr``, ``mts_cell_mgr``, ``mts_csr`` and ``mts_gate_ctrl`` were laid out before
-the head flags of the queue manager and the flush sequence state of the cell manager were
-triplicated, before CMD.FLUSH was dropped during a flush, and before the gate engine waited for the
-end of a change's acceptance after a time step. Synthesized alone after those changes, ``make synth
-TOP=mts_queue_mgr`` gives 106.2 ps of setup slack with 27,583 cells, and ``make synth
-TOP=mts_cell_mgr`` gives 48.6 ps with 9,846 cells. The rows of ``mts_egress``, ``mts_frer`` and
-``mts_csr`` predate the tie cell setting and the last changes of the FRER stage and the statistics
-counters. The ``mts_gcl_store`` row predates the triplicated writer, init sequence and register
-response, which took the store from 40,750 to 138,776 cells in synthesis.
+The rows come from several runs of ``make pnr``, each on the RTL of its time. The ``mts_port`` and
+``mts_queue_mgr`` rows are from the RTL at commit c5af901 under the present constraints (see
+Constraints above), run by the units' own targets of ``make pnr`` (``make
+build/pnr/mts_port/equiv.txt build/pnr/mts_queue_mgr/equiv.txt``), and the port side is proved under
+the strict rule for unknown values. Every other row was laid out under the earlier constraints,
+which timed no recovery or removal at the reset pins of a unit laid out alone. The rows of
+``mts_gate_ctrl`` and ``mts_ptp_clock`` have a tie cell for every tie load (see the TMR section
+below), and predate the later changes of their RTL for frame preemption. The ``mts_cell_mgr`` row
+has the tie setting too, and with a tie cell for each of the write mask pins of its register files
+it still routes with no violation. The rows of ``mts_cell_mgr``, ``mts_csr`` and ``mts_gate_ctrl``
+were laid out before the flush sequence state of the cell manager was triplicated, before CMD.FLUSH
+was dropped during a flush, and before the gate engine waited for the end of a change's acceptance
+after a time step. Synthesized alone after those changes, ``make synth TOP=mts_cell_mgr`` gives 48.6
+ps of setup slack with 9,846 cells. The rows of ``mts_egress``, ``mts_frer`` and ``mts_csr`` predate
+the tie cell setting and the last changes of the FRER stage and the statistics counters. The
+``mts_gcl_store`` row predates the triplicated writer, init sequence and register response, which
+took the store from 40,750 to 138,776 cells in synthesis.
 
 The ``mts_ingress`` rows of both variants are from the RTL at commit 9d7d5b4, with the change of the
 receive gap, run by the unit's own targets (``make build/pnr/mts_ingress/equiv.txt``, and the same
@@ -97,11 +151,12 @@ proof had not ended when this round closed. The gate control and the PTP clock w
 at the same commit for the gate-level runs and gave the same cell counts and the same slacks to
 within 1 ps as their rows.
 
-The ``mts_port`` row grew from 20,017 cells when each copy in the transmit FIFO was cut to one
-metadata word, which widened the FIFO word by the 48-bit residence stamp. With a tie cell for
-every load the gate control grew by 3,823 cells and 171 um2 (4,680 tie cells), while the PTP
-clock, with 1,265 tie cells, came out 341 cells smaller than before. The rest predate the RAM
-wrapper refactoring and checks that synthesis does not see.
+The ``mts_port`` row grew from 24,242 cells with the MAC merge sublayer, which added the preemptible
+receive and transmit FIFOs, a second editor and the merge sublayer itself. The constraints cost
+little: synthesized alone, the same RTL gives 56,134 cells under the earlier constraints and 56,298
+under the present ones. With a tie cell for every load the gate control grew by 3,823 cells and 171
+um2 (4,680 tie cells), while the PTP clock, with 1,265 tie cells, came out 341 cells smaller than
+before. The rest predate the RAM wrapper refactoring and checks that synthesis does not see.
 
 Since its release path became a pipeline, the cell manager's count RAM is eight 128x64 register
 files. Each register file has a signal pin on every third M4 track along one edge, and its own M4
@@ -131,7 +186,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 ``mts_buffer``        11,887  55,502      232 / 0   67 / 0   582 / 0   8 / 0    0    all     proved       530 + 4    ``make pnr``
 ``mts_cell_mgr``      14,043  11,329      42 / 0    54 / 0   417 / 0   23 / 0   29   all     proved       1558 + 39  ``make pnr``
-``mts_queue_mgr``     10,793  4,835       553 / 0   56 / 0   970 / 0   18 / 0   0    all     proved       261 + 8    ``make pnr``
+``mts_queue_mgr``     17,877  5,702       216 / 0   57 / 0   550 / 0   19 / 0   0    all     proved       223 + 6    ``make pnr``
 ``mts_egress``        17,698  2,442       469 / 0   41 / 0   915 / 0   20 / 0   0    all     proved       244 + 12   ``make pnr``
 ``mts_ptp_clock``     50,802  6,779       215 / 0   46 / 0   471 / 0   17 / 0   0    all     proved       1162 + 44  ``make pnr``
 ``mts_lookup``        47,106  9,632       382 / 0   57 / 0   565 / 0   18 / 0   0    all     proved       933 + 19   ``make pnr``
@@ -139,23 +194,26 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_csr``           35,394  5,397       272 / 0   48 / 0   520 / 0   31 / 0   0    all     proved       715 + 63   ``make pnr``
 ``mts_admission``     9,452   1,324       473 / 0   23 / 0   621 / 0   24 / 0   0    all     proved       1208 + 19  ``make pnr``
 ``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31   ``make pnr``
-``mts_port``          31,634  4,535       573 / 0   34 / 0   938 / 0   23 / 0   0    all     proved       1663 + 97  ``make pnr``
+``mts_port``          76,359  10,758      414 / 0   53 / 0   858 / 0   20 / 0   0    all     proved       694 + 35   ``make pnr``
 ``mts_gate_divider``  3,225   465         732 / 0   36 / 0   1041 / 0  38 / 0   0    all     proved       189 + 5    ``make pnr``
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 
-The cell manager and port side rows are from the present RTL and config, the port side proved
-under the strict rule for unknown values. The PTP clock row is from the RTL at commit 9d7d5b4 with
-the tie cell setting, run by the unit's own targets
-(``make build/pnr/mts_ptp_clock.payload/equiv.txt build/pnr/mts_ptp_clock.payload/tmr.txt``). The
-queue manager and egress rows are from the RTL before the head valid bits were triplicated, and the
-register block row predates the tie cell setting. The gate list store row predates its triplicated writer. With the writer, init sequence and response
-in TMR the payload store synthesizes alone to 138,809 cells with 167.7 ps of setup slack. Its layout
-at commit 9d7d5b4 (``make build/pnr/mts_gcl_store.payload/equiv.txt``) had passed synthesis and
-reached detailed placement after 11 minutes when this round closed, so its routing, timing and proof
-are still to come, and the bus store's layout was not started. The divider row is from an earlier
-round. The others are from the RTL before the RAM wrapper refactoring. The port side runs with
-``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM macros at four ports,
-against twelve at eight.
+The port side and queue manager rows are from the RTL at commit c5af901 under the present
+constraints, run by the units' own targets of ``make pnr`` (``make
+build/pnr/mts_port.payload/equiv.txt build/pnr/mts_queue_mgr.payload/equiv.txt``). The port side is
+timed at 6,400 ps on its port clocks and proved under the strict rule for unknown values. The cell
+manager row predates the present constraints. The PTP clock row is from the RTL at commit 9d7d5b4
+with the tie cell setting, run by the unit's own targets (``make
+build/pnr/mts_ptp_clock.payload/equiv.txt build/pnr/mts_ptp_clock.payload/tmr.txt``). The egress row
+is from the RTL before the head valid bits were triplicated, and the register block row predates the
+tie cell setting. The gate list store row predates its triplicated writer. With the writer, init
+sequence and response in TMR the payload store synthesizes alone to 138,809 cells with 167.7 ps of
+setup slack. Its layout at commit 9d7d5b4 (``make build/pnr/mts_gcl_store.payload/equiv.txt``) had
+passed synthesis and reached detailed placement after 11 minutes when this round closed, so its
+routing, timing and proof are still to come, and the bus store's layout was not started. The divider
+row is from an earlier round. The others are from the RTL before the RAM wrapper refactoring. The
+port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
+macros at four ports, against twelve at eight.
 
 The payload variant's cell manager does not close. With its macro pin edges on the M5 grid it ended
 with 38 violations instead of 918, all at the pin edges of six of its register files. They are M5
@@ -211,9 +269,8 @@ None of these reads was reached in a state that the design gets into, so no outp
 synthesis reference of every module in ``rtl/`` then holds x only as the default of a ``case``
 that an enclosing choice never takes, except for the egress select's ``high_at_limit`` read,
 which is outside the port side. With ``PNR_EQUIV_UNKNOWNS`` gone from ``pnr/units.mk``, the
-routed port side of the bus variant was proved in 111 s and that of the payload variant in 97 s,
-from reset and with no input held (``make pnr PNR_UNITS="mts_port mts_port.payload"``, tables
-above).
+routed port side of the bus variant is proved in 26 s and that of the payload variant in 35 s,
+from reset and with no input held (tables above).
 
 Earlier, with those x in the RTL, the strict proof never ended. The transmit half alone stopped
 without an answer after 3,165 s, and again at the end of a 1,500 s budget with the data inputs of
@@ -556,6 +613,8 @@ Misses and limits
   register files, after three attempts (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
+- Only the port side and the queue manager, in both variants, have been laid out under the present
+  constraints. The other rows have no recovery and removal checks at the reset pins of the unit.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
 - Neither variant's gate list store has been laid out with its triplicated writer, or with a tie
   cell for every load, so its copies have not been checked for shared drivers.
