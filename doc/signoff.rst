@@ -28,12 +28,13 @@ Constraints
 One SDC serves the two tops and every unit laid out alone, so it finds the clocks, the variant and
 the line pins from the ports and cells of whatever design it is read with.
 
-The port side (``mts_port``) has the same line pins in both variants (``phy_rxd`` and ``phy_txd``
-of 64 bits, ``phy_rxc`` and ``phy_txc`` of 8), and an SDC cannot read its ``XGMII`` parameter. We
-take the payload variant from the XGMII MACs that the parameter generates (the cells under
-``gen_xgmii_rx`` and ``gen_xgmii_tx``), and in the tops from their ``xgmii_*`` pins. The line pins
-are timed against their own port clock, the receive pins against ``rx_clk`` and the transmit pins
-against ``tx_clk``:
+The port side (``mts_port``) has the same line pins in both variants (``phy_rxd`` and ``phy_txd`` of
+64 bits, ``phy_rxc`` and ``phy_txc`` of 8), and an SDC cannot read its ``XGMII`` parameter. We take
+the payload variant from the XGMII MACs that the parameter generates (the cells under
+``gen_xgmii_rx`` and ``gen_xgmii_tx``), and in the tops from their ``xgmii_*`` pins. Synthesis and
+layout stop with an error if the ``phy_*`` pins lead to neither MAC, because a renamed block would
+otherwise give the payload port side the GMII period. The line pins are timed against their own port
+clock, the receive pins against ``rx_clk`` and the transmit pins against ``tx_clk``:
 
 =======  =======================  =======================  ======================
 Variant  Port clock               Receive input (max/min)  Transmit output (max/min)

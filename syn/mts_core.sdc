@@ -11,6 +11,13 @@ set max_ports 8
 # MACs that its XGMII parameter generates (gen_xgmii_rx, gen_xgmii_tx).
 set payload [expr {[llength [get_ports -quiet xgmii_*]] > 0 ||
   [llength [get_cells -quiet -hierarchical *gen_xgmii_*]] > 0}]
+
+# A renamed MAC block would give the payload port side the GMII period, so we
+# stop when the phy_* pins lead to neither MAC.
+if {[llength [get_ports -quiet phy_*]] > 0 && !$payload &&
+    [llength [get_cells -quiet -hierarchical *gen_gmii_*]] == 0} {
+  error "no GMII or XGMII MAC found behind the phy_* pins"
+}
 set port_period [expr {$payload ? $xgmii_period : $gmii_period}]
 
 # Core clock
