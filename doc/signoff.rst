@@ -117,7 +117,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_ingress``       12,911  1,832       658 / 0   33 / 0   705 / 0   25 / 0   0    all     not proved   556          ``make pnr``
 ``mts_csr``           61,731  9,342       245 / 0   43 / 0   500 / 0   25 / 0   0    all     proved       700 + 26     ``make pnr``
 ``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26     ``make pnr``
-``mts_port``          63,526  8,937       411 / 0   43 / 0   851 / 0   30 / 0   0    all     proved       545 + 26     ``make pnr``
+``mts_port``          63,526  8,937       411 / 0   43 / 0   851 / 0   30 / 0   0    all     proved       327 + 18     ``make pnr``
 ``mts_gcl_store``     51,517  40,508      121 / 0   79 / 0   452 / 0   36 / 0   0    all     proved       3348 + 84    ``make pnr``
 ``mts_gate_divider``  3,961   483         127 / 0   32 / 0   460 / 0   40 / 0   0    all     proved       619 + 20     ``make pnr``
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
@@ -195,7 +195,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_csr``           35,394  5,397       272 / 0   48 / 0   520 / 0   31 / 0   0    all     proved       715 + 63   ``make pnr``
 ``mts_admission``     9,452   1,324       473 / 0   23 / 0   621 / 0   24 / 0   0    all     proved       1208 + 19  ``make pnr``
 ``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31   ``make pnr``
-``mts_port``          76,359  10,758      414 / 0   53 / 0   858 / 0   20 / 0   0    all     proved       694 + 35   ``make pnr``
+``mts_port``          76,359  10,758      414 / 0   53 / 0   858 / 0   20 / 0   0    all     proved       388 + 19   ``make pnr``
 ``mts_gate_divider``  3,225   465         732 / 0   36 / 0   1041 / 0  38 / 0   0    all     proved       189 + 5    ``make pnr``
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
 
@@ -270,7 +270,7 @@ None of these reads was reached in a state that the design gets into, so no outp
 synthesis reference of every module in ``rtl/`` then holds x only as the default of a ``case``
 that an enclosing choice never takes, except for the egress select's ``high_at_limit`` read,
 which is outside the port side. With ``PNR_EQUIV_UNKNOWNS`` gone from ``pnr/units.mk``, the
-routed port side of the bus variant is proved in 26 s and that of the payload variant in 35 s,
+routed port side of the bus variant is proved in 18 s and that of the payload variant in 19 s,
 from reset and with no input held (tables above).
 
 Earlier, with those x in the RTL, the strict proof never ended. The transmit half alone stopped
