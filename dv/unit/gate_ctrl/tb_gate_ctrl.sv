@@ -5,7 +5,8 @@ module tb_gate_ctrl
 #(
     // 1 runs a step during the acceptance of a change on a port with an oper list instead of the
     // usual run, 2 a step before the change time that shows in the first access cycle, 3 the edge
-    // cases of the hold and the next hold time, and 4 GATE_ENABLE set in mid-entry
+    // cases of the hold and the next hold time, 4 GATE_ENABLE set in mid-entry, and 5 the edge
+    // cases of an extended last old cycle
     parameter int SCENARIO = 0
 );
 
@@ -1535,6 +1536,149 @@ module tb_gate_ctrl
     repeat (1000) @(negedge clk);
   endtask
 
+  // Gates that the first cycle at or past t shows GATE_LATENCY cycles later, and not before
+  task automatic expect_boundary_at(input int port, input longint t, input logic [7:0] value,
+                                    input string what);
+    wait_first_cycle_at(t);
+    repeat (GateLatency - 1) @(posedge clk);
+    #1;
+    if (gate_state[port] === value) fail($sformatf("%s: gates %h a cycle early", what, value));
+    @(posedge clk);
+    #1;
+    if (gate_state[port] !== value) begin
+      fail($sformatf("%s: gates %h %0d cycles after the boundary, expected %h", what,
+                     gate_state[port], GateLatency, value));
+    end
+  endtask
+
+  // Entry 1 ends exactly at the cycle end, so in the extended cycle entry 2, which the cycle time
+  // cuts off in every other cycle, starts at the cycle end like any other boundary
+  task automatic extended_exact_end(input int port);
+    list_t list;
+    longint change;
+    longint start;
+    list = hold_list(3, 2000, 5000, '{0, 0, 0}, '{8'h11, 8'h22, 8'h44});
+    list.interval[1] = 3000;
+    list.interval[2] = 1000;
+    list.extension = 5000;
+    write_list(port, list);
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+    write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h01}));
+    change = base_in_cycle(port, 5800, 20000);
+    start = change - 5800;
+    config_change(port, change, 1);
+    expect_boundary_at(port, start + 2000, 8'h22, "extended cycle, entry 1");
+    expect_boundary_at(port, start + 5000, 8'h44, "extended cycle, entry 2 at the cycle end");
+    wait_swap(port);
+    repeat (1000) @(negedge clk);
+  endtask
+
+  // Class 0 is open in entry 0, the only entry that runs in a 10 us cycle, so its open run
+  // saturates. Entry 1 closes it and sets the hold, and runs only in the extended cycle, from
+  // 11 us after its start. In the cycle before, the close time and the next hold time are checked
+  // against the gate and the hold of the extended cycle, which no model output stands in for.
+  task automatic close_before_extended(input int port);
+    list_t list;
+    longint change;
+    longint start;
+    list = hold_list(2, 11000, 10000, '{0, 1}, '{8'h01, 8'h00});
+    list.interval[1] = 5000;
+    list.extension = 8000;
+    write_list(port, list);
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+    write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h02}));
+    change = base_in_cycle(port, 13000, 20000);
+    start = change - 13000;
+    config_change(port, change, 1);
+    while (longint'(now_ns) < start - 2000) @(negedge clk);
+    if (longint'(close_ns[port][0]) > start + 11000) begin
+      fail($sformatf("cycle before the extended one: class 0 close %0d, the gate closes at %0d",
+                     close_ns[port][0], start + 11000));
+    end
+    if (longint'(hold_ns[port]) > start + 11000) begin
+      fail($sformatf("cycle before the extended one: next hold %0d, the hold starts at %0d",
+                     hold_ns[port], start + 11000));
+    end
+    expect_gates_at(port, start + 11500, 8'h00, "extended cycle, entry 1");
+    if (gate_hold[port] !== 1'b1) fail("extended cycle, entry 1: hold clear");
+    wait_swap(port);
+    repeat (1000) @(negedge clk);
+  endtask
+
+  // A cancel long after the end of an extended cycle: the old list goes on in its own cycles from
+  // OPER_START, so from GATE_LATENCY cycles after the cancel the gates show the entry that runs
+  task automatic cancel_in_extension(input int port);
+    list_t list;
+    longint change;
+    longint start;
+    int wrong = 0;
+    list = hold_list(4, 1000, 2500, '{0, 0, 0, 0}, '{8'h01, 8'h02, 8'h04, 8'h08});
+    list.extension = 200000;
+    write_list(port, list);
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+    write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h80}));
+    change = base_in_cycle(port, 200000, 20000);
+    start = change - 200000;
+    config_change(port, change, 1);
+    while (longint'(now_ns) < start + 150000) @(negedge clk);
+    // The loop below checks every cycle itself, so the output checker stands aside meanwhile
+    cancel_change(port);
+    quiet[port] = 3000 + 2 * GateLatency;
+    repeat (GateLatency) @(negedge clk);
+    for (int k = 0; k < 3000; k++) begin
+      longint offset;
+      logic [7:0] expected;
+      @(negedge clk);
+      #1 offset = (time_history[GateLatency] - model[port].oper_start) % 2500;
+      expected = offset < 1000 ? 8'h01 : offset < 2000 ? 8'h02 : 8'h04;
+      if (gate_state[port] !== expected) wrong++;
+    end
+    if (wrong != 0) begin
+      fail($sformatf("cancel past the end of an extended cycle: gates off the schedule in %0d of 3000 cycles",
+                     wrong));
+    end
+    repeat (5000) @(negedge clk);
+
+    // The next change swaps on time
+    write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h80}));
+    change = base_in_cycle(port, 0, 20000);
+    config_change(port, change, 1);
+    expect_boundary_at(port, change, 8'h80, "change after a cancel past an extended cycle end");
+    wait_swap(port);
+    repeat (1000) @(negedge clk);
+  endtask
+
+  // A cancel one cycle before the first cycle at the change time wins, and the next change then
+  // swaps on time
+  task automatic change_after_cancel(input int port);
+    longint change;
+    write_list(port, hold_list(2, 1500, 3000, '{0, 0}, '{8'h0F, 8'hF0}));
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+    write_list(port, hold_list(2, 1000, 2000, '{0, 0}, '{8'h33, 8'hCC}));
+    change = base_in_cycle(port, 0, 20000);
+    config_change(port, change, 1);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < change);
+    cancel_change(port);
+    repeat (10) @(negedge clk);
+    if (status_pending[port]) fail("cancel a cycle before the change time lost to the swap");
+    change = base_in_cycle(port, 0, 20000);
+    config_change(port, change, 1);
+    expect_boundary_at(port, change, 8'h33, "change after a cancel a cycle before the change time");
+    wait_swap(port);
+    repeat (1000) @(negedge clk);
+  endtask
+
   // Reset while the writer runs a precompute, then a config change in the first cycle after it
   task automatic reset_in_precompute();
     list_t list;
@@ -1591,6 +1735,11 @@ module tb_gate_ctrl
     end else if (SCENARIO == 4) begin
       enable_alignment();
       enable_meets_hold();
+    end else if (SCENARIO == 5) begin
+      change_after_cancel(3);
+      close_before_extended(1);
+      extended_exact_end(0);
+      cancel_in_extension(2);
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
