@@ -650,9 +650,10 @@ whether it also counts in DROP_UNCORRECTABLE. A frame end takes the oldest entry
 transmit reset clears the lists, and the entries that would have counted go to DROP_LINK_DOWN,
 one event per cycle from a pending count. The lists are 32 deep, enough for the shortest cut
 copies (three words) filling the preemptible FIFO behind the editor and the MAC. On the port side
-the frame ends wait in a short delay line until the MAC has sent the last FCS octet (n + 4 cycles
-after a last word of n bytes on GMII, 2 or 3 cycles on XGMII), so a reset that cuts the FCS off the
-line drops the end as well. For example, a transmit reset with a 64-byte copy whole in the express FIFO and a 1,000-byte
+a frame end waits until the MAC flags the cycle in which the last FCS octet is on the line, so a
+reset that cuts the FCS off the line drops the end as well. On GMII that is n + 4 cycles after the
+MAC takes a last word of n bytes, or n + 12 when the word also opens its mPacket, as a continuation
+of one word does, and on XGMII it is 2 or 3 cycles after. For example, a transmit reset with a 64-byte copy whole in the express FIFO and a 1,000-byte
 copy half read counts both in DROP_LINK_DOWN, the first from the list and the second from its
 reader.
 

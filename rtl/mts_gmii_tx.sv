@@ -21,7 +21,9 @@ module mts_gmii_tx
 
     output logic [7:0] gmii_txd,
     output logic       gmii_tx_en,
-    output logic       gmii_tx_er
+    output logic       gmii_tx_er,
+    // High while the last FCS octet of a frame is on the line, never for an mCRC or an underrun
+    output logic       frame_sent
 );
 
   localparam int unsigned GapBytes = 12;
@@ -43,6 +45,7 @@ module mts_gmii_tx
   logic          word_abort;
   logic          word_mcrc;
   logic          aborting;
+  logic          fcs_ends_frame;
   logic   [31:0] crc;
   logic   [31:0] fcs_shift;
 
@@ -117,6 +120,7 @@ module mts_gmii_tx
       word_abort <= 1'b0;
       word_mcrc <= 1'b0;
       aborting <= 1'b0;
+      fcs_ends_frame <= 1'b0;
       crc <= '0;
       fcs_shift <= '0;
       smd <= '0;
@@ -126,7 +130,10 @@ module mts_gmii_tx
       gmii_txd <= '0;
       gmii_tx_en <= 1'b0;
       gmii_tx_er <= 1'b0;
+      frame_sent <= 1'b0;
     end else begin
+      frame_sent <= 1'b0;
+
       unique case (state)
         Idle: begin
           gmii_tx_en <= 1'b0;
@@ -161,6 +168,7 @@ module mts_gmii_tx
             state <= Fcs;
             count <= 3'd1;
             aborting <= 1'b1;
+            fcs_ends_frame <= 1'b0;
             gmii_txd <= crc[7:0];
             fcs_shift <= {8'd0, crc[31:8]};
           end else begin
@@ -180,6 +188,7 @@ module mts_gmii_tx
             if (data_last && data_left == '0) begin
               state <= Fcs;
               count <= '0;
+              fcs_ends_frame <= !data_mcrc;
               fcs_shift <= aborting || data_abort ? ~end_next : end_next;
               if (preemptible) pre_crc <= crc_next;
             end
@@ -195,6 +204,7 @@ module mts_gmii_tx
           if (count == 3'd3) begin
             state <= Gap;
             gap_count <= '0;
+            frame_sent <= fcs_ends_frame;
           end
         end
 

@@ -747,37 +747,26 @@ module mts_port
 
   // Frame ends wait until the MAC has sent the frame's last octet, so that the core counts a frame
   // as sent only once it has left whole, and a transmit reset that cuts the FCS off the line drops
-  // the end as well. On GMII the n bytes of the last word and the FCS leave n + 4 cycles after the
-  // MAC took the word. On XGMII the FCS leaves 2 cycles after it, or 3 when it spills into a
-  // further word.
-  localparam int unsigned EndDelayMax = XGMII ? 3 : 12;
-  localparam int unsigned EndWaitW = $clog2(EndDelayMax + 1);
-
-  logic [                  3:0]                  end_bytes;
-  logic [         EndWaitW-1:0]                  end_wait;
-  logic [NumStreamsPerPort-1:0][EndDelayMax-1:0] end_delay;
-  logic [NumStreamsPerPort-1:0]                  end_sent;
-
-  assign end_bytes = {1'b0, mac_tx_word.bytes_m1} + 4'd1;
-  assign end_wait  = XGMII ? (end_bytes <= 4'd4 ? EndWaitW'(2) : EndWaitW'(3))
-      : EndWaitW'(end_bytes + 4'd4);
+  // the end as well. The MAC marks the cycle of that octet itself, because the delay from the last
+  // word depends on the word (a single-word continuation on GMII still has its preamble to send).
+  // It holds one frame at a time, so one end waits at most.
+  logic                         mac_frame_sent;
+  logic [NumStreamsPerPort-1:0] end_pending;
+  logic [NumStreamsPerPort-1:0] end_sent;
 
   always_ff @(posedge tx_clk or negedge tx_rst_sync_n) begin
     if (!tx_rst_sync_n) begin
-      end_delay <= '0;
+      end_pending <= '0;
     end else if (!edit_link_up || !pre_link_up) begin
-      end_delay <= '0;
-    end else begin
-      for (int stream = 0; stream < int'(NumStreamsPerPort); stream++) begin
-        end_delay[stream] <= (end_delay[stream] >> 1)
-            | (EndDelayMax'(tx_end[stream]) << (end_wait - 1'b1));
-      end
+      end_pending <= '0;
+    end else if (tx_end != '0) begin
+      end_pending <= tx_end;
+    end else if (mac_frame_sent) begin
+      end_pending <= '0;
     end
   end
 
-  for (genvar stream = 0; stream < NumStreamsPerPort; stream++) begin : gen_end_sent
-    assign end_sent[stream] = end_delay[stream][0];
-  end
+  assign end_sent = mac_frame_sent ? end_pending : '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The frame-end and fragment events carry no payload
@@ -831,13 +820,14 @@ module mts_port
 
   if (XGMII) begin : gen_xgmii_tx
     mts_xgmii_tx u_mac_tx (
-        .tx_clk   (tx_clk),
-        .tx_rst_n (tx_rst_sync_n),
-        .mac_valid(mac_tx_valid),
-        .mac_ready(mac_tx_ready),
-        .mac_word (mac_tx_word),
-        .xgmii_txd(phy_txd),
-        .xgmii_txc(phy_txc)
+        .tx_clk    (tx_clk),
+        .tx_rst_n  (tx_rst_sync_n),
+        .mac_valid (mac_tx_valid),
+        .mac_ready (mac_tx_ready),
+        .mac_word  (mac_tx_word),
+        .xgmii_txd (phy_txd),
+        .xgmii_txc (phy_txc),
+        .frame_sent(mac_frame_sent)
     );
   end else begin : gen_gmii_tx
     logic [7:0] gmii_txd;
@@ -852,11 +842,23 @@ module mts_port
         .mac_word  (mac_tx_word),
         .gmii_txd  (gmii_txd),
         .gmii_tx_en(gmii_tx_en),
-        .gmii_tx_er(gmii_tx_er)
+        .gmii_tx_er(gmii_tx_er),
+        .frame_sent(mac_frame_sent)
     );
 
     assign phy_txd = {56'd0, gmii_txd};
     assign phy_txc = {6'd0, gmii_tx_er, gmii_tx_en};
   end
+
+`ifndef SYNTHESIS
+  // One frame end waits at a time, and never meets the last octet of the frame before
+  property p_one_end_waits;
+    @(posedge tx_clk) disable iff (!tx_rst_sync_n || !edit_link_up || !pre_link_up)
+      tx_end != '0 |-> $onehot(tx_end) && end_pending == '0 && !mac_frame_sent;
+  endproperty
+
+  a_one_end_waits :
+  assert property (p_one_end_waits);
+`endif
 
 endmodule

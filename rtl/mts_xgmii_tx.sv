@@ -22,7 +22,9 @@ module mts_xgmii_tx
     input  mac_word_t mac_word,
 
     output logic [63:0] xgmii_txd,
-    output logic [ 7:0] xgmii_txc
+    output logic [ 7:0] xgmii_txc,
+    // High while the last FCS octet of a frame is on the line, never for an mCRC or an underrun
+    output logic        frame_sent
 );
 
   localparam logic [7:0] Start = 8'hFB;
@@ -49,6 +51,7 @@ module mts_xgmii_tx
   logic      [31:0] tail_fcs;
   logic      [ 1:0] gap_cycles;
   logic             tail_abort;
+  logic             tail_ends_frame;
   logic             preemptible;
   logic      [31:0] pre_crc;
 
@@ -149,13 +152,16 @@ module mts_xgmii_tx
       tail_fcs <= '0;
       gap_cycles <= '0;
       tail_abort <= 1'b0;
+      tail_ends_frame <= 1'b0;
       preemptible <= 1'b0;
       pre_crc <= '0;
       xgmii_txd <= {8{IdleChar}};
       xgmii_txc <= '1;
+      frame_sent <= 1'b0;
     end else begin
       xgmii_txd <= {8{IdleChar}};
       xgmii_txc <= '1;
+      frame_sent <= 1'b0;
 
       // Pull and CRC
       if (mac_valid && mac_ready) begin
@@ -193,6 +199,9 @@ module mts_xgmii_tx
             xgmii_txc  <= last_c;
             held_valid <= 1'b0;
             if (preemptible) pre_crc <= crc;
+            // With more than four data bytes the FCS spills into the tail word
+            frame_sent <= !held.mcrc && last_bytes <= 4'd4;
+            tail_ends_frame <= !held.mcrc && last_bytes > 4'd4;
             if (terminate_lane <= 4'd7) begin
               state <= Gap;
               gap_cycles <= gap_after(terminate_lane);
@@ -208,6 +217,7 @@ module mts_xgmii_tx
         Tail: begin
           xgmii_txd <= tail_d;
           xgmii_txc <= tail_c;
+          frame_sent <= tail_ends_frame;
           state <= Gap;
           gap_cycles <= gap_after(tail_bytes);
         end

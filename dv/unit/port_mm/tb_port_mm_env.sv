@@ -308,6 +308,13 @@ module tb_port_mm_env
   int verifies_seen = 0;
   int responds_seen = 0;
   int ended_seen[2] = '{0, 0};
+
+  // Transmit cycles of the frame ends that the port side sends to the core, and of the last octet
+  // on the line. Every frame that ends on the line must have its end in the cycle of its last FCS
+  // octet.
+  longint line_cycle = 0;
+  longint last_octet_cycle = -1;
+  longint end_cycles[2][$];
   int frames_checked = 0;
 
   function automatic string findings_text(input int findings);
@@ -337,6 +344,7 @@ module tb_port_mm_env
     smd_seen = 0;
     assembly_id = -1;
     mts_mm_line_reset(line_handle);
+    for (int s = 0; s < 2; s++) end_cycles[s].delete();
   endtask
 
   task automatic packet_begin(input real now);
@@ -353,6 +361,7 @@ module tb_port_mm_env
   task automatic packet_octet(input logic [7:0] value, input real now);
     mts_mm_line_octet(line_handle, int'(value));
     packet_octets++;
+    last_octet_cycle = line_cycle;
     if (frag_next) begin
       packet_frag = mts_mm_decode_frag(int'(value));
       frag_next   = 0;
@@ -398,6 +407,9 @@ module tb_port_mm_env
     findings = mts_mm_line_packet(line_handle, longint'(packet_start), gap, int'(packet_error));
     kind = mts_mm_line_kind(line_handle);
     index = mts_mm_line_index(line_handle);
+    // An aborted preemptible copy carries the inverted FCS, and after a cut its last
+    // continuation can be shorter than the size rules allow
+    if (packet_error && (kind == KindStart || kind == KindContinue)) findings &= ~(1 << 6 | 1 << 8);
     if (findings != 0)
       fail($sformatf(
            "mPacket %0d (kind %0d, %0d octets) at %0.1f ns:%s",
@@ -500,7 +512,24 @@ module tb_port_mm_env
     end
   endtask
 
+  task automatic check_end_cycle(input int id);
+    int s = frame_stream[id];
+    while (end_cycles[s].size() != 0 && end_cycles[s][0] < last_octet_cycle) begin
+      fail($sformatf(
+           "stream %0d frame end %0d transmit cycles before the last octet of frame %0d",
+           s,
+           last_octet_cycle - end_cycles[s][0],
+           id
+           ));
+      void'(end_cycles[s].pop_front());
+    end
+    if (end_cycles[s].size() != 0 && end_cycles[s][0] == last_octet_cycle)
+      void'(end_cycles[s].pop_front());
+    else fail($sformatf("frame %0d: no frame end in the cycle of its last octet", id));
+  endtask
+
   task automatic drain_line_frames();
+    bit stopped_at_cut;
     int stream;
     int length;
     int status;
@@ -516,10 +545,23 @@ module tb_port_mm_env
       if (id >= 0) begin
         frames_checked++;
         ended_seen[frame_stream[id]]++;
+        check_end_cycle(id);
         if (frame_cut[id] >= 0) begin
-          // The read bytes, eight zero bytes and the inverted FCS, aborted
+          // The read bytes, eight zero bytes and the inverted FCS, aborted. A preemptible copy
+          // that ends in the word of a cut stops at the cut octet, so some zero bytes can be left
+          // off.
+          stopped_at_cut = frame_stream[id] == 1 && expect_active && length >= frame_cut[id] + 5
+              && length < frame_cut[id] + 12;
           if (status == 0) fail($sformatf("cut frame %0d ends without an error", id));
-          if (length != frame_cut[id] + 12) begin
+          if (stopped_at_cut) begin
+            for (int i = 0; i < length - 4; i++) begin
+              if (byte'(mts_mm_line_frame_byte(line_handle, i)) !=
+                  (i < frame_cut[id] ? frame_bytes[id][i] : 8'h00)) begin
+                fail($sformatf("cut frame %0d octet %0d differs", id, i));
+                break;
+              end
+            end
+          end else if (length != frame_cut[id] + 12) begin
             fail($sformatf(
                  "cut frame %0d has %0d octets, expected %0d", id, length, frame_cut[id] + 12));
           end else begin
@@ -560,6 +602,8 @@ module tb_port_mm_env
   endtask
 
   always @(posedge tx_clk) begin
+    line_cycle++;
+    for (int s = 0; s < 2; s++) if (u_dut.end_sent[s] === 1'b1) end_cycles[s].push_back(line_cycle);
     if (tx_rst_n !== 1'b1) begin
       monitor_reset();
     end else if (!XGMII) begin
@@ -1459,6 +1503,82 @@ module tb_port_mm_env
     end
   endtask
 
+  // A preemptible copy with its R-TAG stripped, cut by a flush after 8 words, leaves 58 read bytes
+  // and 8 zero bytes. An express frame committed right behind it cuts it at the first allowed
+  // octet (60, or 64 on XGMII), so it resumes with a continuation of one word. On GMII that word is
+  // both first and last, and its FCS leaves 18 transmit cycles after the MAC takes it, behind the
+  // preamble and SMD-C. A second pass resets the transmit domain 14 cycles after that word is
+  // taken, before its FCS leaves, and the copy must then give no frame end.
+  task automatic case_short_continuation();
+    int read_words = 8;
+    int target = XGMII ? 64 : 60;
+    int id;
+    bit landed = 0;
+    bit reset_done = 0;
+    string label = "single-word continuation";
+    set_cfg(1, 1, 0);
+    wait_status(VerifyDisabled, 1'b1, 20, label);
+    expect_active   = 1;
+    expect_inactive = 0;
+    for (int pass = 0; pass < 4 && !(landed && (XGMII || reset_done)); pass++) begin
+      bit single = 0;
+      int meta_index;
+      tx_meta_t meta;
+      snapshot();
+      first_cut = -1;
+      commit_cut_frame(1, 200, read_words, id);
+      meta_index = preempt_q.size() - read_words - 2;
+      meta = tx_meta_t'(preempt_q[meta_index].data);
+      meta.rtag_action = RtagStrip;
+      preempt_q[meta_index].data = meta;
+      for (int i = 0; i < 6; i++) frame_bytes[id].delete(12);
+      frame_cut[id] -= 6;
+      commit_frame(0, 100, id);
+
+      if (landed && !XGMII) begin
+        real deadline = $realtime + 20.0e6;
+        while (u_dut.tx_end[1] !== 1'b1 && $realtime < deadline) @(posedge tx_clk);
+        single = u_dut.tx_end[1] === 1'b1 && u_dut.mac_tx_word.first === 1'b1;
+      end
+      if (single) begin
+        repeat (14) @(posedge tx_clk);
+        tx_rst_n = 0;
+        expect_active = 0;
+        repeat (10) @(posedge tx_clk);
+        start_order.delete();
+        express_q.delete();
+        preempt_q.delete();
+        express_id_q.delete();
+        preempt_id_q.delete();
+        commit_clear(Variant);
+        next_seq = 0;
+        assembly_id = -1;
+        @(negedge tx_clk);
+        tx_rst_n = 1;
+        #(2us);
+        if (tx_link_up !== 1'b1) fail({label, ": transmit link not up 2 us after the reset"});
+        if (ended_seen[1] != base_ended[1] || end_toggles[1] != base_toggles[1])
+          fail($sformatf(
+               "%s: reset before the last FCS octet, %0d frame ends for %0d frames ended",
+               label,
+               end_toggles[1] - base_toggles[1],
+               ended_seen[1] - base_ended[1]
+               ));
+        $display("%s: %s, reset before the last FCS octet at %0.1f us", Name, label,
+                 $realtime / 1.0e6);
+        reset_done = 1;
+        wait_status(VerifyDisabled, 1'b1, 20, label);
+        expect_active = 1;
+        continue;
+      end
+
+      settle(label);
+      if (first_cut == target) landed = 1;
+    end
+    if (!landed) fail($sformatf("%s: no cut landed at octet %0d", label, target));
+    else if (!XGMII && !reset_done) fail({label, ": no continuation of one word to reset in"});
+  endtask
+
   // A reset of either port domain restarts verification, so a new verify mPacket goes out at
   // once instead of after the verify time
   task automatic restart_after_reset(input bit transmit);
@@ -1574,6 +1694,7 @@ module tb_port_mm_env
         if (runs("verify_ignored_late")) case_verify_ignored_late();
         if (runs("tx_reset")) case_tx_reset();
         if (runs("rx_reset")) case_rx_reset();
+        if (runs("short_continuation")) case_short_continuation();
       end
       begin
         #(700us);
