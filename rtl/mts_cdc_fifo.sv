@@ -350,6 +350,57 @@ module mts_cdc_fifo #(
       if (!rd_rst_n) rd_marked <= 1'b0;
       else rd_marked <= rd_link_up && rd_marked_next;
     end
+
+`ifndef SYNTHESIS
+    // Words written and not yet read, against the write side's own pointer, which only a
+    // simulation can read from the read clock
+    logic [DEPTH-1:0] rd_unread;
+
+    always_comb begin
+      for (int i = 0; i < DEPTH; i++) begin
+        logic [AddrW-1:0] offset;
+        offset = AddrW'(i) - rd_pointer[AddrW-1:0];
+        rd_unread[i] = {1'b0, offset} < PtrW'(wr_pointer - rd_pointer);
+      end
+    end
+
+    // The flag shows only marked words still unread
+    property p_mark_unread;
+      @(posedge rd_clk) disable iff (!rd_rst_n || !wr_rst_n)
+          rd_marked && rd_link_up && wr_link_up |-> |(rd_unread & rd_mark_bits);
+    endproperty
+
+    // A marked word in hand shows in the next cycle unless it is read now
+    property p_mark_head_shown;
+      @(posedge rd_clk) disable iff (!rd_rst_n)
+          rd_valid && !rd_ready && |(rd_data & MARK_MASK) |=> rd_marked;
+    endproperty
+
+    property p_mark_behind_shown;
+      @(posedge rd_clk) disable iff (!rd_rst_n)
+          rd_link_up && |(rd_in_hand & rd_mark_bits & ~rd_select) |=> rd_marked;
+    endproperty
+
+    // Clear in a read reset, and from the cycle after the link falls, which a write reset causes
+    property p_mark_clear_in_reset;
+      @(posedge rd_clk) !rd_rst_n |-> !rd_marked;
+    endproperty
+
+    property p_mark_clear_while_down;
+      @(posedge rd_clk) disable iff (!rd_rst_n) !rd_link_up |=> !rd_marked;
+    endproperty
+
+    a_mark_unread :
+    assert property (p_mark_unread);
+    a_mark_head_shown :
+    assert property (p_mark_head_shown);
+    a_mark_behind_shown :
+    assert property (p_mark_behind_shown);
+    a_mark_clear_in_reset :
+    assert property (p_mark_clear_in_reset);
+    a_mark_clear_while_down :
+    assert property (p_mark_clear_while_down);
+`endif
   end
 
   // Event toggles

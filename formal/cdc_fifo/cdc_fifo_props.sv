@@ -5,13 +5,17 @@ module cdc_fifo_props (
     input logic wr_reset_request_n,
     input logic rd_reset_request_n,
     input logic wr_valid,
+    input logic wr_mark,
     input logic rd_ready
 );
 
-  localparam int Width = 9;
-  localparam int NumberW = Width - 1;
+  // A word holds its mark, whether it opens a session and its number
+  localparam int Width = 10;
+  localparam int NumberW = Width - 2;
+  localparam logic [Width-1:0] MarkMask = Width'(1) << (Width - 1);
   localparam int Depth = 2;
-  localparam int LevelW = $clog2(Depth) + 1;
+  localparam int AddrW = $clog2(Depth);
+  localparam int LevelW = AddrW + 1;
 
   logic              wr_rst_n;
   logic              rd_rst_n;
@@ -22,6 +26,7 @@ module cdc_fifo_props (
   logic              rd_valid;
   logic [ Width-1:0] rd_data;
   logic [LevelW-1:0] rd_level;
+  logic              rd_marked;
   logic              rd_event;
   logic              rd_event_data;
   logic              rd_link_up;
@@ -47,7 +52,8 @@ module cdc_fifo_props (
       .WIDTH     (Width),
       .DEPTH     (Depth),
       .NUM_EVENTS(1),
-      .EVENT_W   (1)
+      .EVENT_W   (1),
+      .MARK_MASK (MarkMask)
   ) u_dut (
       .wr_clk       (wr_clk),
       .wr_rst_n     (wr_rst_n),
@@ -64,7 +70,7 @@ module cdc_fifo_props (
       .rd_ready     (rd_ready),
       .rd_data      (rd_data),
       .rd_level     (rd_level),
-      .rd_marked    (),
+      .rd_marked    (rd_marked),
       .rd_event     (rd_event),
       .rd_event_data(rd_event_data),
       .rd_link_up   (rd_link_up)
@@ -86,7 +92,7 @@ module cdc_fifo_props (
   logic [NumberW-1:0] written = '0;
   logic               session_open = 1'b0;
 
-  assign wr_data = {!session_open, written};
+  assign wr_data = {wr_mark, !session_open, written};
 
   always_ff @(posedge wr_clk) begin
     if (wr_rst_n && wr_valid && wr_ready) written <= written + 1'b1;
@@ -100,7 +106,8 @@ module cdc_fifo_props (
   logic [NumberW-1:0] read_number;
   logic               read_first;
 
-  assign {read_first, read_number} = rd_data;
+  assign read_first  = rd_data[NumberW];
+  assign read_number = rd_data[NumberW-1:0];
 
   always_ff @(posedge rd_clk) begin
     if (rd_rst_n && rd_valid && rd_ready) begin
@@ -124,5 +131,55 @@ module cdc_fifo_props (
   assert property (@(posedge rd_clk) !reading || in_order);
   assert property (@(posedge rd_clk) !reading || was_written);
   assert property (@(posedge rd_clk) !reading || none_skipped);
+
+  // Mark flag, against a copy of the marks by FIFO entry. Entries between the read pointer and
+  // the write side's own pointer are unread, and those inside the read side's level are in hand.
+  logic [Depth-1:0] entry_mark = '0;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst_n && wr_valid && wr_ready) entry_mark[u_dut.wr_pointer[AddrW-1:0]] <= wr_mark;
+  end
+
+  logic [LevelW-1:0] unread_count;
+  logic              mark_unread;
+  logic              mark_waiting;
+
+  assign unread_count = u_dut.wr_pointer - u_dut.rd_pointer;
+
+  always_comb begin
+    mark_unread  = 1'b0;
+    mark_waiting = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      logic [AddrW-1:0] offset_bits;
+      logic [LevelW-1:0] offset;
+      offset_bits = AddrW'(i) - u_dut.rd_pointer[AddrW-1:0];
+      offset = {1'b0, offset_bits};
+      if (entry_mark[i] && offset < unread_count) mark_unread = 1'b1;
+      if (entry_mark[i] && offset < rd_level && !(offset == '0 && rd_valid && rd_ready))
+        mark_waiting = 1'b1;
+    end
+  end
+
+  // Read cycles that followed a marked word waiting with the link up, a link down, and the
+  // write side in reset
+  logic       mark_due = 1'b0;
+  logic       link_was_down = 1'b0;
+  logic [2:0] wr_reset_cycles = '0;
+
+  always_ff @(posedge rd_clk) begin
+    mark_due <= rd_rst_n && rd_link_up && mark_waiting;
+    link_was_down <= rd_rst_n && !rd_link_up;
+    if (wr_rst_n) wr_reset_cycles <= '0;
+    else if (wr_reset_cycles != '1) wr_reset_cycles <= wr_reset_cycles + 1'b1;
+  end
+
+  // The flag shows only unread marked words, shows a waiting one in the next read cycle, and is
+  // clear in a read reset, after the link falls, and four read cycles into a write reset
+  assert property (@(posedge rd_clk)
+      !(rd_rst_n && wr_rst_n && rd_link_up && wr_link_up && rd_marked) || mark_unread);
+  assert property (@(posedge rd_clk) !mark_due || !rd_rst_n || rd_marked);
+  assert property (@(posedge rd_clk) rd_rst_n || !rd_marked);
+  assert property (@(posedge rd_clk) !link_was_down || !rd_rst_n || !rd_marked);
+  assert property (@(posedge rd_clk) wr_reset_cycles < 3'd4 || !rd_marked);
 
 endmodule
