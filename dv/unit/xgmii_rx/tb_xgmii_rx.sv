@@ -218,6 +218,22 @@ module tb_xgmii_rx;
     while (lanes.size() > 64) @(negedge clk);
   endtask
 
+  // /S/ followed by 0x55 in the seven lanes after it, which is no start, then data and /T/. A
+  // start event or a frame from it fails, because it registers no frame.
+  task automatic send_no_start(input byte octets[$], input bit lane4);
+    if (lanes.size() == 0) begin
+      since_end = 1 << 20;
+      put_count = (put_count + 7) / 8 * 8;
+    end
+    while (since_end < MinGap || lanes.size() % 8 != (lane4 ? 4 : 0)) put('h107);
+    put('h1FB);
+    for (int i = 0; i < 7; i++) put('h055);
+    foreach (octets[i]) put(int'(octets[i]) & 8'hff);
+    since_end = 0;
+    put('h1FD);
+    while (lanes.size() > 64) @(negedge clk);
+  endtask
+
   function automatic mm_rx_side_t side_of(input mpacket_e kind, input int frame_count,
                                           input int frag_count, input bit fcs_ok,
                                           input bit mcrc_ok);
@@ -644,6 +660,19 @@ module tb_xgmii_rx;
       $error("no mPacket checked");
       errors++;
     end
+
+    // 0x55 where the SMD belongs is no start, and the frame behind it is taken
+    received = 0;
+    first = sent;
+    begin
+      byte octets[$];
+      for (int i = 0; i < 100; i++) octets.push_back(byte'($urandom));
+      for (int lane4 = 0; lane4 < 2; lane4++) begin
+        send_no_start(octets, lane4);
+        send(100, 0, -1, 12, lane4);
+      end
+    end
+    expect_all(first, "0x55 in place of the SMD");
 
     $display("%0d frames sent, %0d aborted under backpressure, %0d mPackets checked, %0d errors",
              sent, aborted, mpackets_checked, errors);
