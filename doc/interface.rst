@@ -1745,8 +1745,10 @@ CMD.FLUSH, starts a flush. It runs in this order:
    yet is dropped without leaving anything on the line or a transmit stamp. A release
    still in flight when the flush starts is suppressed as well, because the rebuild frees every
    cell anyway. While FLUSH_BUSY is set no copy is discarded from a queue for DROP_LINK_DOWN. A
-   copy being discarded for a transmit reset when the flush starts counts DROP_FLUSH, and no
-   further copy leaves a queue until the clear. A copy that the flush leaves whole and that a
+   copy being discarded for a transmit reset when the flush starts counts DROP_FLUSH, unless its
+   last word had entered the transmit FIFO, which the preemptible FIFO can still take in the cycle
+   after the transmit link falls. Such a copy counts in DROP_LINK_DOWN, as a copy lost in the
+   transmit path does. No further copy leaves a queue until the clear. A copy that the flush leaves whole and that a
    transmit reset then loses in the transmit path counts in DROP_LINK_DOWN (Transmit).
 #. The flush waits until every ingress, egress, release and enqueue pipeline is idle.
 #. The free list is rebuilt with all 1,024 cells, and every queue, head cache, reservation and
