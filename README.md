@@ -231,11 +231,10 @@ weakness found in review, or a feature not yet built.
   45 (92 s at about 20), so `make model` can time out on a busier machine. The models leave out
   the parts listed in doc/frer_recovery.rst, among them a match stream's stored history and
   configuration changes of a running stream.
-- Found by reading, with no test: a WRITE that turns MATCH off on a stream that has passed a frame,
-  without a RESET, lets the next copy of RecovSeqNum pass a second time, because a match stream
-  keeps a history of zero. A WRITE that lengthens HISTORY_LENGTH can pass a late copy of a number
-  that was passed before in the same way. A RESET after either WRITE avoids both, but the
-  specification does not require it.
+- By specification, a STREAM_CMD WRITE that turns MATCH off or lengthens HISTORY_LENGTH keeps the
+  stream's history, so a late copy of a number passed before can pass again, and a stale history
+  bit can discard a number that was never passed (`make test-top_repair_forwarding` checks both
+  outcomes). A RESET after the WRITE avoids both, but the specification does not require it.
 - An error injected into the LINK RAM shows only at the next read of that word, which for a free
   list word can be long after.
 - Every RTL change of this release was read against the specification by an engineer who did not
