@@ -667,51 +667,145 @@ task automatic generated_seq(int stream, output int value);
   value = word[15:0];
 endtask
 
-// A frame of a stream with GEN_ENABLE from port 1 to port 3, and CMD.FLUSH some cycles after its
-// last octet. The frame takes GEN_SEQ only when it is admitted, so a frame that counts DROP_FLUSH
-// at port 1 leaves GEN_SEQ as it was.
+// Recovery counters of a stream (PASSED, DISCARDED), read through STREAM_CMD READ
+task automatic recovered_counts(int stream, output longint passed, output longint discarded);
+  logic [31:0] status;
+  logic [31:0] word;
+  int waited = 0;
+  apb_driver.write(RegStreamIndex, stream);
+  apb_driver.write(RegStreamCommand, StreamRead);
+  do begin
+    apb_driver.read(RegStreamStatus, status);
+    if (++waited > 100) $fatal(1, "stream READ still busy after %0d reads", waited);
+  end while (status[0]);
+  apb_driver.read(RegStreamPassed, word);
+  passed = word;
+  apb_driver.read(RegStreamPassed + 16'h4, word);
+  discarded = word;
+endtask
+
+// Frames of two streams from port 1 to port 3, each with CMD.FLUSH some cycles after its last
+// octet. A frame takes GEN_SEQ only when it is admitted, so a generated frame that counts
+// DROP_FLUSH at port 1 leaves GEN_SEQ as it was, and one that is admitted moves it by one. A frame
+// that recovery passes is admitted as well, so a recovered frame that counts DROP_FLUSH at port 1
+// leaves PASSED alone, and the copy of its number that arrives later from port 2 passes and
+// reaches port 3. The recovered frames are left out of the scoreboard, whose model cannot tell
+// which of them the flush dropped.
 localparam bit [47:0] FlushStream = 48'h0A00_0000_0B0B;
+localparam bit [47:0] FlushRecovered = 48'h0A00_0000_0C0C;
+localparam int FlushGenerated = 11;
+localparam int FlushRecovery = 12;
+
+function automatic string flush_step(string kind, int offset);
+  return $sformatf("%0s frame, flush %0d cycles after the last octet", kind, offset);
+endfunction
+
+task automatic flush_generated(int offset, inout int dropped);
+  longint ingress_before;
+  longint ingress_after;
+  longint last;
+  int seq_before;
+  int seq_after;
+  string step = flush_step("generated", offset);
+  read_counter(1, DropFlush, ingress_before);
+  generated_seq(FlushGenerated, seq_before);
+  fork
+    send(1, make_frame(FlushStream, 64, 0, 0, 8'(offset)));
+  join_none
+  wait_rx_end(1, last);
+  exact_write(RegCommand, 32'(1) << CommandFlush, last + offset);
+  wait_flush_done();
+  wait fork;
+  #(1us);
+  read_counter(1, DropFlush, ingress_after);
+  generated_seq(FlushGenerated, seq_after);
+  $display("%0s: DROP_FLUSH %0d at port 1, GEN_SEQ %0d to %0d", step,
+           ingress_after - ingress_before, seq_before, seq_after);
+  if (ingress_after - ingress_before == 1) begin
+    dropped++;
+    if (seq_after != seq_before)
+      $error("%0s: dropped at port 1 but GEN_SEQ went from %0d to %0d", step, seq_before,
+             seq_after);
+  end else if (seq_after != (seq_before + 1) % 65536) begin
+    $error("%0s: admitted but GEN_SEQ went from %0d to %0d", step, seq_before, seq_after);
+  end
+  scoreboard.retire_lost();
+  tap_clear();
+endtask
+
+task automatic flush_recovered(int offset, inout int dropped);
+  int number = 100 + offset;
+  longint ingress_before;
+  longint ingress_after;
+  longint sent_before;
+  longint sent_after;
+  longint passed_before;
+  longint passed_flush;
+  longint passed_after;
+  longint discarded_before;
+  longint discarded_after;
+  longint last;
+  bit stopped;
+  string step = flush_step("recovered", offset);
+  read_counter(1, DropFlush, ingress_before);
+  recovered_counts(FlushRecovery, passed_before, discarded_before);
+  fork
+    send(1, make_rtag_frame(FlushRecovered, 64, number, 0, 8'(offset)), 0, -1, 1);
+  join_none
+  wait_rx_end(1, last);
+  exact_write(RegCommand, 32'(1) << CommandFlush, last + offset);
+  wait_flush_done();
+  wait fork;
+  #(500ns);
+  read_counter(1, DropFlush, ingress_after);
+  read_counter(3, 0, sent_before);
+  recovered_counts(FlushRecovery, passed_flush, discarded_after);
+  stopped = ingress_after - ingress_before == 1;
+  if (stopped) dropped++;
+
+  // The other path's copy of the same number
+  send(2, make_rtag_frame(FlushRecovered, 64, number, 0, 8'(offset)), 0, -1, 1);
+  #(2us);
+  read_counter(3, 0, sent_after);
+  recovered_counts(FlushRecovery, passed_after, discarded_after);
+  $display("%0s: DROP_FLUSH %0d at port 1, PASSED %0d then %0d, DISCARDED %0d, port 3 sent %0d",
+           step, ingress_after - ingress_before, passed_flush - passed_before,
+           passed_after - passed_flush, discarded_after - discarded_before,
+           sent_after - sent_before);
+  if (stopped && passed_flush != passed_before)
+    $error("%0s: dropped at port 1 but PASSED went from %0d to %0d", step, passed_before,
+           passed_flush);
+  if (passed_after - passed_before != 1 || discarded_after - discarded_before != !stopped)
+    $error("%0s: PASSED %0d and DISCARDED %0d for the two copies of one number", step,
+           passed_after - passed_before, discarded_after - discarded_before);
+  if (sent_after - sent_before != stopped)
+    $error("%0s: port 3 sent %0d copies from port 2", step, sent_after - sent_before);
+  tap_clear();
+endtask
 
 task automatic test_repair_flush_stream();
-  int stream = 11;
-  int dropped = 0;
-  int admitted = 0;
+  int first = VARIANT == 0 ? 22 : 16;
+  int last = VARIANT == 0 ? 34 : 30;
+  int generated_dropped = 0;
+  int recovered_dropped = 0;
   learn_stations();
-  switch_config.stream_config(stream, 1, 0, 0, 0, 0, 0);
-  switch_config.stream_reset(stream);
-  switch_config.fdb_insert(FlushStream, 0, 1 << 3, 1, stream);
+  switch_config.stream_config(FlushGenerated, 1, 0, 0, 0, 0, 0);
+  switch_config.stream_reset(FlushGenerated);
+  switch_config.fdb_insert(FlushStream, 0, 1 << 3, 1, FlushGenerated);
+  switch_config.stream_config(FlushRecovery, 0, 1, 0, 8, 0, 0);
+  switch_config.stream_reset(FlushRecovery);
+  switch_config.fdb_insert(FlushRecovered, 0, 1 << 3, 1, FlushRecovery);
   scoreboard.lossy = 1;
-  for (int offset = VARIANT == 0 ? 22 : 16; offset <= (VARIANT == 0 ? 34 : 30); offset++) begin
-    longint ingress_before;
-    longint ingress_after;
-    longint last;
-    int seq_before;
-    int seq_after;
-    read_counter(1, DropFlush, ingress_before);
-    generated_seq(stream, seq_before);
-    fork
-      send(1, make_frame(FlushStream, 64, 0, 0, 8'(offset)));
-    join_none
-    wait_rx_end(1, last);
-    exact_write(RegCommand, 32'(1) << CommandFlush, last + offset);
-    wait_flush_done();
-    wait fork;
-    #(1us);
-    read_counter(1, DropFlush, ingress_after);
-    generated_seq(stream, seq_after);
-    $display("stream frame, flush %0d cycles after the last octet: DROP_FLUSH %0d at port 1, GEN_SEQ %0d to %0d",
-             offset, ingress_after - ingress_before, seq_before, seq_after);
-    if (ingress_after - ingress_before == 1) dropped++;
-    else admitted++;
-    if (ingress_after - ingress_before == 1 && seq_after != seq_before)
-      $error("stream frame, flush %0d cycles after the last octet: dropped at port 1 but GEN_SEQ went from %0d to %0d",
-             offset, seq_before, seq_after);
-    scoreboard.retire_lost();
-    tap_clear();
-  end
+  for (int offset = first; offset <= last; offset++) flush_generated(offset, generated_dropped);
   scoreboard.lossy = 0;
-  if (dropped == 0)
-    $error("stream frame: no flush dropped it at port 1, %0d left it alone", admitted);
+
+  scoreboard.ignore_before[3] = 1s;
+  for (int offset = first; offset <= last; offset++) flush_recovered(offset, recovered_dropped);
+  scoreboard.ignore_before[3] = $realtime;
+  if (generated_dropped == 0 || generated_dropped > last - first ||
+      recovered_dropped == 0 || recovered_dropped > last - first)
+    $error("stream frames: flushes dropped %0d generated and %0d recovered frames at port 1 of %0d",
+           generated_dropped, recovered_dropped, last - first + 1);
   check_cells_full();
   finish_without_counters();
 endtask
