@@ -342,17 +342,23 @@ passes.
 
 An admitted frame then has its frame info and reference count written, and one descriptor per
 reserved place is enqueued, one per cycle. A frame that ends with no destination is freed at once.
-A flush drops a frame only before its first enqueue. Once a copy is in a queue, admission finishes
-the frame's enqueues during the flush, because a copy can leave its queue (a take, or a discard
-for a transmit reset) while later copies of its frame are still to be enqueued, and the clear
-has no way to tell which copies of a half-queued frame are still there.
+A flush drops a frame only before its issue point, the step in queue order at which a frame of a
+stream is offered to FRER and any other frame simply moves on. No request is first offered during
+a flush, and one offered before it stays up until FRER takes it, as the handshake requires. So the
+stream table never records a frame that the flush drops, which keeps the rule that recovery sees
+only frames that will be admitted. A frame past its issue point settles as usual, and admission
+finishes its enqueues during the flush. Stopping it later would be wrong, because a copy can
+leave its queue (a take, or a discard for a transmit reset) while later copies of its frame are
+still to be enqueued, and the clear has no way to tell which copies of a half-queued frame are
+still there. If its frame info write is still waiting when the flush starts, admission drops the
+write and keeps the frame. That is harmless, because the rebuild resets the frame info and the
+clear removes the copies before anything reads them.
 
 The record carries the frame's receive stamps, and admission pushes the receive timestamp FIFO
 entry of a PTP event message with the frame's event, after its last enqueue. We push there rather
 than at the ingress because only then is the frame known to be admitted. A frame dropped at any
-step, a flush before its first enqueue included, leaves no entry. A frame whose enqueues end
-during a flush pushes its entry, and the entries of a port follow the order in which its frames
-are settled.
+step, by a flush as well, leaves no entry. A frame whose enqueues end during a flush pushes its
+entry, and the entries of a port follow the order in which its frames are settled.
 
 Cell manager
 ~~~~~~~~~~~~

@@ -1108,8 +1108,9 @@ carries no R-TAG  GEN_ENABLE      takes GEN_SEQ, which then counts up modulo 2^1
 otherwise                         forwarded without recovery or generation
 ================  ==============  ======================================================================
 
-So a stream can generate and recover at once, for different frames. Frames dropped before step 4 do
-not consume a sequence number and never reach recovery. Replication is the FDB mask.
+So a stream can generate and recover at once, for different frames. Frames dropped before step 4,
+by a flush as well (Flush, step 1), do not consume a sequence number and never reach recovery.
+Replication is the FDB mask.
 
 Sequence recovery follows IEEE 802.1CB-2017, 7.4.3.4 (vector) and 7.4.3.5 (match), with delta the
 frame's sequence number minus RecovSeqNum, modulo 2^16, as a signed 16-bit number, and h the
@@ -1747,18 +1748,22 @@ CMD.FLUSH, starts a flush. It runs in this order:
 #. FLUSH_BUSY is set, and admission and cell allocation stop. Frames under reception are cut and
    dropped (DROP_FLUSH at the ingress port) and raise no free, because the rebuild returns their
    cells. Each of them counts with its whole length when it ends on the line (see the Receive
-   section). A frame that has ended but has no copy enqueued when the flush starts is dropped by
-   admission and counts DROP_FLUSH at its ingress port, and the places reserved for it count
-   nowhere. A frame with at least one copy enqueued is not stopped. Admission enqueues its other
-   copies during the flush, the frame counts as admitted and pushes its receive timestamp entry,
-   and each of its copies counts once at its egress port like any other copy (TX_FRAMES when it
-   leaves whole, DROP_LINK_DOWN when it was discarded for a transmit reset before the flush, and
-   otherwise DROP_FLUSH in step 2 or 4). For example, in the bus variant with port 1 in transmit
-   reset, a broadcast from port 0 can have its copy for port 1 discarded and its copies for ports
-   4 to 7 still to be enqueued when the flush starts. It then counts 1 DROP_LINK_DOWN at port 1,
-   1 DROP_FLUSH at each of ports 2 to 7 and nothing at port 0, and FLUSH_LOST adds 6. Frames that
-   start during the flush are discarded whole and count nowhere. Until FLUSH_BUSY clears, the cell manager takes every admit, free and
-   release offered to it in the cycle it comes and drops it, and a dropped release reads nothing.
+   section). Admission takes the frames that have ended, in order, past one point between steps 3
+   and 4 of the Admission table, where a frame of a stream is sent to the stream table. A frame that
+   has not passed this point when the flush starts is dropped by admission and counts DROP_FLUSH at
+   its ingress port. The places reserved for it count nowhere, and the stream table stays as it was,
+   so the frame takes no GEN_SEQ value and recovery never sees it. A frame past this point is not
+   stopped and settles by steps 4 and 5, so a recovery discard counts DROP_FRER and returns its
+   reservations. An admitted frame has its copies enqueued during the flush, counts as admitted and
+   pushes its receive timestamp entry, and each of its copies counts once at its egress port like
+   any other copy (TX_FRAMES when it leaves whole, DROP_LINK_DOWN when it was discarded for a
+   transmit reset before the flush, and otherwise DROP_FLUSH in step 2 or 4). For example, in the
+   bus variant with port 1 in transmit reset, a broadcast from port 0 can have its copy for port 1
+   discarded and its copies for ports 4 to 7 still to be enqueued when the flush starts. It then
+   counts 1 DROP_LINK_DOWN at port 1, 1 DROP_FLUSH at each of ports 2 to 7 and nothing at port 0,
+   and FLUSH_LOST adds 6. Frames that start during the flush are discarded whole and count nowhere.
+   Until FLUSH_BUSY clears, the cell manager takes every admit, free and release offered to it in
+   the cycle it comes and drops it, and a dropped release reads nothing.
 #. Each egress port cuts the copy it is reading and does not free its cells (DROP_FLUSH at the
    egress port). The copy being read is the one committed last, until its last word has been read
    from the buffer. Copies whose last word has been read are not cut and go out whole, even when

@@ -3,7 +3,8 @@
 // and it waits in an ordered queue for its FRER decision if it names a stream. The head of that
 // queue is settled in order: drops free their cells, an admitted frame writes its frame info and
 // reference count once and then enqueues one copy per cycle, and every frame reports one event.
-// A flush stops a frame only before its first enqueue, so a frame is queued whole or not at all.
+// A flush drops a frame only before its FRER issue point, so the stream table never records a
+// frame that the flush drops, and a frame past that point is queued whole during the flush.
 // An admitted PTP event message pushes its receive timestamp along with that event.
 module mts_admission
   import mts_pkg::*;
@@ -164,6 +165,7 @@ module mts_admission
   logic [PendPtrW:0] pend_rd;
   logic [PendPtrW:0] pend_issue;
   logic frer_done[PendDepth];
+  logic flush_stop[PendDepth];
   frer_rsp_t frer_result[PendDepth];
   logic pend_pop;
   logic issue_step;
@@ -196,15 +198,20 @@ module mts_admission
   frame_rec_t issue_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic issue_need;
+  logic issue_held;
+  logic issue_stop;
 
+  // The issue point decides the flush. A frame that reaches it during a flush is dropped and
+  // asks nothing, but a request already offered stays up until taken, as the handshake requires.
   assign issue_rec = pend[pend_issue[PendPtrW-1:0]].rec;
   assign issue_need = pend[pend_issue[PendPtrW-1:0]].need_frer;
-  assign frer_req_valid = pend_issue != pend_wr && issue_need;
+  assign issue_stop = flush_active && !issue_held;
+  assign frer_req_valid = pend_issue != pend_wr && issue_need && !issue_stop;
   assign frer_req.stream = issue_rec.stream;
   assign frer_req.port = issue_rec.port;
   assign frer_req.rtag_present = issue_rec.rtag_present;
   assign frer_req.seq = issue_rec.seq;
-  assign issue_step = pend_issue != pend_wr && (!issue_need || frer_req_ready);
+  assign issue_step = pend_issue != pend_wr && (!issue_need || issue_stop || frer_req_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,13 +220,21 @@ module mts_admission
       pend_issue <= '0;
       asked_wr <= '0;
       asked_rd <= '0;
-      for (int entry = 0; entry < int'(PendDepth); entry++) frer_done[entry] <= 1'b0;
+      issue_held <= 1'b0;
+      for (int entry = 0; entry < int'(PendDepth); entry++) begin
+        frer_done[entry]  <= 1'b0;
+        flush_stop[entry] <= 1'b0;
+      end
     end else begin
       if (s2_valid) begin
         pend_wr <= pend_wr + 1'b1;
         frer_done[pend_wr[PendPtrW-1:0]] <= 1'b0;
       end
-      if (issue_step) pend_issue <= pend_issue + 1'b1;
+      if (issue_step) begin
+        pend_issue <= pend_issue + 1'b1;
+        flush_stop[pend_issue[PendPtrW-1:0]] <= issue_stop;
+      end
+      issue_held <= frer_req_valid && !frer_req_ready;
       if (frer_req_valid && frer_req_ready) begin
         asked_wr <= asked_wr + 1'b1;
       end
@@ -239,6 +254,7 @@ module mts_admission
   // Settle the head: drop reasons in their fixed order, then admit
   pending_t head;
   frer_rsp_t head_frer;
+  logic head_stop;
   logic head_ready;
   logic settled_room;
   settled_t settle;
@@ -247,8 +263,9 @@ module mts_admission
 
   assign head = pend[pend_rd[PendPtrW-1:0]];
   assign head_frer = frer_result[pend_rd[PendPtrW-1:0]];
+  assign head_stop = flush_stop[pend_rd[PendPtrW-1:0]];
   assign head_ready = pend_rd != pend_wr && pend_issue != pend_rd &&
-      (!head.need_frer || frer_done[pend_rd[PendPtrW-1:0]]);
+      (!head.need_frer || head_stop || frer_done[pend_rd[PendPtrW-1:0]]);
 
   always_comb begin
     settle = '0;
@@ -269,7 +286,7 @@ module mts_admission
     settle.free = head.rec.has_cells && !flush_active;
     if (head.rec.drop != DropNone) begin
       settle.drop = head.rec.drop;
-    end else if (flush_active) begin
+    end else if (head_stop) begin
       settle.drop = DropFlush;
     end else if (head.grant == '0) begin
       settle.drop = DropNoDest;
@@ -291,7 +308,8 @@ module mts_admission
     end
   end
 
-  // Frame info write, held until taken; a flush abandons it
+  // Frame info write, held until taken. A flush abandons the write but not the frame, because
+  // the rebuild resets the frame info and count, and the clear removes every copy before a read.
   logic admit_hold;
   logic admit_complete;
   settled_t admit_entry;
@@ -349,10 +367,6 @@ module mts_admission
     if (admit_complete) begin
       settled_push = 1'b1;
       settled_in   = admit_entry;
-      if (flush_active) begin
-        settled_in.drop   = DropFlush;
-        settled_in.copies = '0;
-      end
     end else if (pend_pop && !settle_admit) begin
       settled_push = 1'b1;
     end
@@ -383,7 +397,6 @@ module mts_admission
   logic [MaxPorts-1:0] out_left;
   logic [MaxPorts-1:0] out_sent;
   logic [PortW-1:0] next_port;
-  logic out_stopped;
   logic out_done;
 
   assign out = settled[settled_rd[SettledPtrW-1:0]];
@@ -398,17 +411,15 @@ module mts_admission
     end
   end
 
-  // A flush finishes a frame that has a copy enqueued. An early copy can already be taken or
-  // discarded, and the clear could not tell it from the copies still in their queues.
-  assign out_stopped = flush_active && !out_started;
-  assign free_valid  = out_valid && out.drop != DropNone && out.free && !flush_active;
-  assign enq_valid   = out_valid && out.drop == DropNone && !out_stopped;
+  // An admitted frame enqueues during a flush as well. Its early copies can already be taken or
+  // discarded, and the clear could not tell them from the copies still in their queues.
+  assign free_valid = out_valid && out.drop != DropNone && out.free && !flush_active;
+  assign enq_valid  = out_valid && out.drop == DropNone;
 
   always_comb begin
     out_done = 1'b0;
     if (out_valid) begin
       if (out.drop != DropNone) out_done = !free_valid || free_ready;
-      else if (out_stopped) out_done = 1'b1;
       else out_done = enq_ready && out_left == (MaxPorts'(1) << next_port);
     end
   end
@@ -456,7 +467,7 @@ module mts_admission
     if (out_done) begin
       evt.port <= out.port;
       evt.length <= out.length;
-      evt.drop <= out.drop == DropNone && out_stopped ? DropFlush : out.drop;
+      evt.drop <= out.drop;
       evt.copies <= out.drop == DropNone ? final_copies : '0;
       evt_tc <= out.tc;
       evt_refused <= out.refused;
@@ -469,7 +480,7 @@ module mts_admission
       for (int port = 0; port < int'(NUM_PORTS); port++) rxts_valid[port] <= 1'b0;
     end else begin
       for (int port = 0; port < int'(NUM_PORTS); port++) begin
-        rxts_valid[port] <= out_done && out.drop == DropNone && !out_stopped && out.ptp &&
+        rxts_valid[port] <= out_done && out.drop == DropNone && out.ptp &&
             out.port == PortW'(port);
       end
     end
@@ -507,18 +518,18 @@ module mts_admission
       free_valid && !free_ready |=> free_valid && $stable(
       {free_head, free_tail, free_ncells, free_port}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || flush_active)
-      enq_valid && !enq_ready |=> enq_valid && $stable(
-      {enq_port, enq_tc, enq_desc}
-  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      enq_valid && !enq_ready && out_started |=> enq_valid && $stable(
+      enq_valid && !enq_ready |=> enq_valid && $stable(
       {enq_port, enq_tc, enq_desc}
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
       frer_req_valid && !frer_req_ready |=> frer_req_valid && $stable(
       frer_req
   ));
+
+  // No FRER request is first offered during a flush
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frer_req_valid && flush_active |-> issue_held);
 
   // Queues never overflow, answers never come unasked
   assert property (@(posedge clk) disable iff (!rst_n) pend_count <= (PendPtrW + 1)'(PendDepth));
@@ -530,9 +541,7 @@ module mts_admission
   assert property (@(posedge clk) disable iff (!rst_n)
       admit_valid |-> admit_refcnt >= 4'd1 && admit_refcnt <= 4'(NUM_PORTS - 1));
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_done && out.drop == DropNone && !out_stopped |-> final_copies == out.copies);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_done && out_stopped |-> final_copies == '0);
+      out_done && out.drop == DropNone |-> final_copies == out.copies);
   assert property (@(posedge clk) disable iff (!rst_n)
       enq_valid |-> !out_sent[next_port] && out.copies[next_port]);
   assert property (@(posedge clk) disable iff (!rst_n)

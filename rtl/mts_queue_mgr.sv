@@ -583,8 +583,7 @@ module mts_queue_mgr
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_done && enq_direct[fill_done_queue]))
   else $error("queue %0d loaded from the enqueue and the ring at once", fill_done_queue);
 
-  // Enqueue handshake. A flush that starts before a frame's first enqueue withdraws it, even one
-  // held by a read-back, so the check is off during the flush, whose clear empties the queues.
+  // Enqueue handshake, not checked during a flush, whose clear empties the queues
   assert property (@(posedge clk) disable iff (!rst_n || flush_active)
                    enq_valid && !enq_ready |=> enq_valid && $stable(
       {enq_port, enq_tc, enq_desc}

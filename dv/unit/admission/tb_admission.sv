@@ -112,6 +112,8 @@ module tb_admission;
     bit frer_answered;
     frer_rsp_t answer;
     bit flushed;
+    bit taken_in_flush;
+    int flush_serial;
     logic [MaxPorts-1:0] at_flush;
     bit admitted_seen;
     logic [MaxPorts-1:0] enqueued;
@@ -140,6 +142,12 @@ module tb_admission;
   int rxts_pushed;
   int completed_in_flush;
   int rxts_held_back[NumDropReasons];
+  int flush_serial;
+  bit flush_seen;
+  int stopped_serial;
+  bit request_held;
+  int streams_stopped;
+  int streams_settled_in_flush;
 
   function automatic void fail(input string text);
     $error("%s", text);
@@ -176,6 +184,10 @@ module tb_admission;
     if (frame.answer.rtag_mask[port] && !frame.rec.rtag_present) return RtagInsert;
     if (!frame.answer.rtag_mask[port] && frame.rec.rtag_present) return RtagStrip;
     return RtagKeep;
+  endfunction
+
+  function automatic bit needs_frer(input frame_t frame);
+    return frame.rec.drop == DropNone && frame.grant != '0 && frame.rec.stream_valid;
   endfunction
 
   function automatic bit outcome_known(input frame_t frame);
@@ -282,25 +294,33 @@ module tb_admission;
 
   // Model and checks
   always @(posedge clk) begin
+    if (!rst_n) request_held = 0;
     if (rst_n) begin
       cycle++;
 
-      // Copies enqueued when the flush was first seen
+      // Frames present when the flush was first seen, and their copies enqueued by then
+      if (flush_active && !flush_seen) flush_serial++;
+      flush_seen = flush_active;
       if (flush_active)
         for (int index = 0; index < frames.size(); index++)
         if (!frames[index].flushed) begin
-          frames[index].flushed  = 1;
+          frames[index].flushed = 1;
+          frames[index].flush_serial = flush_serial;
           frames[index].at_flush = frames[index].enqueued;
         end
 
-      // Handshakes stop while a flush runs, except the enqueues of a frame already started
+      // Handshakes stop while a flush runs, except the enqueues of frames settled past it and a
+      // FRER request offered before it
       if (flush_active && (admit_valid || free_valid || resv_valid))
         fail("cell or queue request during a flush");
       if (flush_active && enq_valid) begin
         automatic int index = find(enq_desc.head);
-        if (index < 0 || frames[index].at_flush == '0)
-          fail("enqueue during a flush of a frame not started before it");
+        if (index < 0 || frames[index].taken_in_flush)
+          fail("enqueue during a flush of a frame taken during it");
       end
+      if (flush_active && frer_req_valid && !request_held)
+        fail("FRER request first offered during a flush");
+      request_held = frer_req_valid && !frer_req_ready;
 
       // Reservation of the frame taken one cycle ago
       for (int index = 0; index < frames.size(); index++) begin
@@ -382,7 +402,11 @@ module tb_admission;
           for (int older = 0; older < index; older++)
           if (frames[older].admitted_seen && frames[older].enqueued != frames[older].grant)
             fail("enqueue overtook an older frame");
-          if (!frame.admitted_seen || !frame.grant[enq_port] || frame.enqueued[enq_port] ||
+          // A flush drops the frame info write of a frame that it leaves admitted
+          if (!frame.admitted_seen &&
+              (!flush_active || !outcome_known(frame) || expected_drop(frame) != DropNone))
+            fail($sformatf("enqueue of frame %0d before its frame info", frame.rec.head));
+          if (!frame.grant[enq_port] || frame.enqueued[enq_port] ||
               enq_tc !== frame.rec.tc || enq_desc.length !== frame.rec.length ||
               enq_desc.rtag_action !== expected_action(
                   frame, enq_port
@@ -449,20 +473,31 @@ module tb_admission;
           if (evt.port !== frame.rec.port || evt.length !== frame.rec.length ||
               evt_tc !== frame.rec.tc)
             fail($sformatf("event fields of frame %0d", frame.rec.head));
-          if (frame.flushed && frame.at_flush != '0) begin
-            // Started before the flush, so every granted copy is enqueued
-            if (evt.drop !== DropNone || evt.copies !== frame.grant ||
-                frame.enqueued !== frame.grant)
-              fail($sformatf("flushed frame %0d after its first enqueue: drop %s, copies %h",
-                             frame.rec.head, evt.drop.name(), evt.copies));
-            if (frame.at_flush != frame.grant) completed_in_flush++;
-          end else if (frame.flushed) begin
-            // Dropped, or taken late in the flush and settled after it
-            if (evt.drop !== DropFlush && evt.drop !== drop)
-              fail($sformatf("flushed frame %0d: drop %s", frame.rec.head, evt.drop.name()));
+          if (frame.flushed) begin
+            // A frame asked FRER before the flush settles as usual, a stream frame not asked is
+            // dropped for the flush, and any other frame takes either outcome
+            if (frame.frer_asked ? evt.drop !== drop :
+                needs_frer(frame) ? evt.drop !== DropFlush :
+                evt.drop !== DropFlush && evt.drop !== drop)
+              fail($sformatf("flushed frame %0d: drop %s, asked FRER %0d", frame.rec.head,
+                             evt.drop.name(), frame.frer_asked));
             if (evt.drop == DropNone ? evt.copies !== frame.grant || frame.enqueued !== frame.grant :
                 evt.copies !== '0 || frame.enqueued !== '0)
               fail($sformatf("flushed frame %0d: copies %h", frame.rec.head, evt.copies));
+
+            // Frames present at the flush pass its point in order, so none settles past it
+            // behind one that it dropped
+            if (!frame.taken_in_flush && frame.rec.drop == DropNone) begin
+              if (evt.drop == DropFlush) stopped_serial = frame.flush_serial;
+              else if (stopped_serial == frame.flush_serial)
+                fail($sformatf("flushed frame %0d settled behind a frame dropped by the flush",
+                               frame.rec.head));
+            end
+            if (evt.drop == DropNone && frame.at_flush != frame.grant) completed_in_flush++;
+            if (needs_frer(frame) && !frame.taken_in_flush) begin
+              if (evt.drop == DropFlush) streams_stopped++;
+              else streams_settled_in_flush++;
+            end
           end else begin
             if (!outcome_known(frame) || evt.drop !== drop)
               fail($sformatf(
@@ -489,6 +524,7 @@ module tb_admission;
           frame.rec = rec[port];
           frame.accepted = cycle;
           frame.flushed = flush_active;
+          frame.taken_in_flush = flush_active;
           for (int lower = 0; lower < port; lower++)
           if (rec_valid[lower]) fail("a lower port was passed over");
           frames.push_back(frame);
@@ -531,6 +567,12 @@ module tb_admission;
     admitted = 0;
     rxts_pushed = 0;
     completed_in_flush = 0;
+    flush_serial = 0;
+    flush_seen = 0;
+    stopped_serial = -1;
+    request_held = 0;
+    streams_stopped = 0;
+    streams_settled_in_flush = 0;
     first_evt_cycle = -1;
     queue_limit = 4;
     rate_rec = 0;
@@ -575,8 +617,8 @@ module tb_admission;
     rate_ready  = 60;
     run(10000);
 
-    // Flush in mid-traffic: every handshake stops, frames in flight end as drops, and a frame
-    // with a copy enqueued completes its enqueues
+    // Flush in mid-traffic: frames that have not reached their FRER request end as drops, and
+    // every frame past it settles and completes its enqueues
     repeat (12) begin
       run($urandom_range(200, 600));
       flush_active <= 1;
@@ -625,6 +667,10 @@ module tb_admission;
       fail("too few receive timestamp cases");
     $display("frames completed during a flush: %0d", completed_in_flush);
     if (completed_in_flush == 0) fail("no frame completed its enqueues during a flush");
+    $display("stream frames at a flush: %0d dropped before FRER, %0d settled after it",
+             streams_stopped, streams_settled_in_flush);
+    if (streams_stopped == 0 || streams_settled_in_flush == 0)
+      fail("too few stream frames at a flush");
     if (errors == 0 && admitted > 1000) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
     $finish;
