@@ -65,19 +65,19 @@ logic [15:0] unlisted[$] = '{
     16'hFFFC
 };
 
-// holdAdvance and releaseAdvance in whole ns, from the terms of Hold and release: 4 core cycles
-// of 1/533 MHz, then transmit cycles (8 ns GMII, 6.4 ns XGMII) for the synchronizer (3), the
-// commit event to the SMD (23 GMII, 16 XGMII), the SMD (1) and the run behind it (123 + 64a
-// octets active, 2,006 not active, 8 octets a cycle on XGMII), or the grant of a waiting frame to
-// its first octet on the line (17)
+// holdAdvance and releaseAdvance in whole ns, from the terms of Hold and release: 5 core cycles
+// of 1/533 MHz (the gate latency and the hold register), then transmit cycles (8 ns GMII, 6.4 ns
+// XGMII) for the synchronizer (3), the commit event to the SMD (23 GMII, 16 XGMII), the SMD (1)
+// and the run behind it (123 + 64a octets active, 2,006 not active, 8 octets a cycle on XGMII),
+// or the grant of a waiting frame to its first octet on the line (17)
 function automatic logic [31:0] hold_advance_spec(bit xgmii, bit active, int add_frag_size);
   int octets = active ? 123 + 64 * add_frag_size : 2006;
   int cycles = 3 + (xgmii ? 16 : 23) + 1 + (xgmii ? (octets + 7) / 8 : octets);
-  return 32'(int'($ceil(4.0 * 1000.0 / 533.0 + cycles * (xgmii ? 6.4 : 8.0))));
+  return 32'(int'($ceil(5.0 * 1000.0 / 533.0 + cycles * (xgmii ? 6.4 : 8.0))));
 endfunction
 
 function automatic logic [31:0] release_advance_spec(bit xgmii);
-  return 32'(int'($ceil(4.0 * 1000.0 / 533.0 + 20 * (xgmii ? 6.4 : 8.0))));
+  return 32'(int'($ceil(5.0 * 1000.0 / 533.0 + 20 * (xgmii ? 6.4 : 8.0))));
 endfunction
 
 function automatic void add_reg(logic [15:0] address, access_e access, logic [31:0] reset = 0,
