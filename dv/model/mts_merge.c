@@ -237,10 +237,20 @@ void mts_mm_line_octet(int handle, int value) {
   if (line->packet_length < MTS_MM_MAX_PACKET) line->packet[line->packet_length++] = (uint8_t)value;
 }
 
-static int line_fragment(struct line *line, const struct parsed *packet) {
+/* An aborted mPacket ends its frame and must carry the inverse of the FCS of every frame octet sent */
+static int inverted_fcs(const uint8_t *frame, int frame_length, const uint8_t *body, int body_length) {
+  if (body_length < 4) return 0;
+  uLong crc = crc32(0L, Z_NULL, 0);
+  crc = crc32(crc, frame, (uInt)frame_length);
+  crc = crc32(crc, body, (uInt)(body_length - 4));
+  return crc_field(body, body_length) == ((uint32_t)crc ^ 0xFFFFFFFFu);
+}
+
+static int line_fragment(struct line *line, const struct parsed *packet, int aborted) {
   int findings = 0;
   int end = classify(line->frame, line->length, packet->body, packet->body_length);
   int data = packet->body_length >= 4 ? packet->body_length - 4 : packet->body_length;
+  if (aborted) end = MTS_MM_END_BAD;
   line->last_end = end;
   line->last_data = data;
   if (end == MTS_MM_END_MCRC) {
@@ -253,9 +263,14 @@ static int line_fragment(struct line *line, const struct parsed *packet) {
   int whole = packet->body_length;
   if (line->length + whole <= FRAME_MAX) memcpy(line->frame + line->length, packet->body, (size_t)whole);
   line->length += whole;
-  if (end == MTS_MM_END_BAD) findings |= MTS_MM_BAD_CRC;
-  for (int i = 0; i < line->cut_count; i++)
-    if (line->length - line->cuts[i] < 64) findings |= MTS_MM_SHORT_REMAINDER;
+  if (aborted) {
+    if (!inverted_fcs(line->frame, line->length - whole, packet->body, packet->body_length))
+      findings |= MTS_MM_BAD_CRC;
+  } else {
+    if (end == MTS_MM_END_BAD) findings |= MTS_MM_BAD_CRC;
+    for (int i = 0; i < line->cut_count; i++)
+      if (line->length - line->cuts[i] < 64) findings |= MTS_MM_SHORT_REMAINDER;
+  }
   emit(&line->out, MTS_MM_STREAM_PREEMPTIBLE, line->frame, line->length,
        end == MTS_MM_END_FCS ? MTS_MM_OK : MTS_MM_FCS_ERROR, line->fragments, line->frame_start);
   line->assembling = 0;
@@ -281,10 +296,11 @@ int mts_mm_line_packet(int handle, long long start, int gap, int line_error) {
       int end = classify(NULL, 0, packet.body, packet.body_length);
       line->last_end = end;
       line->last_data = packet.body_length;
-      if (end == MTS_MM_END_MCRC) findings |= MTS_MM_EXPRESS_CUT;
-      if (end == MTS_MM_END_BAD && !line_error) findings |= MTS_MM_BAD_CRC;
+      if (end == MTS_MM_END_MCRC && !line_error) findings |= MTS_MM_EXPRESS_CUT;
+      if (line_error ? !inverted_fcs(NULL, 0, packet.body, packet.body_length) : end == MTS_MM_END_BAD)
+        findings |= MTS_MM_BAD_CRC;
       emit(&line->out, MTS_MM_STREAM_EXPRESS, packet.body, packet.body_length,
-           end == MTS_MM_END_FCS ? MTS_MM_OK : MTS_MM_FCS_ERROR, 1, start);
+           end == MTS_MM_END_FCS && !line_error ? MTS_MM_OK : MTS_MM_FCS_ERROR, 1, start);
       break;
     }
     case MTS_MM_START:
@@ -299,7 +315,7 @@ int mts_mm_line_packet(int handle, long long start, int gap, int line_error) {
       line->cut_count = 0;
       line->length = 0;
       line->frame_start = start;
-      findings |= line_fragment(line, &packet);
+      findings |= line_fragment(line, &packet, line_error);
       break;
     case MTS_MM_CONTINUE:
       if (!line->assembling) {
@@ -310,7 +326,7 @@ int mts_mm_line_packet(int handle, long long start, int gap, int line_error) {
       if (packet.frag != line->next_frag) findings |= MTS_MM_BAD_FRAG_COUNT;
       line->next_frag = (line->next_frag + 1) & 3;
       line->fragments++;
-      findings |= line_fragment(line, &packet);
+      findings |= line_fragment(line, &packet, line_error);
       break;
     case MTS_MM_VERIFY:
     case MTS_MM_RESPOND:

@@ -740,6 +740,13 @@ static void feed_line(int line, int packet, int skip_preamble) {
   for (int i = skip_preamble; i < mts_mm_enc_length(packet); i++) mts_mm_line_octet(line, mts_mm_enc_octet(packet, i));
 }
 
+/* An mPacket sent aborted: its last four octets inverted */
+static void feed_line_inverted(int line, int packet) {
+  int length = mts_mm_enc_length(packet);
+  for (int i = 0; i < length; i++)
+    mts_mm_line_octet(line, mts_mm_enc_octet(packet, i) ^ (i >= length - 4 ? 0xff : 0));
+}
+
 static void feed_rx(int rx, int packet) {
   for (int i = 0; i < mts_mm_enc_length(packet); i++) mts_mm_rx_octet(rx, mts_mm_enc_octet(packet, i));
 }
@@ -878,6 +885,54 @@ static void test_merge_line(void) {
   encode(100, MTS_MM_START, 0, 0, NULL, 0, 0);
   feed_line(line, 0, 0);
   CHECK(mts_mm_line_packet(line, 2100, -1, 0) == 0);
+  mts_mm_line_frame_pop(line);
+
+  /* Aborted copies: the inverted FCS of the octets sent, after a cut a short last continuation */
+  encode(100, MTS_MM_START, 1, 0, NULL, 0, 0);
+  feed_line_inverted(line, 0);
+  CHECK(mts_mm_line_packet(line, 2200, 12, 1) == 0 && !mts_mm_line_assembling(line));
+  CHECK(mts_mm_line_frame_info(line, &stream, &length, &status, &fragments, &start) == 1);
+  CHECK(length == 100 && status == MTS_MM_FCS_ERROR);
+  mts_mm_line_frame_pop(line);
+  encode(200, MTS_MM_START, 2, 0, late, 1, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 2300, 12, 0) == 0);
+  feed_line_inverted(line, 1);
+  CHECK(mts_mm_line_packet(line, 2400, 12, 1) == 0);
+  mts_mm_line_frame_pop(line);
+  encode(64, MTS_MM_EXPRESS, 0, 0, NULL, 0, 0);
+  feed_line_inverted(line, 0);
+  CHECK(mts_mm_line_packet(line, 2500, 12, 1) == 0);
+  mts_mm_line_frame_pop(line);
+
+  /* Not allowed: an aborted mPacket with the good FCS, another bad CRC or an mCRC, and the
+     inverted FCS or a short remainder without the abort */
+  encode(100, MTS_MM_START, 3, 0, NULL, 0, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 2600, 12, 1) == MTS_MM_BAD_CRC);
+  mts_mm_line_frame_pop(line);
+  encode(100, MTS_MM_START, 0, 0, NULL, 0, 1);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 2700, 12, 1) == MTS_MM_BAD_CRC);
+  mts_mm_line_frame_pop(line);
+  encode(200, MTS_MM_START, 1, 0, cuts, 2, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 2800, 12, 1) == MTS_MM_BAD_CRC && !mts_mm_line_assembling(line));
+  mts_mm_line_frame_pop(line);
+  encode(64, MTS_MM_EXPRESS, 0, 0, NULL, 0, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 2900, 12, 1) == MTS_MM_BAD_CRC);
+  mts_mm_line_frame_pop(line);
+  encode(100, MTS_MM_START, 2, 0, NULL, 0, 0);
+  feed_line_inverted(line, 0);
+  CHECK(mts_mm_line_packet(line, 3000, 12, 0) == MTS_MM_BAD_CRC);
+  mts_mm_line_frame_pop(line);
+  encode(200, MTS_MM_START, 3, 0, late, 1, 0);
+  feed_line(line, 0, 0);
+  CHECK(mts_mm_line_packet(line, 3100, 12, 0) == 0);
+  feed_line_inverted(line, 1);
+  CHECK(mts_mm_line_packet(line, 3200, 12, 0) == (MTS_MM_BAD_CRC | MTS_MM_SHORT_REMAINDER));
+  mts_mm_line_frame_pop(line);
 }
 
 static void test_merge_receive(void) {

@@ -407,9 +407,6 @@ module tb_port_mm_env
     findings = mts_mm_line_packet(line_handle, longint'(packet_start), gap, int'(packet_error));
     kind = mts_mm_line_kind(line_handle);
     index = mts_mm_line_index(line_handle);
-    // An aborted preemptible copy carries the inverted FCS, and after a cut its last
-    // continuation can be shorter than the size rules allow
-    if (packet_error && (kind == KindStart || kind == KindContinue)) findings &= ~(1 << 6 | 1 << 8);
     if (findings != 0)
       fail($sformatf(
            "mPacket %0d (kind %0d, %0d octets) at %0.1f ns:%s",
@@ -549,9 +546,11 @@ module tb_port_mm_env
         if (frame_cut[id] >= 0) begin
           // The read bytes, eight zero bytes and the inverted FCS, aborted. A preemptible copy
           // that ends in the word of a cut stops at the cut octet, so some zero bytes can be left
-          // off.
+          // off. That cut was placed by the express frame now next in line, at an allowed octet.
           stopped_at_cut = frame_stream[id] == 1 && expect_active && length >= frame_cut[id] + 5
-              && length < frame_cut[id] + 12;
+              && length < frame_cut[id] + 12 && start_order.size() != 0
+              && frame_stream[start_order[0]] == 0
+              && mts_mm_line_data(line_handle) >= mts_mm_min_fragment(int'(mm_status.frag_size));
           if (status == 0) fail($sformatf("cut frame %0d ends without an error", id));
           if (stopped_at_cut) begin
             for (int i = 0; i < length - 4; i++) begin
