@@ -196,6 +196,61 @@ task automatic gate_extended_cycle();
   gcl_wait_swap(port, 100_000);
 endtask
 
+// An extended last old cycle against the fit rule. Classes 0 to 2 are open in entry 0, which the
+// cycle time cuts, and closed in entry 1, which only the extended cycle S runs. Frames end their
+// ingress before S, in S before its cycle end and after it, each too long for the rest of entry 0,
+// so the scoreboard's gate check fails any of them that starts before CT.
+task automatic gate_extended_fit();
+  int port = 3;
+  int gates_old[$] = '{8'h07, 8'h00};
+  int gates_new[$] = '{8'h07};
+  longint intervals_new[$] = '{10_000};
+  longint cycle = VARIANT == 0 ? 600 : 400;
+  longint intervals_old[$] = VARIANT == 0 ? '{1_000, 200} : '{500, 100};
+  longint extension = intervals_old[0];
+  longint ingress_end[3] = VARIANT == 0 ? '{-550, 200, 700} : '{-350, 100, 430};
+  int length = VARIANT == 0 ? 200 : 800;
+  int sent = scoreboard.out_sfd[port].size();
+  longint first_change;
+  longint start;
+  longint change;
+  gate_arm(port, gates_old, intervals_old, ptp_ns_of(cycles) + 10_000, cycle, extension,
+           first_change);
+  mts_gate_activate(port, first_change);
+  while (ptp_ns_of(cycles) < first_change + 1_000) #(1us);
+
+  start = first_change + ((ptp_ns_of(cycles) + 10_000 - first_change) / cycle + 1) * cycle;
+  gate_arm(port, gates_new, intervals_new, start + intervals_old[0] + intervals_old[1], 10_000, 0,
+           change);
+  mts_gate_activate(port, change);
+  if (model_gates(port, start - 1) != 8'h07 || model_gates(port, start + cycle) != 8'h07 ||
+      model_gates(port, start + intervals_old[0]) != 8'h00 || model_gates(port, change) != 8'h07)
+    $error("gate model: %02x %02x %02x %02x around the extended cycle at %0d",
+           model_gates(port, start - 1), model_gates(port, start + cycle),
+           model_gates(port, start + intervals_old[0]), model_gates(port, change), start);
+
+  for (int k = 0; k < 3; k++) begin
+    automatic int index = k;
+    fork
+      begin
+        wait_until_ptp(start + ingress_end[index] - longint'((length + 8) * ByteTime / 1ns));
+        send(index, make_frame(station(port), length, index, 1, 8'(8'hE0 + index)));
+      end
+    join_none
+  end
+  wait fork;
+  for (int polls = 0; scoreboard.outstanding() && polls < 200; polls++) #(100ns);
+  gcl_wait_swap(port, 100_000);
+
+  if (scoreboard.out_sfd[port].size() != sent + 3)
+    $error("extended cycle fit: %0d copies left port %0d, expected 3",
+           scoreboard.out_sfd[port].size() - sent, port);
+  for (int i = sent; i < scoreboard.out_sfd[port].size(); i++)
+    $display("extended cycle fit: copy %0d starts %0d ns after S, entry 0 ends at %0d, CT at %0d",
+             i - sent, longint'((scoreboard.out_sfd[port][i] - 7 * ByteTime) / 1ns) +
+             scoreboard.ptp_offset - start, intervals_old[0], change - start);
+endtask
+
 // CONFIG_CANCEL with its access cycle one before, at and one after the first cycle at CT
 task automatic gate_cancel_at_swap(int port, int delta, inout logic [7:0] running);
   logic [7:0] next = running == 8'h11 ? 8'h22 : 8'h11;
@@ -235,7 +290,13 @@ task automatic test_repair_gates();
   int gates[$] = '{8'h11};
   longint intervals[$] = '{10_000};
   ptp_set_exact(ptp_time() + 5_000);
-  gate_extended_cycle();
+  learn_stations();
+
+  // Both cases wait out the change margin twice, so they share that time on ports of their own
+  fork
+    gate_extended_cycle();
+    gate_extended_fit();
+  join
 
   foreach (ports[i]) begin
     longint change;
