@@ -87,11 +87,15 @@ TOP_LIB := $(if $(wildcard dv/top/*.c dv/model/*.c),$(BUILD)/lib/top.so)
 unit_lib = $(if $(wildcard dv/unit/$(1)/*.c),$(BUILD)/lib/unit/$(1).so)
 UNIT_LIBS := $(foreach unit,$(UNITS),$(call unit_lib,$(unit)))
 
-$(TOP_LIB) $(UNIT_LIBS):
+$(TOP_LIB):
 	@mkdir -p $(@D)
 	$(CC) -O1 -fPIC -shared -o $@ $(filter %.c,$^) -lz
+$(UNIT_LIBS):
+	@mkdir -p $(@D)
+	$(CC) -O1 -fPIC -shared -o $@ $(filter dv/unit/%.c,$^) -lz
 $(TOP_LIB): $(wildcard dv/top/*.c dv/model/*.c dv/top/*.h dv/model/*.h)
-$(foreach unit,$(UNITS),$(eval $(call unit_lib,$(unit)): $(wildcard dv/unit/$(unit)/*.[ch])))
+# A unit's C file may include the reference model or the pcap writer, so those count too
+$(foreach unit,$(UNITS),$(eval $(call unit_lib,$(unit)): $(wildcard dv/unit/$(unit)/*.[ch] dv/model/*.[ch] dv/top/*.[ch])))
 
 test: $(foreach test,$(TESTS),$(TEST_DIR)/$(test).result)
 	@scripts/test_summary.sh $(TEST_DIR) $(KNOWN_FAILURES) $(TESTS)
