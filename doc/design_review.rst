@@ -14,7 +14,11 @@ protected heads, the minimum receive gap and the specification's bounds. Rows 62
 an independent reading of the receive side of the MAC merge sublayer, and rows from 67 on from the
 integration of its transmit side and the readings of the other frame preemption units, except row
 72, which was found by reading the register block after release 1.0. Rows 80 to 84 come from
-the review of the frame preemption plan before its RTL was written. The last column names the
+the review of the frame preemption plan before its RTL was written. Rows 96 to 101, 105, 106 and
+109 to 112 come from a reading of the RTL and the constraints against the specification after frame
+preemption landed, and the other rows from 102 on from independent readings of their mends and of
+the specification. The
+last column names the
 tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
 known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
 run on the committed design. A test marked planned does not exist yet.
@@ -924,3 +928,230 @@ run on the committed design. A test marked planned does not exist yet.
        frame on the line or of the one already granted behind it, which the core covers with the
        worse of the two settings until the port reports the change.
      - mm_tx_change_held_grant and its random start run (pass).
+   * - 96
+     - Bus variant, every port enabled, then PORT_CTRL of port 1 written with ENABLE 0. A 100-byte
+       frame into port 0 whose DA misses (default mask 0xFF) and one whose DA hits an entry with
+       MASK 0x0E both also left on port 1, as they did when port 1 was never enabled.
+     - high
+     - The lookup ANDs the ENABLE bits of every port into its answer, on a hit and on a miss, in the
+       cycle in which the answer is registered.
+     - lookup unit test with port 1 disabled and random enables between its phases, the lookup
+       checker and the lookup proof (pass).
+   * - 97
+     - A Sync over EtherType 0x88F7 or UDP port 319 with byte H+1 = 0x01, and a Sync over UDP with
+       more fragments or fragment offset 1, left with the residence time added, the UDP checksum
+       cleared and a new good FCS, and pushed timestamp entries.
+     - high
+     - The parser takes a frame as PTP only with versionPTP 2 and, over IPv4, bytes I+6 and I+7 AND
+       0x3FFF equal to 0. Nothing parses the copy again on its way out, because the transmit editor
+       uses the parser's result.
+     - ingress unit test with other versionPTP values and MF, offset, DF-only and unfragmented
+       headers (pass).
+   * - 98
+     - PTP_CMD written with 0x3 (SNAPSHOT and SET) or 0x5 (SNAPSHOT and ADD) at access cycle n. SNAP
+       and RES held the clocks of cycle n + 3, one increment low.
+     - medium
+     - The snapshot is always taken at cycle n + ``PTP_CMD_LATENCY``, whose time the step changes
+       only from the next cycle on.
+     - csr unit test for both commands and the plain snapshot, top_ptp_time_step (pass).
+   * - 99
+     - A stream with REC_ENABLE and MATCH 1 passed numbers 10, 11 and 12, then a STREAM_CMD WRITE set
+       MATCH 0 and HISTORY_LENGTH 8 without a RESET. A second frame with number 12 passed, because
+       the vector path found the duplicate through history bit 0, which a match stream leaves at
+       zero, and the recovery stage's history assertion fired.
+     - high
+     - A copy of RecovSeqNum is discarded before the algorithm is chosen, whatever the history, and
+       the assertion states that rule. The specification now says that a late copy of an older
+       number can still pass after a WRITE that turns MATCH off or lengthens HISTORY_LENGTH, which a
+       RESET avoids.
+     - frer unit test config_changes (MATCH off and on, history longer and shorter, with and without
+       RESET) and the FRER proof (pass).
+   * - 100
+     - A Sync into port 0 whose PORT_DEFAULT_MASK held only port 0, one whose only destination queue
+       had PORT_QUEUE_LIMIT 0, and the second of two copies of one R-TAG number on a vector
+       recovery stream each left an entry in port 0's receive FIFO and raised TS_PUSHED. The
+       entries of frames that never left filled the FIFO, and real entries were then refused.
+     - medium
+     - The frame record carries the receive stamp, and admission pushes the entry with the event of
+       an admitted frame, after its last copy is enqueued. The ingress pushes nothing.
+     - admission unit test (pushes checked against every outcome), top_repair_ptp and
+       top_payload_repair_ptp (pass).
+   * - 101
+     - A 200-byte frame from port 1 to port 3 and CMD.FLUSH written 30 core cycles (bus) or 24
+       (payload) after its last octet. DROP_FLUSH was 1 at port 1 and 1 at port 3, and FLUSH_LOST 2,
+       because the clear counted the queue levels, which hold the places that admission had
+       reserved for the frame before it dropped it.
+     - low
+     - The clear counts the descriptors each queue holds, less the copies already enqueued of a
+       frame whose enqueues the flush stopped, so such a frame counts at its ingress only.
+     - csr unit test (reserved places beyond the descriptors, and a multicast frame stopped after
+       two enqueues), top_repair_flush and top_payload_repair_flush at every flush offset (pass).
+   * - 102
+     - The assertion added to the recovery stage with the mend of row 99 required a copy of
+       RecovSeqNum to be discarded under exactly the condition on which the stage discards it, so
+       it could never fire.
+     - low
+     - The stage now asserts that its duplicate and in-order flags equal the compare of the frame's
+       number with the RecovSeqNum of the entry that forwarding chose, that a vector pass leaves its
+       own number marked in the window, and that a marked number is discarded.
+     - frer unit tests (pass). Each assertion fired on a fault planted in a copy of the tree.
+   * - 103
+     - RESET, a vector stream with HISTORY_LENGTH 8 passing 10, 11 and 12, a WRITE with MATCH 1 and a
+       match pass of 15 read back STREAM_HISTORY 0x7, where the recovery notes said a match stream
+       holds a history of zero. A WRITE back to vector then discarded the first copy of 14, which
+       was never passed, through the stale bit, which the specification did not say.
+     - low
+     - No RTL change. The notes say that a match stream keeps the history it held when MATCH was
+       set, and 802.1CB says that a stale bit can discard a number that was never passed, and that
+       a RESET after the WRITE avoids both hazards.
+     - top_repair_forwarding checks the late copies after both WRITEs (passes). The discard of 14
+       was checked in a simulation that is not kept.
+   * - 104
+     - PORT_CTRL of port q written to clear ENABLE while a long frame from another port is under
+       reception and its lookup has been answered. The frame is still enqueued for q when it ends,
+       which no row of Requests that meet said.
+     - low
+     - No RTL change. Requests that meet states that a lookup answered from the second cycle after
+       the write's access cycle takes the new ENABLE, so a frame that starts on the line after the
+       write takes the new value and one that started before it may take either.
+     - lookup unit test, which flips the enables every few cycles under full traffic and checks each
+       answer against the enables of the cycle before it (passes).
+   * - 105
+     - Payload variant, a 200-byte frame from port 1 to port 3 and CMD.FLUSH 68 core cycles or more
+       after its last octet, when 96 bytes of the copy had been read. Nothing appeared on port 3's
+       line until the next copy for port 3 arrived, and then a 108-octet aborted frame left right
+       ahead of it. The editor released a frame only with enough words in hand or with every word
+       that its length announced in the FIFO, and a cut copy brings fewer. The bus variant's
+       preemptible stream had the same fault.
+     - high
+     - Each transmit FIFO flags a last word or a metadata word in it, one cycle late and never for a
+       word already read, and the editor also releases the frame it is reading once the flag is
+       set, in both streams.
+     - tx_editor unit test (cut copies of 8 to 96 bytes at the express and the raised preemptible
+       release level), port_mm (case_cut_copy in each stream), cdc_fifo (mark checked on every read
+       cycle), top_payload_repair_flush and top_repair_flush (pass).
+   * - 106
+     - Frames of 64 to 80 bytes at the minimum gap to port e and tx_rst_n of port e asserted while a
+       copy was on its line. TX_FRAMES counted copies that were cut on the line or never left, and
+       DROP_LINK_DOWN missed them (bus: TX_FRAMES 5 for 4 whole copies, DROP_LINK_DOWN 1 for 2
+       lost; payload: TX_FRAMES 3, DROP_LINK_DOWN 3 for 6 lost), because TX_FRAMES counted at the
+       last word's entry into the transmit path and the copies in the FIFOs and editors at the
+       reset were forgotten.
+     - medium
+     - Each stream of the egress keeps the copies whose last word entered its FIFO in order, and
+       counts one in TX_FRAMES (or DROP_UNCORRECTABLE) at each frame end on the line. A transmit
+       reset moves the rest into DROP_LINK_DOWN. The port side returns a frame's end only after its
+       last FCS octet, so a reset that cuts the FCS also drops the end.
+     - egress (link_down_in_fifo with and without a flush), egress_streams
+       (link_lost_on_line_case), port_mm (case_fcs_reset), top_repair_link_down and
+       top_payload_repair_link_down at four reset points (pass).
+   * - 107
+     - The mend of row 101 subtracted, at the clear, one copy at every port of a frame whose
+       enqueues the flush stopped. A bus broadcast from port 0 with port 1 in transmit reset and
+       CMD.FLUSH 35 cycles after its last octet, or a frame from port 6 to ports 1 to 5 followed by
+       a broadcast from port 7 with the flush 51 cycles after, had a copy leave its queue before
+       the flush, so the clear subtracted it from a held count of 0, and DROP_FLUSH and FLUSH_LOST
+       wrapped by 2,047 or 2,048.
+     - high
+     - Admission drops a frame for a flush only before its first enqueue. A frame with a copy in a
+       queue is admitted, finishes its enqueues during the flush and pushes its receive entry, and
+       each of its copies counts once at its egress port. The clear counts every descriptor held.
+     - top_repair_flush_stopped, top_payload_repair_flush_stopped, admission and csr unit tests
+       (pass).
+   * - 108
+     - An XGMII start in lane 0 with six 0x55 octets and then 0x55 again. Frame preemption's Receive
+       said that 0x55 followed by any octet other than the SMDs is an unknown SMD, but the receive
+       MAC takes no start there and counts no SMD error.
+     - low
+     - No RTL change. The specification says that 0x55 followed by 0x55 is no start.
+     - Read from the receive MAC. No test sends this start.
+   * - 109
+     - Oper list {gates 0x8A for 884 ns, 0x7C for 290 ns}, OperCycleTime 562 ns,
+       OperCycleTimeExtension 1,542 ns, and a change whose CT falls 1,735 ns after the start of an
+       old cycle, which is therefore extended. gate_state showed 0x8A from the cycle's start until
+       CT, where IEEE 802.1Q-2018 clause 8.6.9 runs the list on (0x7C from offset 884 ns), because
+       the entry that OperCycleTime cuts was stored as the last one.
+     - high
+     - Entries keep their uncut ends. The engine cuts the running entry at the cycle end itself, and
+       in an extended cycle runs the rest of the list with the next entry fetched ahead. Close and
+       hold times follow the same list, the close times cut at the cycle end until then.
+     - gate_ctrl (extended_cut_entry, extended_cycles with random lists), gcl_store (uncut ends),
+       top_repair_gates and top_payload_repair_gates against the corrected gate model, the gate
+       control proof (pass).
+   * - 110
+     - A change pending with CT and a CONFIG_CANCEL whose access cycle was the first cycle whose time
+       is at or after CT. No swap happened and PENDING cleared, because the engine compares the time
+       with CT through a register and swaps a cycle later, while the cancel reached it in the access
+       cycle.
+     - medium
+     - Each engine copy takes the cancel through a register beside the change-time compare, so a
+       cancel in the first cycle at CT loses to the swap and one a cycle earlier still wins.
+     - gate_ctrl (cancel_near_swap), top_repair_gates and top_payload_repair_gates at the cycles
+       before, at and after the swap (pass).
+   * - 111
+     - The MAC hold left the gate control as the AND of GATE_ENABLE's flop and the voted hold,
+       straight into the port's synchronizer on tx_clk. With GATE_ENABLE taking effect in the cycle
+       in which a Set-And-Release-MAC boundary drops the voted hold, the AND can pulse, and a tx_clk
+       edge in the pulse gives the MAC merge sublayer a hold that no schedule asked for.
+     - medium
+     - The hold leaves the gate control from a reset flop, one cycle after the gate states.
+       holdAdvance and releaseAdvance count the added cycle.
+     - gate_ctrl_enable_close (enable_meets_hold), which checks the registered cycle of the hold,
+       because a zero-delay simulation shows no pulse; top_mm_hold, top_mm_regs and their payload
+       twins against the new advances (pass).
+   * - 112
+     - The shipped constraints recognized the payload variant and the line pins by the top-level
+       names only, so the port side laid out alone had its rx_clk and tx_clk at 8,000 ps in both
+       variants and its line pins timed against clk, which never meets them. The false path from
+       rst_n removed every recovery and removal check inside a unit laid out alone, where rst_n is
+       already the synchronized core reset (0 such endpoints in the payload queue manager), and no
+       crossing carried a delay bound.
+     - medium
+     - The constraints take the variant from the port side's MAC cells, time the line pins on their
+       own clocks, keep the reset false path only into the reset synchronizers, and bound every
+       crossing by the shorter period of its two clocks (the destination period from FIFO storage).
+     - A timing run on the synthesized and routed port side of both variants and the payload queue
+       manager (real periods, line pins on their clocks, 1,213 recovery and removal endpoints, the
+       crossing bounds in force), and ``make pnr`` of the units listed in doc/signoff.rst under the
+       repaired constraints (pass).
+   * - 113
+     - Bus variant with preemption active, a preemptible copy whose R-TAG is stripped, cut by a flush
+       after eight words and by an express frame at octet 60, resumes with a continuation of six
+       octets. tx_frame_end came 8 transmit cycles before the last FCS octet, because the port
+       delayed every end by n + 4 cycles whatever the word, while the MAC first sends the preamble,
+       SMD-C and fragment count. A transmit reset in those cycles cut the FCS after the end had
+       been counted.
+     - low
+     - Both MACs raise their frame end in the cycle in which the last FCS octet is on the line, never
+       for an mCRC or an underrun, and the port returns that pulse in place of its delay lines.
+     - port_mm (end cycle checked for every frame, case_short_continuation with and without a reset
+       in the window) (pass).
+   * - 114
+     - The transmit FIFO's new mark flag, which releases a copy that ends short of its length, had
+       no concurrent assertion, and the CDC FIFO proof ran with no marked word, so the flag was
+       never proved across the reset handshake.
+     - low
+     - The FIFO asserts that the flag shows only unread marked words, shows a marked word in hand
+       from the next cycle, and is clear in a read reset and from the cycle after the link falls.
+       The proof marks words from a free input and checks the same rules.
+     - cdc_fifo unit test and the CDC FIFO proof (pass).
+   * - 115
+     - A transmit reset, then a flush before the reader has finished discarding a copy whose last
+       word the preemptible FIFO took in the cycle after the link fell. The copy counts once, in
+       DROP_LINK_DOWN, where Flush step 2 said DROP_FLUSH.
+     - low
+     - No RTL change. Flush step 2 names this copy.
+     - egress and top_repair_link_down (pass).
+   * - 116
+     - Stream 11 with GEN_ENABLE 1, an FDB entry to it with MASK 0x08, a 64-byte frame from port 1 and
+       CMD.FLUSH 22 to 34 core cycles (bus) or 16 to 30 (payload) after its last octet. DROP_FLUSH
+       counted 1 at port 1 and GEN_SEQ also counted up, because admission asked FRER before the
+       flush dropped the frame. On a recovery stream PASSED counted the dropped frame, so the other
+       path's copy was discarded and the listener got neither.
+     - low
+     - The flush decides at the point where admission offers a frame to FRER. A frame not yet past
+       it asks nothing and counts DROP_FLUSH at its ingress. A frame past it, a request already
+       offered included, settles by its FRER answer, and an admitted one finishes its enqueues
+       during the flush.
+     - top_repair_flush_stream and top_payload_repair_flush_stream (generation and recovery at every
+       flush offset), admission unit test (pass).
