@@ -1,27 +1,25 @@
 Design review
 =============
 
-Before design work started, the plan was worked through concrete cases by reviewers who had no
-part in it: operations that meet on the same state, full queues, errors and resets in mid-operation,
-and the budgets recomputed. Each row below is a fault shown with its failing case, the fix now in
-doc/architecture.rst and doc/interface.rst, and the test or run that covers it. Rows 15 to 18
-come from a second review of the changes that the first one caused, and rows 19 to 27 from a
-review of the pipelined release path of the cell manager and the pipelined register read path.
-Rows 28 to 61 come from the hardening round: independent readings of the RTL of the release
-pipeline, the register read path, the list store's read pipeline and the gate engine's time step
-handling, of every RTL change of the round, and the new top-level tests of uncorrectable errors,
-protected heads, the minimum receive gap and the specification's bounds. Rows 62 to 66 come from
-an independent reading of the receive side of the MAC merge sublayer, and rows from 67 on from the
-integration of its transmit side and the readings of the other frame preemption units, except row
-72, which was found by reading the register block after release 1.0. Rows 80 to 84 come from
-the review of the frame preemption plan before its RTL was written. Rows 96 to 101, 105, 106 and
-109 to 112 come from a reading of the RTL and the constraints against the specification after frame
-preemption landed, and the other rows from 102 on from independent readings of their mends and of
-the specification. The
-last column names the
-tests and runs that exist and says whether they pass. A top-level test passes unless it is on the
-known-failures list (dv/known_failures.txt), and the unit tests, make model and make formal were
-run on the committed design. A test marked planned does not exist yet.
+Before design work started, the plan was worked through concrete cases by reviewers who had no part
+in it: operations that meet on the same state, full queues, errors and resets in mid-operation, and
+the budgets recomputed. Each row below is a fault shown with its failing case, the fix now in
+doc/architecture.rst and doc/interface.rst, and the test or run that covers it. Rows 15 to 18 come
+from a second review of the changes that the first one caused, and rows 19 to 27 from a review of
+the pipelined release path of the cell manager and the pipelined register read path. Rows 28 to 61
+come from the hardening round: independent readings of the RTL of the release pipeline, the register
+read path, the list store's read pipeline and the gate engine's time step handling, of every RTL
+change of the round, and the new top-level tests of uncorrectable errors, protected heads, the
+minimum receive gap and the specification's bounds. Rows 62 to 66 come from an independent reading
+of the receive side of the MAC merge sublayer, and rows from 67 on from the integration of its
+transmit side and the readings of the other frame preemption units, except row 72, which was found
+by reading the register block after release 1.0. Rows 80 to 84 come from the review of the frame
+preemption plan before its RTL was written. Rows 96 to 101, 105, 106 and 109 to 112 come from a
+reading of the RTL and the constraints against the specification after frame preemption landed, and
+the other rows from 102 on from independent readings of their mends and of the specification. The
+last column names the tests and runs that exist and says whether they pass. A top-level test passes
+unless it is on the known-failures list (dv/known_failures.txt), and the unit tests, make model and
+make formal were run on the committed design. A test marked planned does not exist yet.
 
 .. list-table::
    :header-rows: 1
