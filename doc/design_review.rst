@@ -11,7 +11,7 @@ come from the hardening round: independent readings of the RTL of the release pi
 read path, the list store's read pipeline and the gate engine's time step handling, of every RTL
 change of the round, and the new top-level tests of uncorrectable errors, protected heads, the
 minimum receive gap and the specification's bounds. Rows 62 to 66 come from an independent reading
-of the receive side of the MAC merge sublayer, and rows from 67 on from the integration of its
+of the receive side of the MAC merge sublayer, and rows 67 to 95 from the integration of its
 transmit side and the readings of the other frame preemption units, except row 72, which was found
 by reading the register block after release 1.0. Rows 80 to 84 come from the review of the frame
 preemption plan before its RTL was written. Rows 96 to 101, 105, 106 and 109 to 112 come from a
