@@ -535,8 +535,10 @@ no copy-back of the addressed port runs or waits, and at most one upset is being
 that figure from the arbiter's order. An engine asks for one fetch per entry that it enters, and an
 entry that fetches lasts at least ``MIN_INTERVAL`` (20 cycles at an increment of 3.2 ns), because a
 cut entry is the last of its cycle and fetches nothing. The one exception is the cut entry of an
-extended cycle, which fetches the next entry and then runs its whole interval (Config change). A
-copy-back takes at most two of every five cycles, and each upset read adds one write-back. Over a
+extended cycle, which fetches the next entry and then runs its whole interval (Config change).
+When the change is armed late in the cut entry, the entry after it starts late and fetches at once,
+so that engine can fetch twice within about 10 cycles, once per change. The figure below does not
+cover a wait that meets such a pair. A copy-back takes at most two of every five cycles, and each upset read adds one write-back. Over a
 wait of L cycles the other sources then take at most 1 + 8 x (1 + floor((L - 1) / 20)) +
 2 x ceil(L / 5) cycles, which is less than L for every L over 43. The precompute of a ConfigChange
 never meets an admin access, because the ConfigChange write completes only after it. Within
@@ -1022,9 +1024,10 @@ every other cycle run here too, with the hold that Hold and release gives them. 
 the oper list {gates 0x8A for 884 ns, gates 0x7C for 290 ns}, OperCycleTime 562 ns and
 OperCycleTimeExtension 1,542 ns, every cycle shows 0x8A throughout. When CT falls 1,735 ns after the
 start S of a cycle, that cycle is extended because 1,735 ns is within 562 + 1,542 ns, and it shows
-0x8A until S + 884 ns and 0x7C from there until CT. The engine fetches the entry after the cut while
-the cut entry runs, so when the change is armed less than about 20 cycles before the end of the cut
-entry, the entry after it can show up to that much later. The engine keeps the end of each entry
+0x8A until S + 884 ns and 0x7C from there until CT. Every boundary of an extended cycle shows at
+``GATE_LATENCY``, also one at or just after its cycle end. The engine fetches the entry after the
+cut while the cut entry runs, so when the change is armed less than about 20 cycles before the end
+of the cut entry, the entry after it can show up to that much later. The engine keeps the end of each entry
 from the cycle start as a 32-bit number of ns, so the entries after one that ends 2^32 - 1 ns or
 more after the cycle start do not run, and that entry holds.
 
@@ -1032,7 +1035,13 @@ While a change is pending, writes to ADMIN_BASE_LO, ADMIN_BASE_HI, ADMIN_CYCLE, 
 ADMIN_LENGTH, ADMIN_GATES, ADMIN_INTERVAL and a further CONFIG_CHANGE are refused with ``pslverr``,
 have no effect and set ERR_WRITE. A refused CONFIG_CHANGE does not raise GCL_REFUSED. Reads and ADMIN_INDEX writes are served. CONFIG_CANCEL clears
 PENDING and nothing else, and a later CONFIG_CHANGE repeats every check and computes its change time
-again. A write with both bits does the cancel alone. A cancel written once the swap has happened
+again. The one exception is a cancel that comes after the cycle end of an extended cycle, when the
+old list's cycles have moved on from where the engine runs. A cancel whose access cycle n is after
+the first cycle at or past that cycle end makes the engine find its place in the old list's cycles
+from OPER_START, as after a time step (Time steps). RESYNC is set, ``gate_state[p]`` shows 0x00
+from cycle n + ``GATE_LATENCY`` and the hold is set a cycle later, until the engine has found its
+place within ``RESYNC_CYCLES``. A cancel up to that first cycle lets the next old cycle start at
+the cycle end. A write with both bits does the cancel alone. A cancel written once the swap has happened
 finds nothing pending and has no effect.
 
 Close times
@@ -1063,6 +1072,18 @@ of entry 0, and CT plus the time class 3 stays open in the new list in entry 1. 
 PENDING is set the close time is never later than the gate really closes, and is earlier only when
 a run saturates or the last old cycle is extended.
 
+A saturated run follows the cut list as well, so from an earlier cycle it can reach past the point
+where an extended cycle leaves that list. That point is no earlier than CT - OperCycleTimeExtension.
+So when OperCycleTimeExtension is not zero, in each old cycle before the last one (a cycle start S
+with CT later than S + OperCycleTime + OperCycleTimeExtension), a close time or next hold time whose
+run saturates and that is later than CT - OperCycleTimeExtension is cut to that time, whether or not
+the last old cycle is extended. The cut takes effect from the start of the cycle, or at most 7
+cycles after PENDING is set when the change is armed within the cycle. For example, take the oper
+list {gates 0x01 for 11 us, gates 0x00 with Set-And-Hold-MAC for 5 us}, OperCycleTime 10 us,
+OperCycleTimeExtension 8 us, and CT = S + 13 us. Class 0 is open in the only entry that runs in a
+cut cycle, and no entry that runs holds. Before S the close time of class 0 and the next hold time
+read S + 5 us, and in the extended cycle the gate closes and the hold starts at S + 11 us.
+
 For example, a list of seven entries of 5 us with class 0 open, then 65 us with every gate closed,
 gives entry 0 an open run of 30 us for class 0. In entry 0 the close time of class 0 is the cycle
 start plus 35 us, so a 1,518-byte copy (12.3 us at 1 Gb/s) fits even though each entry is shorter
@@ -1077,7 +1098,10 @@ the new time. Each engine then finds its place at the
 new time with the shared divider, as (now - OPER_START) modulo OperCycleTime (a floor modulo, so a
 time before OPER_START works too), and follows its schedule again. Within ``RESYNC_CYCLES`` of the
 step every port follows its schedule at the new time. A pending change keeps its change time, and
-so does a change that is being accepted, whose CT is computed from T0 as usual.
+so does a change that is being accepted, whose CT is computed from T0 as usual. The cycle in which
+the new time lands then ends at CT by the rule of Config change, as any old cycle does. So a step
+into the time between the cycle end and CT of an extended cycle does not continue that cycle. The
+engine runs the cycle that the modulo gives, which is extended again when CT is past its end.
 
 A time step always makes the engine find its place again. When the step takes the time to CT or
 past it, whether the change was already pending or was still being accepted, the swap happens
@@ -1840,7 +1864,11 @@ Some parts of the hardened blocks are shared by their copies. The set and offset
 command and the delayed increment feed all three clock copies, so an upset there shifts all three
 by one cycle's value, the same exposure as INC_NS and INC_FRAC themselves. The close-time adders
 of each port follow the gate engine's voter and are not triplicated, so an upset there can give
-wrong close times for at most two cycles. In the list store, the arbiter's round-robin pointer,
+wrong close times for at most two cycles. The GATE_ENABLE delay flops and the MAC hold flop that
+the gate control drives to the port are single as well. An upset of an enable flop opens or closes
+the port's gates for one cycle. An upset of the hold flop gives a hold pulse of one core cycle,
+which the transmit domain's synchronizer takes about a quarter of the time on GMII, and the MAC
+merge sublayer then cuts a preemptible frame at its next allowed octet. In the list store, the arbiter's round-robin pointer,
 the scrubber's address, the injection flags and the count of owed TMR_GCL events are single. The
 init sequence and the register response are triplicated, and a register read is in progress
 exactly while its tag is in the read pipeline. An upset in the pointer or the scrub address changes
@@ -1931,6 +1959,11 @@ An admin list access and gate engine fetches            The fetches are served f
 CONFIG_CANCEL in the cycle of the swap, the first      The swap wins, and the cancel has no effect. A
 cycle whose time is equal to or later than CT           cancel one cycle earlier clears PENDING, and
                                                         the swap does not happen.
+CONFIG_CANCEL and the cycle end of an extended cycle    A cancel whose access cycle is at or before the
+                                                        first cycle at or past the cycle end starts the
+                                                        next old cycle there. A later one clears
+                                                        PENDING, and the engine finds its place as
+                                                        after a time step (Config change).
 A time step during a gate cycle                         Every gate closes until its engine has found its
                                                         place (Time steps).
 A time step while a frame is queued                     The correction is unchanged.

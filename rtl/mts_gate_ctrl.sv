@@ -8,7 +8,8 @@
 // pending, with or without a running list, a time past the change time is cut to the change time
 // plus the time the class stays open in the new list from its entry 0. In an extended last old
 // cycle the stored runs do not hold past the cycle end, so times stop there, and past it every
-// time is the end of the running entry. These times are computed
+// time is the end of the running entry. In the cycles ahead of the last old one a saturated run
+// stops at the change time less the extension. These times are computed
 // from the voted state in two stages, so they change in the same cycle as the gate states,
 // GATE_LATENCY cycles after a boundary. The MAC hold follows a cycle later.
 module mts_gate_ctrl
@@ -334,8 +335,32 @@ module mts_gate_ctrl
     end
   end
 
+  // Change time less the old list's extension, in three steps. The last old cycle cannot start
+  // before this time less the cycle time, so an extended one leaves the cut list no earlier than
+  // here, while a saturated run follows the cut list past it.
+  logic [15:0] early_low;
+  logic early_low_borrow;
+  logic [TimeNsW-1:16] early_change_upper;
+  logic [31:16] early_extension_upper;
+  logic [31:0] early_word;
+  logic early_word_borrow;
+  logic [TimeNsW-1:32] early_change_high;
+  logic [TimeNsW-1:0] early_cut;
+
+  always_ff @(posedge clk) begin
+    {early_low_borrow, early_low} <= {1'b0, out.change_time[15:0]} - {1'b0, out.extension[15:0]};
+    early_change_upper <= out.change_time[TimeNsW-1:16];
+    early_extension_upper <= out.extension[31:16];
+    {early_word_borrow, early_word[31:16]} <= {1'b0, early_change_upper[31:16]} -
+        {1'b0, early_extension_upper} - 17'(early_low_borrow);
+    early_word[15:0] <= early_low;
+    early_change_high <= early_change_upper[TimeNsW-1:32];
+    early_cut <= {early_change_high - 32'(early_word_borrow), early_word};
+  end
+
   // Close times, first stage: entry end plus the open run
   logic [Lanes-1:0][TimeNsW-1:0] close_early;
+  logic [Lanes-1:0] early_lane;
   logic cut_enable;
   logic cut_ready;
   logic enable_close;
@@ -343,6 +368,7 @@ module mts_gate_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_early <= '1;
+      early_lane <= '0;
       cut_enable <= 1'b0;
       cut_ready <= 1'b0;
       enable_close <= 1'b0;
@@ -356,6 +382,7 @@ module mts_gate_ctrl
       for (int c = 0; c < Lanes; c++) begin
         logic [IntervalW:0] low_sum;
         low_sum = add_run(out.entry_end[31:0], lane_run[c]);
+        early_lane[c] <= out.before_last && out.extension != '0 && lane_run[c] == OpenRunCap;
         if (!out.oper_valid) close_early[c] <= '1;
         else if (out.show && lane_open[c] && !out.stretch) begin
           close_early[c] <= {
@@ -367,7 +394,8 @@ module mts_gate_ctrl
   end
 
   // Second stage: the cut at the change time, or in an extended cycle at its cycle end, which
-  // comes first. The time to cut at is picked a stage ahead, so each lane has one compare.
+  // comes first. The time to cut at is picked a stage ahead, so each lane has one compare
+  // besides the early cut of a saturated run.
   logic [TimeNsW-1:0] cut_time_q;
   logic [Lanes-1:0][TimeNsW-1:0] lane_close;
 
@@ -380,10 +408,14 @@ module mts_gate_ctrl
     end else begin
       for (int c = 0; c < Lanes; c++) begin
         logic later;
+        logic early_later;
         later = close_early[c][63:32] > cut_time_q[63:32] ||
             close_early[c][63:32] == cut_time_q[63:32] &&
             close_early[c][31:0] > cut_time_q[31:0];
+        early_later = close_early[c][63:32] > early_cut[63:32] ||
+            close_early[c][63:32] == early_cut[63:32] && close_early[c][31:0] > early_cut[31:0];
         if (!enable_close) lane_close[c] <= '1;
+        else if (early_lane[c] && early_later) lane_close[c] <= early_cut;
         else if (cut_enable && later) lane_close[c] <= cut_ready ? change_close[c] : cut_time_q;
         else lane_close[c] <= close_early[c];
       end
@@ -417,9 +449,11 @@ module mts_gate_ctrl
 
   // Close times never fall while the entry, the pending change, its extension and the enable
   // stay put
-  logic [TimeNsW+3:0] entry_key;
+  logic [TimeNsW+4:0] entry_key;
 
-  assign entry_key = {out.pending, out.extended, out.stretch, out.show, out.entry_end};
+  assign entry_key = {
+    out.pending, out.extended, out.before_last, out.stretch, out.show, out.entry_end
+  };
 
   // Past values are kept at module level, because the simulator used for coverage takes the
   // past of a signal in a generate loop from its first instance.

@@ -129,8 +129,14 @@ module mts_gate_engine
   logic change_high_greater;
   logic change_high_equal;
   logic change_low_reached;
+  logic full_top_greater;
+  logic full_top_equal;
+  logic full_high_greater;
+  logic full_high_equal;
+  logic full_low_reached;
   logic entry_reached;
   logic change_reached;
+  logic full_reached;
 
   always_ff @(posedge clk) begin
     entry_top_greater <= now_ns[63:48] > voted.entry_end[63:48];
@@ -143,12 +149,19 @@ module mts_gate_engine
     change_high_greater <= now_ns[47:32] > voted.change_time[47:32];
     change_high_equal <= now_ns[47:32] == voted.change_time[47:32];
     change_low_reached <= now_ns[31:0] >= voted.change_time[31:0];
+    full_top_greater <= now_ns[63:48] > voted.full_end[63:48];
+    full_top_equal <= now_ns[63:48] == voted.full_end[63:48];
+    full_high_greater <= now_ns[47:32] > voted.full_end[47:32];
+    full_high_equal <= now_ns[47:32] == voted.full_end[47:32];
+    full_low_reached <= now_ns[31:0] >= voted.full_end[31:0];
   end
 
   assign entry_reached = entry_top_greater || entry_top_equal &&
       (entry_high_greater || entry_high_equal && entry_low_reached);
   assign change_reached = change_top_greater || change_top_equal &&
       (change_high_greater || change_high_equal && change_low_reached);
+  assign full_reached = full_top_greater || full_top_equal &&
+      (full_high_greater || full_high_equal && full_low_reached);
 
   // A cancel is taken a cycle late, beside the change time compare. The swap of a change comes
   // one cycle after the first cycle at its change time, so a cancel written in that cycle must
@@ -397,8 +410,20 @@ module mts_gate_engine
   logic advance;
   logic new_cycle;
   logic stretch_start;
+  logic resync;
+  logic boundary_reached;
+  logic cycle_sums_ready;
 
   assign swapped = swap;
+
+  // Past the cycle end of an extended cycle the entries run to their uncut ends. That compare has
+  // settled since the entry was loaded, so an end at or just after the cycle end is not held up.
+  assign boundary_reached = voted.stretch ? full_reached : entry_reached;
+
+  // The sums of the next cycle settle 4 cycles after a cycle start, a swap or a resync. In the cut
+  // entry of an extended cycle age also restarts at the return of the entry after the cut, which
+  // a cancel leaves unused, so age is not consulted there.
+  assign cycle_sums_ready = voted.age >= 3'd4 || voted.extended && voted.last && !voted.stretch;
 
   always_comb begin
     next = voted;
@@ -447,13 +472,15 @@ module mts_gate_engine
       if (change_due) begin
         swap = 1'b1;
       end else if (!voted.hold) begin
-        if (voted.stretch && !voted.pending) begin
-          // Cancelled past the cycle end: on with the next cycle
-          new_cycle = voted.age >= 3'd4;
-        end else if (entry_reached) begin
-          if (!voted.last) advance = voted.next_valid && voted.age >= 3'd3;
-          else if (!(voted.pending && extend)) new_cycle = voted.age >= 3'd4;
-          else stretch_start = !voted.stretch;
+        if (boundary_reached) begin
+          if (!voted.last) begin
+            advance = voted.next_valid && voted.age >= 3'd3;
+          end else if (!(voted.pending && !cancel_late && extend)) begin
+            new_cycle = cycle_sums_ready;
+          end else if (!voted.stretch) begin
+            stretch_start = 1'b1;
+            if (!voted.list_last && full_reached) advance = voted.next_valid && voted.age >= 3'd3;
+          end
         end else if (voted.last || voted.next_valid && voted.age >= 3'd3) begin
           // Gates reopen after a time step once the engine is in the running entry and
           // ready for its end
@@ -468,12 +495,11 @@ module mts_gate_engine
       next.stretch = 1'b1;
       next.entry_end = voted.full_end;
       next.last = voted.list_last;
-      next.hold = 1'b1;
     end
 
     if (advance) begin
       next.entry = voted.entry + 1'b1;
-      if (voted.stretch || !next_cut) begin
+      if (voted.stretch || stretch_start || !next_cut) begin
         next.entry_end = next_entry_end;
         next.entry_end_high_next = next_entry_end_high;
       end else begin
@@ -486,7 +512,7 @@ module mts_gate_engine
       next.run = voted.next.run;
       next.mac_hold = voted.next.hold;
       next.hold_run = voted.next.hold_run;
-      next.last = voted.stretch ? next_final : next_cut;
+      next.last = voted.stretch || stretch_start ? next_final : next_cut;
       next.next_valid = 1'b0;
       next.hold = 1'b1;
     end
@@ -511,12 +537,25 @@ module mts_gate_engine
       next.hold_run = voted.first.hold_run;
       next.last = first_cut;
       next.extended = voted.pending && next_extend && next_after_end;
+      next.before_last = voted.pending && !next_extend;
       next.stretch = 1'b0;
       next.next_valid = 1'b0;
       // A fetch that the cut entry of a cancelled extension started is stale
       next.fetch_stale = voted.fetching && !fetch_returned || fetch_grant;
       next.hold = 1'b1;
       next.age = '0;
+    end
+
+    // Cancelled past the cycle end. The cycles from OPER_START have moved on meanwhile, so the
+    // engine finds its place as after a time step, from the cycle in which PENDING clears.
+    resync = voted.mode_onehot[ModeRun] && voted.stretch && voted.pending && cancel_late && !swap;
+    if (resync) begin
+      next.show = 1'b0;
+      next.stretch = 1'b0;
+      next.next_valid = 1'b0;
+      next.hold = 1'b1;
+      if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
+      next.mode = ModeStep;
     end
 
     // Resync after a time step
@@ -664,6 +703,7 @@ module mts_gate_engine
       next.first = voted.new_first;
       next.last = new_first_cut;
       next.extended = 1'b0;
+      next.before_last = 1'b0;
       next.stretch = 1'b0;
       next.pending = 1'b0;
       next.oper_valid = 1'b1;
@@ -694,6 +734,7 @@ module mts_gate_engine
       next.show = 1'b0;
       next.next_valid = 1'b0;
       next.extended = 1'b0;
+      next.before_last = 1'b0;
       next.stretch = 1'b0;
       next.hold = 1'b1;
       if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
@@ -784,14 +825,33 @@ module mts_gate_engine
     endcase
 
     // Cancel, unless the swap takes the change in this cycle
-    if (cancel_late && voted.pending && !swap) next.pending = 1'b0;
+    if (cancel_late && voted.pending && !swap) begin
+      next.pending = 1'b0;
+
+      // In the cut entry of an extended cycle the entry after the cut is no longer needed
+      if (voted.extended && voted.last && !voted.stretch && !new_cycle) begin
+        if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
+        next.age = 3'd7;
+      end
+    end
 
     // An extended cycle is known once the change is pending and the compares of the cycle have
     // settled, which they have wherever the engine runs
-    if (voted.pending && extend && change_after_end && voted.mode_onehot[ModeRun]) begin
+    if (voted.pending && extend && change_after_end && voted.mode_onehot[ModeRun] &&
+        next.mode == ModeRun) begin
       next.extended = 1'b1;
     end
-    if (!next.pending) next.extended = 1'b0;
+
+    // The cycles ahead of the last old one are known from the cycle start, or once the compares
+    // of the running cycle have settled after arming or a resync
+    if (voted.pending && voted.mode_onehot[ModeRun] && next.mode == ModeRun &&
+        voted.age >= 3'd4 && !new_cycle) begin
+      next.before_last = !extend;
+    end
+    if (!next.pending) begin
+      next.extended = 1'b0;
+      next.before_last = 1'b0;
+    end
 
     next.mode_onehot = onehot(next.mode);
   end
@@ -802,7 +862,7 @@ module mts_gate_engine
   // The entry after the cut of an extended cycle is fetched once the extension is known, which
   // can be too late when the change is armed within the cut entry.
   assert property (@(posedge clk) disable iff (!rst_n)
-      voted.mode == ModeRun && voted.show && !voted.hold && entry_reached && !voted.last &&
+      voted.mode == ModeRun && voted.show && !voted.hold && boundary_reached && !voted.last &&
       !change_due && !time_step && !(voted.stretch && !voted.next_valid) |-> advance);
 
   // Decoded mode follows the mode. This reads the voted state, which an upset of one copy does

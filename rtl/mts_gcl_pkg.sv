@@ -237,12 +237,14 @@ package mts_gcl_pkg;
     // End of the running cycle plus one in the high word, and the running entry's end before the
     // cut at the cycle end. In the last old cycle of a pending change that runs on to the change
     // time (extended), close times stop at the cycle end, and past it the list runs on uncut
-    // (stretch).
+    // (stretch). The cycles ahead of the last old one are marked as well (before_last), because
+    // there a saturated open run can pass the point where the extended cycle leaves the cut list.
     logic [31:0] cycle_end_high_next;
     logic [TimeNsW-1:0] full_end;
     logic list_last;
     logic extended;
     logic stretch;
+    logic before_last;
 
     // Entry 0, always loaded, and the prefetched next entry
     gate_entry_t first;

@@ -426,6 +426,8 @@ module tb_gate_ctrl
     int entry;
     bit extended = 0;
     bit stretched = 0;
+    bit before_last = 0;
+    longint early_cut;
     port_model_t m = model[port];
 
     if (m.pending && t >= m.change_time) begin
@@ -456,6 +458,7 @@ module tb_gate_ctrl
       armed_start = m.oper_start +
           floor_div(m.armed_at - m.oper_start, m.oper.cycle) * m.oper.cycle;
       if (extended_start < armed_start) extended_start = armed_start;
+      if (start < extended_start && m.oper.extension != 0) before_last = 1;
       if (start >= extended_start && m.change_time > extended_start + m.oper.cycle) extended = 1;
       if (start > extended_start) begin
         start = extended_start;
@@ -478,17 +481,25 @@ module tb_gate_ctrl
     end
     if (entry_end < m.valid_until) m.valid_until = entry_end;
 
+    // A saturated run follows the cut list, but in the cycles ahead of the last old cycle the
+    // gate may really close in an extended cycle past its cut, which starts no earlier than the
+    // change time less the extension
+    early_cut = m.change_time - m.oper.extension;
     m.gates = m.oper.gates[entry];
     for (int c = 0; c < NumTc; c++) begin
       m.close[c] = m.gates[c] && !stretched ? entry_end + m.oper.run[entry][c] : entry_end;
       if (extended && !stretched && m.close[c] > start + m.oper.cycle)
         m.close[c] = start + m.oper.cycle;
+      else if (before_last && m.gates[c] && m.oper.run[entry][c] == 65535 && m.close[c] > early_cut)
+        m.close[c] = early_cut;
       else if (m.pending && m.close[c] > m.change_time) m.close[c] = change_close(m, c);
     end
     m.hold = m.oper.hold[entry];
     m.hold_ns = stretched ? entry_end : entry_end + m.oper.hold_run[entry];
     if (extended && !stretched && m.hold_ns > start + m.oper.cycle)
       m.hold_ns = start + m.oper.cycle;
+    else if (before_last && m.oper.hold_run[entry] == 65535 && m.hold_ns > early_cut)
+      m.hold_ns = early_cut;
     else if (m.pending && m.hold_ns > m.change_time) m.hold_ns = change_hold(m);
     model[port] = m;
   endfunction
@@ -1609,13 +1620,14 @@ module tb_gate_ctrl
     repeat (1000) @(negedge clk);
   endtask
 
-  // A cancel long after the end of an extended cycle: the old list goes on in its own cycles from
-  // OPER_START, so from GATE_LATENCY cycles after the cancel the gates show the entry that runs
+  // A cancel long after the end of an extended cycle: the engine finds its place in the old list's
+  // cycles from OPER_START as after a time step, and then the gates show the entry that runs
   task automatic cancel_in_extension(input int port);
     list_t list;
     longint change;
     longint start;
     int wrong = 0;
+    int waited = 0;
     list = hold_list(4, 1000, 2500, '{0, 0, 0, 0}, '{8'h01, 8'h02, 8'h04, 8'h08});
     list.extension = 200000;
     write_list(port, list);
@@ -1627,8 +1639,20 @@ module tb_gate_ctrl
     start = change - 200000;
     config_change(port, change, 1);
     while (longint'(now_ns) < start + 150000) @(negedge clk);
-    // The loop below checks every cycle itself, so the output checker stands aside meanwhile
     cancel_change(port);
+    quiet[port] = 2 * GateLatency;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!status_resync[port] && waited < 10);
+    if (!status_resync[port]) fail("cancel past the end of an extended cycle: no resync");
+    while (status_resync[port] && waited < 2 * ResyncCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited > ResyncCycles) fail($sformatf("resync after the cancel took %0d cycles", waited));
+
+    // The loop below checks every cycle itself, so the output checker stands aside meanwhile
     quiet[port] = 3000 + 2 * GateLatency;
     repeat (GateLatency) @(negedge clk);
     for (int k = 0; k < 3000; k++) begin
