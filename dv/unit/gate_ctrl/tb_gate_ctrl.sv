@@ -1678,6 +1678,122 @@ module tb_gate_ctrl
     repeat (1000) @(negedge clk);
   endtask
 
+  // A change armed in the first cycle after an old cycle start S, whose change time falls within
+  // that cycle and within the extension: the cycle is cut short at CT = S + 10 us, not extended.
+  // Class 0 is open in every entry and the new list closes it, so its close time must not pass
+  // CT. The write is timed from a first change so that PENDING is first set in the second cycle
+  // whose time is at or past S, give or take a cycle, and each try is cancelled before CT. Both
+  // entries show 0x01, so a try that arms a cycle early and extends the cycle before shows the
+  // same gates and close times.
+  task automatic armed_after_cycle_start(input int port);
+    list_t list;
+    int latency = 0;
+    list = hold_list(2, 15000, 20000, '{0, 0}, '{8'h01, 8'h01});
+    list.interval[1] = 5000;
+    list.extension = 20000;
+    write_list(port, list);
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+    write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h02}));
+
+    // Cycles from the call to the first cycle with PENDING set
+    fork
+      config_change(port, base_in_cycle(port, 10000, 20000), 1);
+      begin
+        do begin
+          @(negedge clk);
+          latency++;
+        end while (!status_pending[port]);
+      end
+    join
+    cancel_change(port);
+    repeat (100) @(negedge clk);
+
+    for (int early = 3; early >= 1; early--) begin
+      longint change;
+      longint start;
+      change = base_in_cycle(port, 10000, 40000);
+      start = change - 10000;
+      while (longint'(({now_ns, now_frac} + 96'(latency - early) * {32'd0, Increment}) >> 32) <
+             start)
+        @(negedge clk);
+      config_change(port, change, 1);
+      while (longint'(now_ns) < start + 5000) @(negedge clk);
+      if (longint'(close_ns[port][0]) > change) begin
+        fail($sformatf("armed just after a cycle start: class 0 close %0d, the gate closes at %0d",
+                       close_ns[port][0], change));
+      end
+      cancel_change(port);
+      repeat (100) @(negedge clk);
+    end
+  endtask
+
+  // A cancel around the cycle end E of an extended cycle. With its access cycle at or before the
+  // first cycle at or past E the next old cycle starts at E, and one cycle later the engine finds
+  // its place again. The output checker follows the gates in both cases.
+  task automatic cancel_at_extended_end(input int port, input int offset);
+    list_t list;
+    longint change;
+    longint start;
+    int resync_cycles = 0;
+    list = hold_list(3, 1000, 2500, '{0, 0, 0}, '{8'h01, 8'h02, 8'h04});
+    list.extension = 5000;
+    write_list(port, list);
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+    write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h80}));
+    change = base_in_cycle(port, 6000, 20000);
+    start = change - 6000;
+    config_change(port, change, 1);
+
+    // Access cycle at the given offset from the first cycle at or past the cycle end
+    do begin
+      @(posedge clk);
+      #1;
+    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < start + 2500);
+    repeat (offset + 1) @(posedge clk);
+    #1 cancel_change(port);
+    if (offset > 0) quiet[port] = 2 * GateLatency;
+    repeat (20) @(negedge clk) if (status_resync[port]) resync_cycles++;
+    if (offset <= 0 && resync_cycles != 0) begin
+      fail($sformatf("cancel %0d cycles from the extended cycle end: resync", offset));
+    end
+    if (offset > 0 && resync_cycles == 0) begin
+      fail($sformatf("cancel %0d cycles past the extended cycle end: no resync", offset));
+    end
+    while (status_resync[port]) @(negedge clk);
+    repeat (2000) @(negedge clk);
+  endtask
+
+  // A cancel in the cut entry of an extended cycle while the fetch of the entry after the cut is
+  // out. The cut entry is a little longer than the fetch, so the fetch returns in the last
+  // cycles before the cycle end, and entry 0 of the next old cycle must still show at
+  // GATE_LATENCY. The output checker follows the gates.
+  task automatic cancel_in_cut_entry(input int port);
+    for (int length = 12; length <= 20; length += 2) begin
+      list_t list;
+      longint change;
+      longint start;
+      list = hold_list(3, 1000, 1000 + length, '{0, 0, 0}, '{8'h01, 8'h02, 8'h04});
+      list.extension = 2500;
+      write_list(port, list);
+      config_change(port, longint'(now_ns) + 20000, 1);
+      wait_swap(port);
+      repeat (100) @(negedge clk);
+      write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h80}));
+      change = base_in_cycle(port, 3000, 20000);
+      start = change - 3000;
+      config_change(port, change, 1);
+      while (longint'(now_ns) < start + 1000) @(negedge clk);
+      @(negedge clk);
+      cancel_change(port);
+      if (status_resync[port]) fail("cancel in the cut entry: resync");
+      repeat (2000) @(negedge clk);
+    end
+  endtask
+
   // A cancel one cycle before the first cycle at the change time wins, and the next change then
   // swaps on time
   task automatic change_after_cancel(input int port);
@@ -1764,6 +1880,9 @@ module tb_gate_ctrl
       close_before_extended(1);
       extended_exact_end(0);
       cancel_in_extension(2);
+      for (int offset = -1; offset <= 1; offset++) cancel_at_extended_end(5, offset);
+      cancel_in_cut_entry(6);
+      armed_after_cycle_start(4);
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
