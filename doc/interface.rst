@@ -1066,22 +1066,24 @@ that cycle, until its cycle end S + OperCycleTime, a close time or next hold tim
 cycle end is cut to the cycle end. From the cycle end on, every close time and the next hold time
 are the end of the running entry, cut at CT as above, which gives CT plus the new list's time for
 the last entry. The cut at the cycle end takes effect from the start of the cycle, or 3 cycles after
-PENDING is set when the change is armed within the cycle. In the example under Config change, class
-3 is open in both entries. Its close time is S + 562 ns until the cycle end, S + 884 ns in the rest
-of entry 0, and CT plus the time class 3 stays open in the new list in entry 1. From 7 cycles after
-PENDING is set the close time is never later than the gate really closes, and is earlier only when
-a run saturates or the last old cycle is extended.
+PENDING is set when the change is armed within the cycle. The engine's compares of a cycle settle
+after its start, so such a cut never takes effect earlier than 9 cycles after the first cycle whose
+PTP time reaches the cycle start. In the example under Config change, class 3 is open in both
+entries. Its close time is S + 562 ns until the cycle end, S + 884 ns in the rest of entry 0, and CT
+plus the time class 3 stays open in the new list in entry 1. From 7 cycles after PENDING is set the
+close time is never later than the gate really closes, and is earlier only when a run saturates or
+the last old cycle is extended.
 
 A saturated run follows the cut list as well, so from an earlier cycle it can reach past the point
 where an extended cycle leaves that list. That point is no earlier than CT - OperCycleTimeExtension.
 So when OperCycleTimeExtension is not zero, in each old cycle before the last one (a cycle start S
 with CT later than S + OperCycleTime + OperCycleTimeExtension), a close time or next hold time whose
 run saturates and that is later than CT - OperCycleTimeExtension is cut to that time, whether or not
-the last old cycle is extended. The cut takes effect from the start of the cycle, or at most 7
-cycles after PENDING is set when the change is armed within the cycle. For example, take the oper
-list {gates 0x01 for 11 us, gates 0x00 with Set-And-Hold-MAC for 5 us}, OperCycleTime 10 us,
-OperCycleTimeExtension 8 us, and CT = S + 13 us. Class 0 is open in the only entry that runs in a
-cut cycle, and no entry that runs holds. Before S the close time of class 0 and the next hold time
+the last old cycle is extended. The cut takes effect from the start of the cycle, or when the change
+is armed within the cycle, in the same cycle as the cut at the cycle end above. For example, take
+the oper list {gates 0x01 for 11 us, gates 0x00 with Set-And-Hold-MAC for 5 us}, OperCycleTime
+10 us, OperCycleTimeExtension 8 us, and CT = S + 13 us. Class 0 is open in the only entry that runs
+in a cut cycle, and no entry that runs holds. Before S the close time of class 0 and the next hold time
 read S + 5 us, and in the extended cycle the gate closes and the hold starts at S + 11 us.
 
 For example, a list of seven entries of 5 us with class 0 open, then 65 us with every gate closed,

@@ -282,6 +282,17 @@ module mts_gate_engine
   assign next_extend = not_later(next_extend_parts);
   assign next_after_end = !not_later(next_within_parts);
 
+  // The compares of the running cycle settle 4 cycles after its end moves. A fetch return does
+  // not touch them, so this count is kept apart from age, which a return restarts.
+  logic [2:0] cycle_age;
+  logic cycle_moved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle_age <= '0;
+    else if (cycle_moved) cycle_age <= '0;
+    else if (cycle_age != 3'd7) cycle_age <= cycle_age + 3'd1;
+  end
+
   // Entries that reach the cycle time end at the cycle end, and the last entry of the list has an
   // end offset of all ones
   logic next_cut;
@@ -835,17 +846,15 @@ module mts_gate_engine
       end
     end
 
-    // An extended cycle is known once the change is pending and the compares of the cycle have
-    // settled, which they have wherever the engine runs
+    // Armed within a cycle, an extended cycle and the cycles ahead of the last old one are known
+    // once the compares of the running cycle have settled. Just after a cycle start they still
+    // compare with the cycle before, so a change time within the new cycle looks past its end.
     if (voted.pending && extend && change_after_end && voted.mode_onehot[ModeRun] &&
-        next.mode == ModeRun) begin
+        next.mode == ModeRun && cycle_age >= 3'd4) begin
       next.extended = 1'b1;
     end
-
-    // The cycles ahead of the last old one are known from the cycle start, or once the compares
-    // of the running cycle have settled after arming or a resync
     if (voted.pending && voted.mode_onehot[ModeRun] && next.mode == ModeRun &&
-        voted.age >= 3'd4 && !new_cycle) begin
+        cycle_age >= 3'd4 && !new_cycle) begin
       next.before_last = !extend;
     end
     if (!next.pending) begin
@@ -855,6 +864,8 @@ module mts_gate_engine
 
     next.mode_onehot = onehot(next.mode);
   end
+
+  assign cycle_moved = new_cycle || swap || voted.mode_onehot[ModeCycleEnd];
 
 `ifndef SYNTHESIS
   // Entries of at least the minimum interval leave time to fetch the next one, so the engine

@@ -262,7 +262,8 @@ module gate_vote_props
       u_disturbed.change_close == u_intact.change_close;
   assign outputs_ok = disturbed == intact;
 
-  // Engine registers outside the state: fetch return, boundary compares and the adders
+  // Engine registers outside the state: fetch return, boundary compares, the settle count and
+  // the adders
   `define GATE_ADDER_SAME(a, b) ( \
       a.low_q == b.low_q && a.low_carry_q == b.low_carry_q && \
       a.middle_base_q == b.middle_base_q && a.middle_offset_q == b.middle_offset_q && \
@@ -287,7 +288,7 @@ module gate_vote_props
       a.next_cut == b.next_cut && a.first_cut == b.first_cut && \
       a.new_first_cut == b.new_first_cut && a.next_final == b.next_final && \
       a.first_final == b.first_final && a.new_first_final == b.new_first_final && \
-      a.cancel_late == b.cancel_late && \
+      a.cancel_late == b.cancel_late && a.cycle_age == b.cycle_age && \
       `GATE_ADDER_SAME(a.u_next_entry, b.u_next_entry) && \
       `GATE_ADDER_SAME(a.u_first_entry, b.u_first_entry) && \
       `GATE_ADDER_SAME(a.u_following_cycle, b.u_following_cycle) && \
