@@ -1010,8 +1010,11 @@ past.
 
 While the change is pending, the old oper list keeps running. At each start S of an old cycle,
 the cycle ends at CT if CT is no later than S + OperCycleTime + OperCycleTimeExtension, so the last
-old cycle is cut short or extended, and otherwise runs its full length. At CT the admin list and
-parameters become the oper ones, OPER_START shows CT, PENDING clears, OPER_VALID is set and
+old cycle is cut short or extended, and otherwise runs its full length. The engine takes the cycle
+start in the cycle after the first cycle whose PTP time reaches S, so a change whose PENDING is
+first set no later than that counts for the cycle that ends at S. That cycle then runs on to CT when
+CT is no later than S + OperCycleTimeExtension. At CT the admin list and parameters become the oper
+ones, OPER_START shows CT, PENDING clears, OPER_VALID is set and
 GCL_SWAPPED is raised. The new oper list is then copied back into the admin bank while COPY_BUSY is
 set, and ADMIN_GATES and ADMIN_INTERVAL accesses wait until it is done. The admin bank therefore
 reads back the list that software last wrote, and a new change needs only the parameters that
@@ -1024,12 +1027,13 @@ every other cycle run here too, with the hold that Hold and release gives them. 
 the oper list {gates 0x8A for 884 ns, gates 0x7C for 290 ns}, OperCycleTime 562 ns and
 OperCycleTimeExtension 1,542 ns, every cycle shows 0x8A throughout. When CT falls 1,735 ns after the
 start S of a cycle, that cycle is extended because 1,735 ns is within 562 + 1,542 ns, and it shows
-0x8A until S + 884 ns and 0x7C from there until CT. Every boundary of an extended cycle shows at
-``GATE_LATENCY``, also one at or just after its cycle end. The engine fetches the entry after the
-cut while the cut entry runs, so when the change is armed less than about 20 cycles before the end
-of the cut entry, the entry after it can show up to that much later. The engine keeps the end of each entry
-from the cycle start as a 32-bit number of ns, so the entries after one that ends 2^32 - 1 ns or
-more after the cycle start do not run, and that entry holds.
+0x8A until S + 884 ns and 0x7C from there until CT. An extended cycle cuts no entry, so every
+boundary within it shows at ``GATE_LATENCY``, also one at or just after its cycle end. Its start
+follows the cut cycle before it, to which the note above on short cut entries applies. The engine
+fetches the entry after the cut while the cut entry runs, so when the change is armed less than
+about 20 cycles before the end of the cut entry, the entry after it can show up to that much later.
+The engine keeps the end of each entry from the cycle start as a 32-bit number of ns, so the entries
+after one that ends 2^32 - 1 ns or more after the cycle start do not run, and that entry holds.
 
 While a change is pending, writes to ADMIN_BASE_LO, ADMIN_BASE_HI, ADMIN_CYCLE, ADMIN_EXTENSION,
 ADMIN_LENGTH, ADMIN_GATES, ADMIN_INTERVAL and a further CONFIG_CHANGE are refused with ``pslverr``,
@@ -1874,9 +1878,12 @@ command and the delayed increment feed all three clock copies, so an upset there
 by one cycle's value, the same exposure as INC_NS and INC_FRAC themselves. The close-time adders
 of each port follow the gate engine's voter and are not triplicated, so an upset there can give
 wrong close times for at most two cycles. The GATE_ENABLE delay flops and the MAC hold flop that
-the gate control drives to the port are single as well. An upset of an enable flop opens or closes
-the port's gates for one cycle. An upset of the hold flop gives a hold pulse of one core cycle,
-which the transmit domain's synchronizer takes about a quarter of the time on GMII, and the MAC
+the gate control drives to the port are single as well. An upset of either flop that delays
+GATE_ENABLE for the gates opens or closes the port's gates for one cycle. An upset of the flop that
+takes GATE_ENABLE for the close times sets every close time and the next hold time to all ones for
+one cycle, or to the list's values while GATE_ENABLE is clear. An upset of the hold flop gives a
+hold pulse, or a release pulse while the hold is set, of one core cycle, which the transmit
+domain's synchronizer takes about a quarter of the time on GMII, and the MAC
 merge sublayer then cuts a preemptible frame at its next allowed octet. In the list store, the arbiter's round-robin pointer,
 the scrubber's address, the injection flags and the count of owed TMR_GCL events are single. The
 init sequence and the register response are triplicated, and a register read is in progress
