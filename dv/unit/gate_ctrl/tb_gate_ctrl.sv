@@ -1794,6 +1794,41 @@ module tb_gate_ctrl
     end
   endtask
 
+  // An upset of the settle count of one engine copy just after the start of an extended last old
+  // cycle. The copy then reads the compares of the cycle before as settled and marks the cycle as
+  // one ahead of the last, against the other two. The vote corrects its state in the next cycle,
+  // so TMR_GATE counts at most one for the upset.
+  task automatic settle_count_upset();
+    list_t list;
+    longint change;
+    longint start;
+    int mismatch_before;
+    list = hold_list(1, 10000, 10000, '{0}, '{8'h01});
+    list.extension = 8000;
+    write_list(7, list);
+    config_change(7, longint'(now_ns) + 20000, 1);
+    wait_swap(7);
+    repeat (100) @(negedge clk);
+    write_list(7, hold_list(1, 1000, 1000, '{0}, '{8'h02}));
+    change = base_in_cycle(7, 13000, 20000);
+    start = change - 13000;
+    config_change(7, change, 1);
+    while (longint'(now_ns) < start - 100) @(negedge clk);
+`ifndef MTS_NETLIST
+    while (gen_port[7].u_ctrl.gen_copy[0].u_engine.cycle_age != 3'd0) @(negedge clk);
+    mismatch_before = mismatch_cycles;
+    gen_port[7].u_ctrl.gen_copy[1].u_engine.cycle_age[2] =
+        ~gen_port[7].u_ctrl.gen_copy[1].u_engine.cycle_age[2];
+    repeat (20) @(negedge clk);
+    if (mismatch_cycles - mismatch_before > 1) begin
+      fail($sformatf("%0d mismatch cycles for one upset of the settle count",
+                     mismatch_cycles - mismatch_before));
+    end
+`endif
+    wait_swap(7);
+    repeat (1000) @(negedge clk);
+  endtask
+
   // A cancel one cycle before the first cycle at the change time wins, and the next change then
   // swaps on time
   task automatic change_after_cancel(input int port);
@@ -1883,6 +1918,7 @@ module tb_gate_ctrl
       for (int offset = -1; offset <= 1; offset++) cancel_at_extended_end(5, offset);
       cancel_in_cut_entry(6);
       armed_after_cycle_start(4);
+      settle_count_upset();
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
