@@ -1011,8 +1011,9 @@ past.
 While the change is pending, the old oper list keeps running. At each start S of an old cycle,
 the cycle ends at CT if CT is no later than S + OperCycleTime + OperCycleTimeExtension, so the last
 old cycle is cut short or extended, and otherwise runs its full length. The engine takes the cycle
-start in the cycle after the first cycle whose PTP time reaches S, so a change whose PENDING is
-first set no later than that counts for the cycle that ends at S. That cycle then runs on to CT when
+start in the cycle after the first cycle whose PTP time reaches S, or up to two cycles later when
+the cycle time cuts the entry before S to less than two cycles, so a change whose PENDING is first
+set no later than that counts for the cycle that ends at S. That cycle then runs on to CT when
 CT is no later than S + OperCycleTimeExtension. At CT the admin list and parameters become the oper
 ones, OPER_START shows CT, PENDING clears, OPER_VALID is set and
 GCL_SWAPPED is raised. The new oper list is then copied back into the admin bank while COPY_BUSY is

@@ -282,17 +282,6 @@ module mts_gate_engine
   assign next_extend = not_later(next_extend_parts);
   assign next_after_end = !not_later(next_within_parts);
 
-  // The compares of the running cycle settle 4 cycles after its end moves. A fetch return does
-  // not touch them, so this count is kept apart from age, which a return restarts.
-  logic [2:0] cycle_age;
-  logic cycle_moved;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cycle_age <= '0;
-    else if (cycle_moved) cycle_age <= '0;
-    else if (cycle_age != 3'd7) cycle_age <= cycle_age + 3'd1;
-  end
-
   // Entries that reach the cycle time end at the cycle end, and the last entry of the list has an
   // end offset of all ones
   logic next_cut;
@@ -850,11 +839,11 @@ module mts_gate_engine
     // once the compares of the running cycle have settled. Just after a cycle start they still
     // compare with the cycle before, so a change time within the new cycle looks past its end.
     if (voted.pending && extend && change_after_end && voted.mode_onehot[ModeRun] &&
-        next.mode == ModeRun && cycle_age >= 3'd4) begin
+        next.mode == ModeRun && voted.cycle_age >= 3'd4) begin
       next.extended = 1'b1;
     end
     if (voted.pending && voted.mode_onehot[ModeRun] && next.mode == ModeRun &&
-        cycle_age >= 3'd4 && !new_cycle) begin
+        voted.cycle_age >= 3'd4 && !new_cycle) begin
       next.before_last = !extend;
     end
     if (!next.pending) begin
@@ -862,10 +851,13 @@ module mts_gate_engine
       next.before_last = 1'b0;
     end
 
+    // The compares of the running cycle settle 4 cycles after its end moves. A fetch return does
+    // not touch them, so this count is kept apart from age, which a return restarts.
+    if (new_cycle || swap || voted.mode_onehot[ModeCycleEnd]) next.cycle_age = '0;
+    else if (voted.cycle_age != 3'd7) next.cycle_age = voted.cycle_age + 3'd1;
+
     next.mode_onehot = onehot(next.mode);
   end
-
-  assign cycle_moved = new_cycle || swap || voted.mode_onehot[ModeCycleEnd];
 
 `ifndef SYNTHESIS
   // Entries of at least the minimum interval leave time to fetch the next one, so the engine

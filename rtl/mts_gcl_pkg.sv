@@ -233,6 +233,7 @@ package mts_gcl_pkg;
     logic mac_hold_shown;
     logic hold;
     logic [2:0] age;
+    logic [2:0] cycle_age;
 
     // End of the running cycle plus one in the high word, and the running entry's end before the
     // cut at the cycle end. In the last old cycle of a pending change that runs on to the change

@@ -288,7 +288,7 @@ module gate_vote_props
       a.next_cut == b.next_cut && a.first_cut == b.first_cut && \
       a.new_first_cut == b.new_first_cut && a.next_final == b.next_final && \
       a.first_final == b.first_final && a.new_first_final == b.new_first_final && \
-      a.cancel_late == b.cancel_late && a.cycle_age == b.cycle_age && \
+      a.cancel_late == b.cancel_late && \
       `GATE_ADDER_SAME(a.u_next_entry, b.u_next_entry) && \
       `GATE_ADDER_SAME(a.u_first_entry, b.u_first_entry) && \
       `GATE_ADDER_SAME(a.u_following_cycle, b.u_following_cycle) && \

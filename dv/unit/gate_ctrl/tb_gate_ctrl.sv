@@ -1815,10 +1815,10 @@ module tb_gate_ctrl
     config_change(7, change, 1);
     while (longint'(now_ns) < start - 100) @(negedge clk);
 `ifndef MTS_NETLIST
-    while (gen_port[7].u_ctrl.gen_copy[0].u_engine.cycle_age != 3'd0) @(negedge clk);
+    while (gen_port[7].u_ctrl.gen_copy[0].u_engine.state.cycle_age != 3'd0) @(negedge clk);
     mismatch_before = mismatch_cycles;
-    gen_port[7].u_ctrl.gen_copy[1].u_engine.cycle_age[2] =
-        ~gen_port[7].u_ctrl.gen_copy[1].u_engine.cycle_age[2];
+    gen_port[7].u_ctrl.gen_copy[1].u_engine.state.cycle_age[2] =
+        ~gen_port[7].u_ctrl.gen_copy[1].u_engine.state.cycle_age[2];
     repeat (20) @(negedge clk);
     if (mismatch_cycles - mismatch_before > 1) begin
       fail($sformatf("%0d mismatch cycles for one upset of the settle count",
