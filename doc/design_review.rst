@@ -1153,3 +1153,82 @@ make formal were run on the committed design. A test marked planned does not exi
        during the flush.
      - top_repair_flush_stream and top_payload_repair_flush_stream (generation and recovery at every
        flush offset), admission unit test (pass).
+   * - 117
+     - Oper list {gates 0x01 for 11 us; gates 0x00 with Set-And-Hold-MAC for 5 us}, OperCycleTime
+       10 us, extension 8 us, CT = S + 13 us. In the cycle before the extended one, class 0's close
+       time read CT and the next hold time CT + 66,535 ns, while the gate closes and the hold starts
+       at S + 11 us, because the class is open in every cut cycle, so its open run saturates. A
+       frame fit-checked in that cycle ran into entry 1 of the extended cycle.
+     - high
+     - In every old cycle before the last one, with a non-zero extension, a saturated close or hold
+       time is cut to CT minus OperCycleTimeExtension.
+     - gate_ctrl_extended_edges and its random start run (close and hold times checked in every
+       cycle against the specification's rule), top_repair_gates and top_payload_repair_gates
+       (frames before and in the extended cycle, gate compliance check) (pass).
+   * - 118
+     - {0x11 for 2,000 ns; 0x22 for 3,000 ns; 0x44 for 1,000 ns}, cycle 5,000 ns, extension
+       5,000 ns. Entry 1 ends exactly at the cycle end, and 0x44 showed two cycles after
+       GATE_LATENCY, because the extended cycle waited for two more registered compares.
+     - low
+     - Each engine copy also compares the time with the running entry's uncut end, so a boundary at
+       or just after the cycle end shows at GATE_LATENCY.
+     - gate_ctrl_extended_edges (pass).
+   * - 119
+     - {0x01, 0x02, 0x04, 0x08} of 1 us each, cycle 2.5 us, extension 200 us, CT = S + 200 us and a
+       CONFIG_CANCEL at S + 150 us. The engine started the next cycle from the past cycle end and
+       waited for a fetch of every past entry, so the gates were off the schedule for about 2.3 us
+       and the close times lay in the past. A fetch returned in the cut entry after an earlier
+       cancel could also start entry 0 up to three cycles late.
+     - medium
+     - After a cancel past the cycle end of an extended cycle the engine finds its place as after a
+       time step (RESYNC). A fetch returned in the cut entry is marked stale. Requests that meet has
+       a row for a cancel against the cycle end of an extended cycle.
+     - gate_ctrl_extended_edges, late cancel with RESYNC and the schedule checked for 3,000 cycles
+       after it (pass).
+   * - 120
+     - The MAC hold flop added with row 111, and the enable flops that drive gate_state, are single
+       after the engine voter. An upset gives a one-cycle gate error or a 1.876 ns hold pulse, which
+       the GMII synchronizer catches about a quarter of the time.
+     - low
+     - No RTL change. Protection boundary names these flops.
+     - Read from the gate control. No test.
+   * - 121
+     - A cancel whose access cycle is the first cycle at the cycle end of an extended cycle, and a
+       cancel during a fetch of a cut entry of 12 to 20 ns. Neither case had a directed test after
+       the mend of row 119.
+     - low
+     - No further change. Both cases behave as the specification states.
+     - gate_ctrl_extended_edges (cancel_at_extended_end, cancel_in_cut_entry), which fail on the RTL
+       before the mend of row 119 and pass on it.
+   * - 122
+     - Oper list {0x01 for 15 us, 0x01 for 5 us}, OperCycleTime 20 us, extension 20 us, and PENDING
+       first set one cycle after the engine started the cycle at S, with CT = S + 10 us. The cycle
+       compares still held the old cycle end, so the cycle that CT cuts short was marked extended
+       and class 0 read S + 20 us as its close time until the swap, past the close at CT. A fetch
+       returning in the first pending cycle also delayed the cut of row 117 to 8 cycles after
+       PENDING.
+     - medium
+     - Each engine copy counts the cycles since the cycle end last moved, which a fetch return does
+       not restart, and marks an extended cycle or a cycle before the last one only when the count
+       reaches 4. Config change states which cycle a change armed at a cycle start counts for.
+     - gate_ctrl_extended_edges (armed_after_cycle_start) and its random start run, the gate control
+       proof (pass). The 8-cycle case rests on reading, with no test.
+   * - 123
+     - One bit of one engine copy's settle count of row 122 flipped in the first cycle after a cycle
+       start, with a change pending whose last old cycle is extended. The count was kept outside
+       the voted state and counted on from its own value, so that copy marked the cycle as before
+       the last one in four cycles and TMR_GATE counted 4 for one upset.
+     - low
+     - The settle count is part of each copy's voted state, so the next cycle rewrites it from the
+       vote like any other field.
+     - gate_ctrl_extended_edges (settle_count_upset) and its random start run, the gate control
+       proof (pass).
+   * - 124
+     - Oper list {0x01 for 1,000 ns, 0x02 for 1,000 ns}, OperCycleTime 1,001 ns, extension 5,000 ns,
+       CT = S + 500 ns and PENDING first set two cycles after the time reaches S. Config change said
+       the engine takes the start in the cycle after that, so the new cycle would be cut short, but
+       the one-nanosecond cut entry before S delays the start, and the cycle before S runs on to CT.
+     - low
+     - No RTL change. Config change says that the start can come up to two cycles later when the
+       entry before S is cut to less than two cycles.
+     - Read from the gate engine. No test.
