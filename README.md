@@ -197,8 +197,8 @@ weakness found in review, or a feature not yet built.
   pointers and counts and its read-back flops (one upset there can send a copy twice, lose one, or
   turn a clean take into a flush), the cell manager's flush walk address and drain counter, the
   list store's round-robin pointer, scrub address, injection flags and owed TMR_GCL count, the
-  close-time adders after the gate engine voters, and the time base's shared step value and
-  delayed increment. The gate engines have no fetch time-out, which matters only for two upsets in
+  close-time adders, the GATE_ENABLE flops and the MAC hold flop after the gate engine voters, and
+  the time base's shared step value and delayed increment. The gate engines have no fetch time-out, which matters only for two upsets in
   one cycle.
 - Formal: the gate_ctrl proof is bounded (progress 58 cycles, follow 36 cycles) with a 64 ns
   change margin and a 32 ns minimum interval, and its depth holds no whole resync, so the resync
@@ -235,6 +235,24 @@ weakness found in review, or a feature not yet built.
   stream's history, so a late copy of a number passed before can pass again, and a stale history
   bit can discard a number that was never passed (`make test-top_repair_forwarding` checks both
   outcomes). A RESET after the WRITE avoids both, but the specification does not require it.
+- Weaknesses of the repairs after frame preemption, found in their readings and not mended: an
+  INJ_ECC DESCRIPTOR injection armed before a flush can land on a ring word written during the
+  flush, which the clear drops unread, so ARM clears and nothing is counted. The CDC FIFO proof
+  reaches the transmit FIFO's mark flag only in the last 15 of its 60 steps. A change armed late
+  can make one gate engine fetch twice within about 10 cycles, which `GCL_GRANT_MAX` does not cover,
+  as the specification states. `STREAM_CMD_WINDOW` and `SETTLE_SKEW` are worked out for express
+  frames of at least 64 bytes, and the bus figures add the worst case of every part, which no run
+  reached (the closest came within 2 ns). The constraints tell the payload port side by its MAC
+  cells' names and bound FIFO storage by the name `storage`. Synthesis warns that the reset of the
+  CDC FIFO's `rd_ack`, the AND of two synchronized resets, can pulse; the pulse can only release the
+  flop between clock edges, when its input is 0, so we left it.
+- Tests of the repairs: the flush tests sweep a window of flush offsets, not every offset, and
+  top_repair_flush checks its counts per case, not against the model. tshark reads every L2 PTP
+  header as version 2, so only the model comparison checks versionPTP there. A zero-delay
+  simulation shows no pulse on the MAC hold before its register, so gate_ctrl_enable_close checks
+  the cycle of the registered hold. The C gate model counts hold times by the plain cycle time in
+  an extended cycle, and no run of port_mm produces a flush-cut preemptible copy that stops at a
+  cut in its zero bytes, whose acceptance rule is therefore not exercised.
 - An error injected into the LINK RAM shows only at the next read of that word, which for a free
   list word can be long after.
 - Every RTL change of this release was read against the specification by an engineer who did not
@@ -253,4 +271,4 @@ weakness found in review, or a feature not yet built.
   counters, so they show that each outcome happened, not each event. The coverage figures come
   from a `make coverage` run on commit 39f7b2c, before the last fixes of the ingress, the gate
   engine and the list store testbench, whose runs were repeated alone.
-- mts_switch_core keeps 724 lines of logic, all declarations and named connections of its units.
+- mts_switch_core holds only declarations and named connections of its units, and is long for it.
