@@ -265,7 +265,11 @@ weakness found in review, or a feature not yet built.
   made after release 1.0, frame preemption included, were each read by an engineer who did not
   write them (doc/design_review.rst, rows 62 to 95), and every fault found has its test, except the
   last change of the fit rule (row 94, an express frame committed during a hold counted like a
-  cut), which follows the last reading's own proposal and was not read again.
+  cut), which follows the last reading's own proposal and was not read again. The repairs after
+  frame preemption and every mend that their readings caused were read in the same way (rows 96 to
+  124), and every fault found there has its test but rows 108, 120 and 124, which the specification
+  now states and no test sends, and the delay of row 122's close times by a fetch return, which
+  rests on reading.
 - Coverage counts the cover points of dv/top/mts_tb_cover.sv from the counter block's event
   inputs, not from the top's pins and registers, and the FRER outcome points from the stream
   counters, so they show that each outcome happened, not each event. The coverage figures come
