@@ -262,8 +262,7 @@ module gate_vote_props
       u_disturbed.change_close == u_intact.change_close;
   assign outputs_ok = disturbed == intact;
 
-  // Engine registers outside the state: fetch return, boundary compares, the settle count and
-  // the adders
+  // Engine registers outside the state: fetch return, boundary compares and the adders
   `define GATE_ADDER_SAME(a, b) ( \
       a.low_q == b.low_q && a.low_carry_q == b.low_carry_q && \
       a.middle_base_q == b.middle_base_q && a.middle_offset_q == b.middle_offset_q && \
