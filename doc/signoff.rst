@@ -76,9 +76,11 @@ Running it
 ----------
 
 ``make pnr`` runs the units listed in ``PNR_UNITS`` and prints the table below to
-``build/pnr/summary.txt``. A single unit runs with ``make pnr PNR_UNITS=mts_lookup``, for example.
-``make gatesim`` runs the gate-level check described further down. Both run outside CI. A large unit
-takes 10 to 25 minutes on a loaded 8-core machine, and the equivalence proof takes up to another 20.
+``build/pnr/summary.txt``. A single unit runs with ``make pnr PNR_UNITS=mts_lookup``, for example,
+or by its own targets, ``make build/pnr/mts_lookup/equiv.txt`` (and ``build/pnr/UNIT/tmr.txt`` for a
+unit with TMR copies). ``make gatesim`` runs the gate-level check described further down. Both run
+outside CI. With ``PNR_CORES=4`` on a loaded 8-core machine, synthesis and layout of a unit took 1
+to 11 minutes in the last round, and a proof under a minute, except for the ingress (below).
 
 A unit passes when all of these hold:
 
@@ -103,61 +105,50 @@ measured while other jobs kept the machine loaded.
 Bus variant
 ~~~~~~~~~~~
 
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
-Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)     Target
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
-``mts_buffer``        3,658   27,492      496 / 0   63 / 0   651 / 0   17 / 0   0    all     proved       192 + 12     ``make pnr``
-``mts_cell_mgr``      16,652  11,600      90 / 0    54 / 0   447 / 0   20 / 0   0    all     proved       2367 + 57    ``make pnr``
-``mts_queue_mgr``     34,839  7,832       203 / 0   46 / 0   525 / 0   20 / 0   0    all     proved       211 + 7      ``make pnr``
-``mts_egress``        13,466  1,902       465 / 0   32 / 0   908 / 0   21 / 0   0    all     proved       211 + 7      ``make pnr``
-``mts_ptp_clock``     95,231  12,569      150 / 0   42 / 0   447 / 0   13 / 0   0    all     proved       2349 + 131   ``make pnr``
-``mts_frer``          53,461  8,330       614 / 0   48 / 0   694 / 0   20 / 0   0    all     proved       627 + 25     ``make pnr``
-``mts_lookup``        48,961  9,719       304 / 0   58 / 0   536 / 0   21 / 0   0    all     proved       830 + 184    ``make pnr``
-``mts_gate_ctrl``     54,113  7,511       204 / 0   43 / 0   569 / 0   16 / 0   0    all     proved       1080 + 203   ``make pnr``
-``mts_ingress``       12,911  1,832       658 / 0   33 / 0   705 / 0   25 / 0   0    all     not proved   556          ``make pnr``
-``mts_csr``           61,731  9,342       245 / 0   43 / 0   500 / 0   25 / 0   0    all     proved       700 + 26     ``make pnr``
-``mts_admission``     11,248  1,532       396 / 0   32 / 0   577 / 0   21 / 0   0    all     proved       641 + 26     ``make pnr``
-``mts_port``          63,526  8,937       411 / 0   43 / 0   851 / 0   30 / 0   0    all     proved       327 + 18     ``make pnr``
-``mts_gcl_store``     51,517  40,508      121 / 0   79 / 0   452 / 0   36 / 0   0    all     proved       3348 + 84    ``make pnr``
-``mts_gate_divider``  3,961   483         127 / 0   32 / 0   460 / 0   40 / 0   0    all     proved       619 + 20     ``make pnr``
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ===========  ============
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
+Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)   RTL      Target
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
+``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       77 + 3     0d0020c  unit targets
+``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       212 + 6    0d0020c  unit targets
+``mts_queue_mgr``     35,448   7,870       153 / 0   57 / 0   495 / 0   12 / 0   0    all     proved       210 + 7    c6b98ae  unit targets
+``mts_egress``        24,808   3,480       468 / 0   35 / 0   912 / 0   16 / 0   0    all     proved       165 + 6    c6b98ae  unit targets
+``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       635 + 30   0d0020c  unit targets
+``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
+``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       281 + 18   c6b98ae  unit targets
+``mts_gate_ctrl``     68,060   9,349       142 / 0   42 / 0   552 / 0   14 / 0   0    all     proved       351 + 19   0d0020c  unit targets
+``mts_ingress``       12,592   1,783       448 / 0   36 / 0   602 / 0   26 / 0   0    all     not proved   99 + 2225  c6b98ae  unit targets
+``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       420 + 32   c6b98ae  unit targets
+``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       170 + 9    dacd06f  unit targets
+``mts_port``          64,602   9,034       408 / 0   53 / 0   859 / 0   26 / 0   0    all     proved       404 + 32   72c9f5c  unit targets
+``mts_gcl_store``     51,517   40,508      121 / 0   79 / 0   452 / 0   36 / 0   0    all     proved       3348 + 84  earlier  earlier
+``mts_gate_divider``  4,718    582         739 / 0   52 / 0   1034 / 0  38 / 0   0    all     proved       66 + 2     8ce339e  unit targets
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
 
-The rows come from several runs of ``make pnr``, each on the RTL of its time. The ``mts_port`` and
-``mts_queue_mgr`` rows are from the RTL at commit c5af901 under the present constraints (see
-Constraints above), run by the units' own targets of ``make pnr`` (``make
-build/pnr/mts_port/equiv.txt build/pnr/mts_queue_mgr/equiv.txt``), and the port side is proved under
-the strict rule for unknown values. Every other row was laid out under the earlier constraints,
-which timed no recovery or removal at the reset pins of a unit laid out alone. The rows of
-``mts_gate_ctrl`` and ``mts_ptp_clock`` have a tie cell for every tie load (see the TMR section
-below), and predate the later changes of their RTL for frame preemption. The ``mts_cell_mgr`` row
-has the tie setting too, and with a tie cell for each of the write mask pins of its register files
-it still routes with no violation. The rows of ``mts_cell_mgr``, ``mts_csr`` and ``mts_gate_ctrl``
-were laid out before the flush sequence state of the cell manager was triplicated, before CMD.FLUSH
-was dropped during a flush, and before the gate engine waited for the end of a change's acceptance
-after a time step. Synthesized alone after those changes, ``make synth TOP=mts_cell_mgr`` gives 48.6
-ps of setup slack with 9,846 cells. The rows of ``mts_egress``, ``mts_frer`` and ``mts_csr`` predate
-the tie cell setting and the last changes of the FRER stage and the statistics counters. The
-``mts_gcl_store`` row predates the triplicated writer, init sequence and register response, which
-took the store from 40,750 to 138,776 cells in synthesis.
+Rows with a commit in the RTL column were laid out under the present constraints (see Constraints
+above) by the unit targets, ``make PNR_CORES=4 build/pnr/UNIT/equiv.txt``, and also
+``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL of that commit of
+main. The RTL of these units has not changed since, up to commit 0d0020c, apart from a comment in
+the queue manager, so every such row holds for the present RTL. Recovery and removal are timed at
+every reset pin of these units. In the routed bus egress, for example, ``rst_n`` meets its worst
+recovery check with 1,100 ps to spare at WC and its worst removal check with 62 ps at BC.
 
-The ``mts_ingress`` rows of both variants are from the RTL at commit 9d7d5b4, with the change of the
-receive gap, run by the unit's own targets (``make build/pnr/mts_ingress/equiv.txt``, and the same
-for ``mts_ingress.payload``). The unit grew from 7,361 to 12,911 cells in the bus variant and from
-12,418 to 17,433 in the payload variant. Both route with no violation and meet setup and hold at
-both corners, but neither routed netlist has been proved equal to its RTL. The bus proof ended
-without an answer at its 3,600 s budget (3,404 s for the search). The checker found no relation
-between the registers and reported 64 registers of the RTL still unknown after reset, which suggests
-that the proof needs the registers that the reset leaves unset to be chosen after reset. The payload
-proof had not ended when this round closed. The gate control and the PTP clock were laid out again
-at the same commit for the gate-level runs and gave the same cell counts and the same slacks to
-within 1 ps as their rows.
+The rows marked earlier were laid out by ``make pnr`` under the earlier constraints, which timed no
+recovery or removal at the reset pins of a unit laid out alone, and have not been repeated under the
+present ones. The ``mts_gcl_store`` row predates the triplicated writer, init sequence and register
+response, which took the store from 40,750 to 138,776 cells in synthesis.
 
-The ``mts_port`` row grew from 24,242 cells with the MAC merge sublayer, which added the preemptible
-receive and transmit FIFOs, a second editor and the merge sublayer itself. The constraints cost
-little: synthesized alone, the same RTL gives 56,134 cells under the earlier constraints and 56,298
-under the present ones. With a tie cell for every load the gate control grew by 3,823 cells and 171
-um2 (4,680 tie cells), while the PTP clock, with 1,265 tie cells, came out 341 cells smaller than
-before. The rest predate the RAM wrapper refactoring and checks that synthesis does not see.
+Neither variant's routed ingress is proved equal to its RTL. Both route with no violation and meet
+setup and hold at both corners, but the proof ends without an answer inside its 3,600 s budget,
+after 2,225 s in the bus variant and 1,103 s in the payload variant. The checker cannot show the 128
+data bits of the current stamp (``cur_ts``) equal. That register loads from the stamp queue
+(``stamp_queue``) at its read index, and the queue has 12 entries (``RxStampDepth``) behind a 4-bit
+index, so the reference gives x for a read past the last entry. Under the strict rule for unknown
+values the netlist must agree with every value of that x, and the proof would have to find that the
+index never passes 11. With that x open to any netlist value (``golden_x: dont_care``), a run by
+hand outside any make target, the payload proof passes in seconds. The read therefore needs the
+same treatment in the RTL as those of the port side (see Port side equivalence below), through a
+view padded to 16 entries. Keeping the constant stamp bits that synthesis drops, which we tried
+first, left the payload proof without an answer after 933 s.
 
 Since its release path became a pipeline, the cell manager's count RAM is eight 128x64 register
 files. Each register file has a signal pin on every third M4 track along one edge, and its own M4
@@ -182,37 +173,29 @@ The units whose parameters differ run at the payload sizes of ``pnr/units.mk``: 
 64-bit buffer lanes of 4,096 words, cells of four words, 64 descriptors per queue and the XGMII byte
 time.
 
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
-Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)   Target
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
-``mts_buffer``        11,887  55,502      232 / 0   67 / 0   582 / 0   8 / 0    0    all     proved       530 + 4    ``make pnr``
-``mts_cell_mgr``      14,043  11,329      42 / 0    54 / 0   417 / 0   23 / 0   29   all     proved       1558 + 39  ``make pnr``
-``mts_queue_mgr``     17,877  5,702       216 / 0   57 / 0   550 / 0   19 / 0   0    all     proved       223 + 6    ``make pnr``
-``mts_egress``        17,698  2,442       469 / 0   41 / 0   915 / 0   20 / 0   0    all     proved       244 + 12   ``make pnr``
-``mts_ptp_clock``     50,802  6,779       215 / 0   46 / 0   471 / 0   17 / 0   0    all     proved       1162 + 44  ``make pnr``
-``mts_lookup``        47,106  9,632       382 / 0   57 / 0   565 / 0   18 / 0   0    all     proved       933 + 19   ``make pnr``
-``mts_ingress``       17,433  2,471       638 / 0   33 / 0   695 / 0   26 / 0   0    all     not proved   348        ``make pnr``
-``mts_csr``           35,394  5,397       272 / 0   48 / 0   520 / 0   31 / 0   0    all     proved       715 + 63   ``make pnr``
-``mts_admission``     9,452   1,324       473 / 0   23 / 0   621 / 0   24 / 0   0    all     proved       1208 + 19  ``make pnr``
-``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31   ``make pnr``
-``mts_port``          76,359  10,758      414 / 0   53 / 0   858 / 0   20 / 0   0    all     proved       388 + 19   ``make pnr``
-``mts_gate_divider``  3,225   465         732 / 0   36 / 0   1041 / 0  38 / 0   0    all     proved       189 + 5    ``make pnr``
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  ============
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
+Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)    RTL      Target
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
+``mts_buffer``        11,874  55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       121 + 3     0d0020c  unit targets
+``mts_cell_mgr``      13,962  11,339      142 / 0   48 / 0   457 / 0   14 / 0   2    all     proved       247 + 4     0d0020c  unit targets
+``mts_queue_mgr``     18,586  5,749       203 / 0   45 / 0   525 / 0   12 / 0   0    all     proved       175 + 7     c6b98ae  unit targets
+``mts_egress``        31,184  4,266       416 / 0   45 / 0   894 / 0   20 / 0   0    all     proved       199 + 13    c6b98ae  unit targets
+``mts_ptp_clock``     64,712  8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
+``mts_lookup``        47,396  9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
+``mts_ingress``       17,178  2,426       396 / 0   33 / 0   580 / 0   29 / 0   0    all     not proved   158 + 1103  c6b98ae  unit targets
+``mts_csr``           47,104  6,460       356 / 0   54 / 0   559 / 0   28 / 0   0    all     proved       238 + 15    c6b98ae  unit targets
+``mts_admission``     16,471  2,288       522 / 0   45 / 0   640 / 0   23 / 0   0    all     proved       144 + 7     dacd06f  unit targets
+``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31    earlier  earlier
+``mts_port``          76,020  10,779      388 / 0   35 / 0   846 / 0   22 / 0   0    all     proved       480 + 23    0b15098  unit targets
+``mts_gate_divider``  3,686   486         694 / 0   37 / 0   1003 / 0  38 / 0   0    all     proved       71 + 3      0d0020c  unit targets
+====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
 
-The port side and queue manager rows are from the RTL at commit c5af901 under the present
-constraints, run by the units' own targets of ``make pnr`` (``make
-build/pnr/mts_port.payload/equiv.txt build/pnr/mts_queue_mgr.payload/equiv.txt``). The port side is
-timed at 6,400 ps on its port clocks and proved under the strict rule for unknown values. The cell
-manager row predates the present constraints. The PTP clock row is from the RTL at commit 9d7d5b4
-with the tie cell setting, run by the unit's own targets (``make
-build/pnr/mts_ptp_clock.payload/equiv.txt build/pnr/mts_ptp_clock.payload/tmr.txt``). The egress row
-is from the RTL before the head valid bits were triplicated, and the register block row predates the
-tie cell setting. The gate list store row predates its triplicated writer. With the writer, init
-sequence and response in TMR the payload store synthesizes alone to 138,809 cells with 167.7 ps of
-setup slack. Its layout at commit 9d7d5b4 (``make build/pnr/mts_gcl_store.payload/equiv.txt``) had
-passed synthesis and reached detailed placement after 11 minutes when this round closed, so its
-routing, timing and proof are still to come, and the bus store's layout was not started. The divider
-row is from an earlier round. The others are from the RTL before the RAM wrapper refactoring. The
+The rows with a commit were laid out as in the bus variant, and the port side is timed at 6,400 ps
+on its port clocks. The gate list store row was laid out under the earlier constraints and predates
+its triplicated writer. With the writer, init sequence and response in TMR the payload store
+synthesizes alone to 138,809 cells with 167.7 ps of setup slack. Its layout at commit 9d7d5b4
+(``make build/pnr/mts_gcl_store.payload/equiv.txt``) had passed synthesis and reached detailed
+placement after 11 minutes when that round closed, and the bus store's layout was not started. The
 port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
 macros at four ports, against twelve at eight.
 
@@ -228,16 +211,18 @@ to 2 after eight calls, and three calls more left those 2, between the write mas
 pins 0.29 um apart on one register file.
 
 The third attempt gave every write mask pin a tie cell of its own, as every tie load now has, and
-runs ``pnr/route_again.tcl`` after the detailed route, which calls the router again on the
-finished wires while its count falls. The flow's own route ended with 48 violations, and the
-further calls left 40 and then 29, where the count stayed for five more calls. The 29 (24 M5
-end-of-line keep-out, 4 M5 end-of-line spacing and one V4 cut spacing) are again on the M5 tracks
-at the register files' pin edges, now between the pin vias of neighbouring data and address nets.
-Two more passes by hand on that routed design, the router's repair of the remaining markers and a
-detailed route that may leave the tracks, also ended at 29. That run is the payload row above
-(``make pnr PNR_UNITS=mts_cell_mgr.payload``, present RTL). A count RAM that needs no register
-file, for example eight banks of 128 words in flops, would add about 25,600 flops to the unit and
-was not tried.
+runs ``pnr/route_again.tcl`` after the detailed route, which calls the router again on the finished
+wires while its count falls. The flow's own route ended with 48 violations, and the further calls
+left 40 and then 29, where the count stayed for five more calls. The 29 (24 M5 end-of-line keep-out,
+4 M5 end-of-line spacing and one V4 cut spacing) are again on the M5 tracks at the register files'
+pin edges, now between the pin vias of neighbouring data and address nets. Two more passes by hand
+on that routed design, the router's repair of the remaining markers and a detailed route that may
+leave the tracks, also ended at 29. That run was made under the earlier constraints and before the
+flush sequence state was triplicated. Laid out again by its unit targets at commit 0d0020c (the row
+above), the payload cell manager ends with 2 violations, both M5 end-of-line keep-out between the
+same two nets (``_02365_`` and ``_02366_``), which the further router calls leave in place. A count
+RAM that needs no register file, for example eight banks of 128 words in flops, would add about
+25,600 flops to the unit and was not tried.
 
 Port side equivalence
 ~~~~~~~~~~~~~~~~~~~~~
@@ -295,21 +280,23 @@ copy as the one signal that the RTL gives them all.
 =================  ====================================  ==============  ===================================
 Unit               Copies                                Registers each  Drivers reaching several copies
 =================  ====================================  ==============  ===================================
-``mts_gate_ctrl``  3 gate engine copies                  2,485           646 input ports, 3,582 copy registers
+``mts_gate_ctrl``  3 gate engine copies                  2,956           680 input ports, 4,101 copy registers
 ``mts_ptp_clock``  6 time copies (PTP and residence)     101             2 input ports, 162 cells outside the
                                                                          copies, 606 copy registers
 ``mts_gcl_store``  3 read pipeline copies                683             2 input ports, 219 cells outside the
                                                                          copies, 1,938 copy registers
 =================  ====================================  ==============  ===================================
 
-No tie cell or logic cell is shared between copies in any of them. The rows are from
-``make pnr PNR_UNITS="mts_gate_ctrl mts_ptp_clock mts_gcl_store"`` on the present RTL. Every TMR copy module that synthesis keeps falls
-under the same check, so the list store's writers will too once they are copies. The payload variant's PTP
-clock, laid out with the tie cell setting at commit 9d7d5b4, has the same six copies of 101
-registers and the same result: no shared tie or logic cell, with 2 input ports, 162 cells outside
-the copies and 606 copy registers reaching several copies. The router cloned none of the gate engine's
-state flops. ``make gatesim`` flips state bits of one engine copy at a time in the routed gate
-control and finds every upset outvoted (see the gate-level runs below).
+No tie cell or logic cell is shared between copies in any of them. The gate control and PTP clock
+rows are from their unit targets at commit 0d0020c, and the list store row is from ``make pnr
+PNR_UNITS="mts_gate_ctrl mts_ptp_clock mts_gcl_store"`` on an earlier RTL. Every TMR copy module
+that synthesis keeps falls under the same check, so the list store's writers and init and response
+copies will too when the store is laid out again. The payload variant's PTP clock, laid out by its
+unit targets at commit af3a3e8, has the same six copies of 101 registers and the same result: no
+shared tie or logic cell, with 2 input ports, 162 cells outside the copies and 606 copy registers
+reaching several copies. The router cloned none of the gate engine's state flops. ``make gatesim``
+flips state bits of one engine copy at a time in the routed gate control and finds every upset
+outvoted (see the gate-level runs below).
 
 Synthesis hands every constant of a kept module to it through a port, so the constant that holds
 the unused set input (``SETN``) of every engine flop high came from one tie cell for all three
@@ -318,7 +305,7 @@ separation of zero a later repair merged nearby tie cells again. In the routed g
 the 601 tie cells that fed engine flops fed flops of more than one copy, and a transient on one
 could have set flops of two copies at once, which no voter outvotes. The config now sets
 ``TIE_SEPARATION = 0.5`` for every unit, which keeps the tie cells apart. The routed gate control
-has 4,680 tie cells, and each reaches at most one copy.
+has 5,340 tie cells, and each reaches at most one copy.
 
 To check the check, we joined the tie net of one engine flop of copy 1 to the tie cell of a flop of
 copy 0 in a copy of the routed gate control, and the check failed on that one tie cell. That run
@@ -528,20 +515,21 @@ Netlist                   Test                                  Result  Edges ch
 ``mts_switch_payload``    top_payload_smoke, seed 1             passed  10,549 core and 12,365 port     175       ``make gatesim``
 ========================  ====================================  ======  ==============================  ========  =================
 
-The two top rows are the synthesized netlists of the present RTL (936,450 and 597,665 cells), each
+The two top rows are the synthesized netlists of an earlier RTL (936,450 and 597,665 cells), each
 with its eight frames matched by the C model and its pcap files passed by tshark.
 
-The cell manager row is the routed bus netlist of the present RTL, from the layout in the table
-above. On a netlist the testbench leaves out the checks that look inside the RTL (``MTS_NETLIST``):
-the delay from a release to its splice, the bit flips into the count RAM's model and the offers
-during the rebuild of a flush. The injected errors that go through the ports, and every other check,
-still run. The gate-level runs are zero delay, so they show reset and function, not timing.
+The cell manager row is a routed bus netlist of an earlier RTL, from an earlier cell manager layout
+than the one in the table above. On a netlist the testbench leaves out the checks that look inside
+the RTL (``MTS_NETLIST``): the delay from a release to its splice, the bit flips into the count
+RAM's model and the offers during the rebuild of a flush. The injected errors that go through the
+ports, and every other check, still run. The gate-level runs are zero delay, so they show reset and
+function, not timing.
 
 Upsets in the routed gate control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The gate control row runs the upset cases of the unit test (``tb_gate_ctrl`` with
-``+upsets_only``) on the routed netlist of the present RTL. Every port's gate control is a copy of
+``+upsets_only``) on a routed netlist of an earlier RTL. Every port's gate control is a copy of
 the netlist behind ``dv/gate/mts_gate_ctrl.sv``, while the gate list store and the divider stay
 RTL. Every port first arms a four-entry list from a past base. Then 48 upsets flip one state bit of
 one engine copy, going round the ports and copies, and 24 more come through the injection inputs.
@@ -594,7 +582,7 @@ Netlist                Runs  Bits flipped                     Result  Time (s)  
 ``mts_ptp_clock``      6     606 of 606 (all six copies)      passed  52           ``make gatesim``
 =====================  ====  ===============================  ======  ===========  ===================
 
-Both are the routed bus netlists of the RTL at commit 9d7d5b4, from the layouts in the table above,
+Both are the routed bus netlists of the RTL at commit 9d7d5b4, from layouts of that commit,
 and each row is the sweep target of ``make gatesim`` (``build/pnr/upsets_gate_ctrl/sweep.result``
 and ``build/pnr/upsets_ptp_clock/sweep.result``). The time is the sum of the runs. The gate control's
 ran three at a time with ``make -j3`` on a loaded machine, where one run took 173 s to 365 s and
@@ -610,14 +598,14 @@ Misses and limits
 
 - The payload top misses the 533 MHz clock at full size by 2.1 ps at an egress select's committed
   descriptor (above). The bus top meets it.
-- The payload variant's cell manager ends with 29 router DRC violations at the pin edges of its
-  register files, after three attempts (above).
+- The payload variant's cell manager ends with 2 router DRC violations, both M5 end-of-line
+  keep-out between two nets, in its latest layout (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
-- Only the port side and the queue manager, in both variants, have been laid out under the present
-  constraints. The other rows have no recovery and removal checks at the reset pins of the unit.
+- The gate list store rows of both variants were laid out under the earlier constraints, with no
+  recovery and removal checks at the unit's reset pins, and on older RTL.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
 - Neither variant's gate list store has been laid out with its triplicated writer, or with a tie
   cell for every load, so its copies have not been checked for shared drivers.
-- Neither variant's routed ingress has been proved equal to its RTL since the receive gap change. The list store's writers
-  are not yet TMR copies.
+- Neither variant's routed ingress is proved equal to its RTL, because a read of its stamp queue can
+  pass the last of its 12 entries (above).
