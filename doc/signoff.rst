@@ -325,9 +325,18 @@ Top                       Cells      Area (um2)  Setup (WNS / TNS)  TMR copy che
 ========================  =========  ==========  =================  =====================================  ======================================
 ``mts_switch_bus``        1,080,424  245,418     9.7 / 0            passed, every group three copies       ``make synth TOP=mts_switch_bus``
 ``mts_switch_payload``    729,105    199,794     -2.1 / -4.2        passed, every group three copies       ``make synth TOP=mts_switch_payload``
+``mts_switch_bus``        1,653,840  not read    -134.1 / -11,191   passed, every group three copies       ``make synth TOP=mts_switch_bus``
 ========================  =========  ==========  =================  =====================================  ======================================
 
-Both rows are from the release RTL (commit 4c537b4). The bus top meets the 1,876 ps period at
+The last row is from the present RTL (commit 0d0020c), with frame preemption and the repaired
+constraints. It misses the period at 266 endpoints. The worst paths run in the gate controls of
+ports 6 and 3, from the registered cut time (``cut_time_q``) to the close time lanes
+(``lane_close``), where the close time of a cycle before an extended one is now cut as well.
+Synthesized alone, ``make synth TOP=mts_gate_ctrl`` meets the period on the same RTL with 125.8 ps
+to spare, so the full top loses about 260 ps on this path. Port 2's ingress misses by 37.2 ps at its
+current stamp (``cur_ts``) from the preemptible receive FIFO's pointer synchronizer, and the list
+store's writer by 21.1 ps from a gate engine state bit. The payload top was not synthesized on this
+RTL. The first two rows are from the release RTL (commit 4c537b4). There the bus top meets the 1,876 ps period at
 every endpoint, with 9.7 ps to spare. The payload top misses it by 2.1 ps (TNS -4.2 ps) at two
 bits of an egress select's committed descriptor (``commit_desc``), on the path from a queue head
 word through its SECDED correction. The check counts three copies of every gate engine (2,485
@@ -596,8 +605,10 @@ with these changes, in 86 s.
 Misses and limits
 -----------------
 
-- The payload top misses the 533 MHz clock at full size by 2.1 ps at an egress select's committed
-  descriptor (above). The bus top meets it.
+- On the present RTL the bus top misses the 533 MHz clock at full size by 134.1 ps (TNS
+  -11,191 ps), worst in the gate control's close time lanes (above). The payload top was not
+  synthesized on it, and on the release RTL it missed by 2.1 ps at an egress select's committed
+  descriptor.
 - The payload variant's cell manager ends with 2 router DRC violations, both M5 end-of-line
   keep-out between two nets, in its latest layout (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
