@@ -332,8 +332,9 @@ The last row is from the present RTL (commit 0d0020c), with frame preemption and
 constraints. It misses the period at 266 endpoints. The worst paths run in the gate controls of
 ports 6 and 3, from the registered cut time (``cut_time_q``) to the close time lanes
 (``lane_close``), where the close time of a cycle before an extended one is now cut as well.
-Synthesized alone, ``make synth TOP=mts_gate_ctrl`` meets the period on the same RTL with 125.8 ps
-to spare, so the full top loses about 260 ps on this path. Port 2's ingress misses by 37.2 ps at its
+Synthesized alone at commit 14574a6, before its settle count moved into the voted state, ``make
+synth TOP=mts_gate_ctrl`` met the period with 125.8 ps to spare, and the gate control laid out at
+0d0020c meets it with 142 ps, so the full top loses about 260 ps on this path. Port 2's ingress misses by 37.2 ps at its
 current stamp (``cur_ts``) from the preemptible receive FIFO's pointer synchronizer, and the list
 store's writer by 21.1 ps from a gate engine state bit. The payload top was not synthesized on this
 RTL. The first two rows are from the release RTL (commit 4c537b4). There the bus top meets the 1,876 ps period at
