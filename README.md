@@ -96,9 +96,9 @@ Tests that are known to fail are listed with their reason in
 ## Results
 
 Each figure below names the make target that measured it. The tests, proofs, mutants and CI times
-come from one run of `.ci/run` on a clean clone of commit 92a1c81 with an empty HOME, which holds
-frame preemption, and the synthesis, layout and coverage figures from the release RTL unless a row
-says otherwise. The frame preemption figures of throughput, express latency and wait, and the
+come from runs of `.ci/run` on a clean clone of commit 0d0020c with an empty HOME, which holds
+frame preemption and the repairs after it, and the layout figures from the RTL of that commit. The
+synthesis and coverage figures come from the release RTL unless a row says otherwise. The frame preemption figures of throughput, express latency and wait, and the
 preemptible octets after a hold come from runs of the named tests during its integration (commits
 b07854c to c3bf222); the fit rule changes after them were checked by those tests passing, not
 measured again. Detail is in [doc/verification.rst](doc/verification.rst) and
@@ -106,7 +106,7 @@ measured again. Detail is in [doc/verification.rst](doc/verification.rst) and
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 278 passed, 0 failed, none on the known-failures list (commit 92a1c81) | `make test` |
+| unit and top-level tests, both variants | 294 passed, 0 failed, none on the known-failures list (commit 0d0020c) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -129,11 +129,11 @@ measured again. Detail is in [doc/verification.rst](doc/verification.rst) and
 | longest express wait behind a preemptible remainder, a = 0 / 1 / 2 / 3 | payload 70 / 122 / 173 / 224 ns against B of 115 / 166 / 218 / 269 ns | `make test-top_payload_mm_block` |
 | latest preemptible octet after a Set-And-Hold-MAC boundary | 91 ns bus, 87 ns payload, against MM_HOLD_ADVANCE (1,210 ns and 240 ns at a = 0) | `make test-top_mm_hold`, `make test-top_payload_mm_hold` |
 | 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
-| full-size synthesis, slow corner, 1,876 ps | bus: worst setup slack +9.7 ps (met), 1,080,424 cells; payload: -2.1 ps at two endpoints (TNS -4.2 ps), 729,105 cells; every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
+| full-size synthesis, slow corner, 1,876 ps | present RTL, bus: -134.1 ps (TNS -11,191 ps, 266 endpoints), 1,653,840 cells, every TMR copy kept apart; payload not run. Release RTL: bus +9.7 ps, payload -2.1 ps | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
 | routed gate control, upset sweep | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
 | routed PTP clock, upset sweep | all 606 count bits of the six copies flipped over 6 runs, time, stamps and corrections exact | `make gatesim` |
-| layout at 533 MHz, WC and BC corners | every laid-out unit routed with no negative setup or hold slack; every unit but the payload cell manager (29 router DRC violations) free of router DRC violations; every routed netlist proved equal to its RTL but the ingress of both variants, including the port side under the strict rule for unknown values; routed TMR copies share no tie cell or driver | `make pnr` |
+| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants but the gate list store laid out again on the present RTL: every net routed, no negative setup or hold slack; no router DRC violation but 2 in the payload cell manager; every routed netlist proved equal to its RTL but the ingress of both variants; routed TMR copies share no tie cell or driver | `make pnr` (the units' own targets, doc/signoff.rst) |
 
 ## Known issues
 
@@ -142,15 +142,11 @@ weakness found in review, or a feature not yet built.
 
 - Not built: 802.1CB latent error detection, cyclic queuing, asynchronous shaping and the 25 Gb/s
   trunk variant.
-- Frame preemption is not signed off. Full-size synthesis, layout, gate-level runs and coverage
-  were not run on its RTL, there is no proof of `mts_mm_tx` or `mts_mm_rx`, and the planted-fault
-  table holds no row in its units, because the table's 30 rows were all drawn before they landed.
-  Synthesized alone at the slow corner, the egress with both readers and the fit rule meets
-  1,876 ps with 49.7 ps to spare and the ingress with both contexts with 22.5 ps
-  (`make synth TOP=mts_egress`, `make synth TOP=mts_ingress_port`). Both full tops already missed
-  the period before any preemption RTL went in, in a run on this machine under load (bus -29.1 ps
-  in the gate control list store's writer, payload -23.6 ps in the egress select, against +9.7 ps
-  and -2.1 ps for the release run), so the full-top figures move with the load or the run.
+- Frame preemption is not signed off. Every unit but the gate list store is laid out on its RTL,
+  but the full bus top misses the clock (below), the payload top was not synthesized on it,
+  gate-level runs and coverage were not run on it, there is no proof of `mts_mm_tx` or `mts_mm_rx`,
+  and the planted-fault table holds no row in its units, because the table's 30 rows were all drawn
+  before they landed.
 - Frame preemption, by specification: the payload variant's `PRE_RELEASE_EXTRA` (256 ns) is set
   from a top-level measurement with 34 ns of margin, not from a worst case worked out from the
   design. A class changes stream only when every frame of its old
@@ -166,28 +162,38 @@ weakness found in review, or a feature not yet built.
 - Frame preemption, tests: the verify FAILED state is checked at the top level only in `make soak`
   (its 3.2 ms wait), releaseAdvance is checked for continuations only, and the top-level tests do
   not run under Verilator, whose coverage run has not been repeated on this RTL.
-- The full-size payload top misses the 533 MHz clock at the slow corner by 2.1 ps at two bits of an
-  egress select's committed descriptor (TNS -4.2 ps, `make synth TOP=mts_switch_payload`), on the
-  path from a queue head word through its SECDED correction. The bus top meets it with 9.7 ps to
-  spare. Earlier runs of this round missed on queue manager and stream table paths that the
-  release run meets, so several paths sit within tens of ps of the period and move with changes
-  elsewhere (doc/signoff.rst gives the runs).
+- The full-size bus top misses the 533 MHz clock at the slow corner by 134.1 ps on the present RTL
+  (TNS -11,191 ps at 266 endpoints, `make synth TOP=mts_switch_bus`), worst from the gate
+  control's registered cut time to its close time lanes, which the cut of the cycles before an
+  extended one lengthened. The gate control alone meets the period with 142 ps to spare after
+  layout, so the path is lost at full size. The path was not pipelined in this round, and the run
+  was not repeated. Port 2's ingress (-37.2 ps) and the list store's writer (-21.1 ps) also miss.
+  The release RTL met it with 9.7 ps (bus) and missed by 2.1 ps (payload). The payload top was not
+  synthesized on the present RTL.
 - `make pnr` lays the design out unit by unit, so paths between units are timed only by
-  `make synth`. The payload variant's cell manager ends with 29 router DRC violations at the pin
-  edges of its count RAM register files after three attempts (macro pins on the track grid, a tie
-  cell for every write mask pin, and the router run again while the count falls). The bus variant
-  closes.
-- The layouts do not all come from the release RTL (doc/signoff.rst says which RTL each row comes
-  from). The gate list store has not been laid out since its writer was triplicated (138,776 cells
-  in `make synth TOP=mts_gcl_store`). The routed ingress of both variants meets timing with no DRC
-  violation, but its equivalence proof gave no answer within 3,600 s (bus) or did not finish
-  (payload). The queue manager, cell manager, register block, gate control, egress and FRER rows
-  predate the last RTL changes of those units.
+  `make synth`. The payload variant's cell manager ends with 2 router DRC violations (M5
+  end-of-line keep-out between two nets) at the pin edges of its count RAM register files, after
+  earlier attempts ended at 29 (macro pins on the track grid, a tie cell for every write mask pin,
+  and the router run again while the count falls). The bus variant closes.
+- The gate list store has not been laid out since its writer was triplicated (138,776 cells in
+  `make synth TOP=mts_gcl_store`), nor under the repaired constraints. The routed ingress of both
+  variants meets timing with no DRC violation, but its equivalence proof gives no answer: the read
+  of its 12-entry stamp queue through a 4-bit index gives x past the last entry, which the proof
+  would have to rule out. Read through a view padded to 16 entries, as the port side does, it would
+  prove, but that RTL change was not made. The gate-level runs of doc/signoff.rst use earlier
+  netlists and were not repeated.
+- The constraints bound the paths from FIFO storage toward every port clock, its own write clock
+  included, so the loop from a storage word back to itself through its load mux is checked against
+  the port period rather than the write clock's period. That loop is one mux deep, far inside
+  either bound, but the bound is wider than its reason.
 - Coverage (`make coverage`) no longer runs in CI, which cannot afford it: it took 227 of the 362
   CPU minutes of the release's CI run, and CI has 150. It has to be run by hand, so a change can
   lower coverage or miss a cover point unseen until the next such run; the figures above come
-  from commit 39f7b2c, before frame preemption. The whole size sweeps (`make soak`) also run by
-  hand only.
+  from commit 39f7b2c, before frame preemption. A run on commit 72c9f5c was stopped unfinished
+  after an hour: Verilator refused the six mm_rx testbenches (an empty queue literal), and
+  egress_streams failed under Verilator on its commit order check while it passes in the simulator,
+  which is not yet explained. gate_ctrl_extended_edges failed there too, as it then did in the
+  simulator. The whole size sweeps (`make soak`) also run by hand only.
 - The CI rework moved the coverage rules into dv/coverage.mk and the mutant draw into
   scripts/mutant_draw.py, so the Makefile (521 lines, 627 before) and scripts/mutants.py (227
   lines, 495 before) are shorter, but the scripts as a whole are not.
