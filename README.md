@@ -121,8 +121,9 @@ measured again. Detail is in [doc/verification.rst](doc/verification.rst) and
 | line and branch coverage of rtl/, and cover points | 95.9% of lines, 98.1% of branches; all 288 cover point bins hit, none waived (commit 39f7b2c, with the list store testbench fix) | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason; no row lies in the frame preemption units yet | `make mutants` |
-| CI on the 8-core machine, clean clone of commit 92a1c81, empty HOME | every step passed; 132.7 CPU minutes (install 0.1, formal 23.3, lint 4.2, elab 0.1, test 101.7, mutants 3.3) and 18 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
-| CI on two cores of the same machine (`taskset -c 0,1`), clean clone of commit d288f01, before frame preemption's tests | 44 min wall and 84.6 CPU minutes; with the 132.7 CPU minutes above, two cores need at least 66 min | `.ci/run` |
+| CI on the 8-core machine, clean clone of commit 0d0020c, empty HOME, no other work after its first 13 minutes | every step passed; 130.4 CPU minutes (install 0.1, formal 28.3, lint 4.2, elab 0.1, test 94.4, mutants 3.3) and 18 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
+| the same CI while layouts and coverage builds loaded the machine (load average 20 to 25) | every step passed, 154.5 CPU minutes and 30 min wall, over the budget | `.ci/run` |
+| CI on two cores of the same machine (`taskset -c 0,1`), clean clone of commit d288f01, before frame preemption's tests | 44 min wall and 84.6 CPU minutes; with the 130.4 CPU minutes above, two cores need at least 65 min | `.ci/run` |
 | frame preemption at the top level, both variants: verify, mixed traffic, the five findings of the plan's review, holds, class changes, SMD errors and every reset | every test passes, with frames, counters, mCRC, FCS, fragment sizes, gaps, commit order and every correctionField as the model and the specification predict | `make test-top_mm_verify`, `_traffic`, `_block`, `_ptp`, `_hold`, `_flip`, `_smd`, `_resets` (and `top_payload_mm_...`) |
 | mixed express and preemptible traffic at line rate, every port | 1.0068 (bus) and 1.0132 (payload) of an ideal schedule of the same traffic that counts each cut's cost | `make test-top_mm_traffic`, `make test-top_payload_mm_traffic` |
 | express latency in the mixed traffic, ingress end to SFD, min / median / 90% / 99% / max | bus 550 / 815 / 3,025 / 4,882 / 5,047 ns, payload 270 / 331 / 588 / 764 / 810 ns, on commit b07854c before the early grant of waiting preemptible frames | the same |
@@ -186,6 +187,9 @@ weakness found in review, or a feature not yet built.
   included, so the loop from a storage word back to itself through its load mux is checked against
   the port period rather than the write clock's period. That loop is one mux deep, far inside
   either bound, but the bound is wider than its reason.
+- CI's CPU time grows with the load of the machine: the same commit took 130.4 CPU minutes alone
+  and 154.5 beside layouts and coverage builds, over the budget of 150. The repairs added 16 test
+  runs.
 - Coverage (`make coverage`) no longer runs in CI, which cannot afford it: it took 227 of the 362
   CPU minutes of the release's CI run, and CI has 150. It has to be run by hand, so a change can
   lower coverage or miss a cover point unseen until the next such run; the figures above come
