@@ -1113,6 +1113,27 @@ total       18          132.7
 That is inside the budget of 150 CPU minutes, and two cores need at least 66 minutes of wall time
 for it. The two-core run was not repeated on this commit.
 
+The repairs after frame preemption add 16 test runs. A clean clone of commit 0d0020c, run the same
+way with a full-top synthesis on the machine for its first minutes, passed every step with 294 tests
+passed and none failed:
+
+==========  ==========  ==========
+Step        Wall (min)  CPU (min)
+==========  ==========  ==========
+install     0.1         0.1
+formal      12.7        28.3
+lint        3.9         4.2
+elab        0.1         0.1
+test        17.4        94.4
+mutants     0.5         3.3
+total       18          130.4
+==========  ==========  ==========
+
+The same commit run while layouts and coverage builds kept the load average at 20 to 25 passed too,
+but took 154.5 CPU minutes (formal 31.1, test 114.9) and 30 minutes of wall time, so the budget
+holds only on a machine that CI has to itself. The CDC FIFO proof now also proves the transmit
+FIFO's mark flag, which took it from about 100 to about 470 CPU seconds.
+
 Mutants
 -------
 

@@ -121,7 +121,7 @@ measured again. Detail is in [doc/verification.rst](doc/verification.rst) and
 | line and branch coverage of rtl/, and cover points | 95.9% of lines, 98.1% of branches; all 288 cover point bins hit, none waived (commit 39f7b2c, with the list store testbench fix) | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason; no row lies in the frame preemption units yet | `make mutants` |
-| CI on the 8-core machine, clean clone of commit 0d0020c, empty HOME, no other work after its first 13 minutes | every step passed; 130.4 CPU minutes (install 0.1, formal 28.3, lint 4.2, elab 0.1, test 94.4, mutants 3.3) and 18 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
+| CI on the 8-core machine, clean clone of commit 0d0020c, empty HOME, a full-top synthesis sharing the machine in its first minutes | every step passed; 130.4 CPU minutes (install 0.1, formal 28.3, lint 4.2, elab 0.1, test 94.4, mutants 3.3) and 18 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
 | the same CI while layouts and coverage builds loaded the machine (load average 20 to 25) | every step passed, 154.5 CPU minutes and 30 min wall, over the budget | `.ci/run` |
 | CI on two cores of the same machine (`taskset -c 0,1`), clean clone of commit d288f01, before frame preemption's tests | 44 min wall and 84.6 CPU minutes; with the 130.4 CPU minutes above, two cores need at least 65 min | `.ci/run` |
 | frame preemption at the top level, both variants: verify, mixed traffic, the five findings of the plan's review, holds, class changes, SMD errors and every reset | every test passes, with frames, counters, mCRC, FCS, fragment sizes, gaps, commit order and every correctionField as the model and the specification predict | `make test-top_mm_verify`, `_traffic`, `_block`, `_ptp`, `_hold`, `_flip`, `_smd`, `_resets` (and `top_payload_mm_...`) |
