@@ -1132,7 +1132,8 @@ total       18          130.4
 The same commit run while layouts and coverage builds kept the load average at 20 to 25 passed too,
 but took 154.5 CPU minutes (formal 31.1, test 114.9) and 30 minutes of wall time, so the budget
 holds only on a machine that CI has to itself. The CDC FIFO proof now also proves the transmit
-FIFO's mark flag, which took it from about 95 seconds to between 330 and 470 seconds of wall time under load.
+FIFO's mark flag, which took it from about 95 seconds to between 330 and 470 seconds of wall time
+under load.
 
 Mutants
 -------
