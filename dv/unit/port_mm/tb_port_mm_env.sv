@@ -942,6 +942,11 @@ module tb_port_mm_env
   // the FIFO handshake lets a write be withdrawn only while its link is down
   task automatic flush_transmit();
     @(negedge tx_clk);
+    reset_transmit();
+  endtask
+
+  // Transmit reset of ten cycles from now, with the frames of both streams dropped
+  task automatic reset_transmit();
     tx_rst_n = 0;
     repeat (10) @(posedge tx_clk);
     start_order.delete();
@@ -951,6 +956,7 @@ module tb_port_mm_env
     preempt_id_q.delete();
     commit_clear(Variant);
     next_seq = 0;
+    assembly_id = -1;
     @(negedge tx_clk);
     tx_rst_n = 1;
     #(2us);
@@ -1463,19 +1469,7 @@ module tb_port_mm_env
     commit_frame(0, length, id);
     @(posedge tx_clk iff u_dut.tx_end[0] === 1'b1);
     repeat (wait_cycles) @(posedge tx_clk);
-    tx_rst_n = 0;
-    repeat (10) @(posedge tx_clk);
-    start_order.delete();
-    express_q.delete();
-    preempt_q.delete();
-    express_id_q.delete();
-    preempt_id_q.delete();
-    commit_clear(Variant);
-    next_seq = 0;
-    assembly_id = -1;
-    @(negedge tx_clk);
-    tx_rst_n = 1;
-    #(2us);
+    reset_transmit();
     if (tx_link_up !== 1'b1) fail({label, ": transmit link not up 2 us after the reset"});
     if (ended_seen[0] - base_ended[0] != ended)
       fail($sformatf("%s: %0d frames ended on the line, expected %0d", label,
@@ -1541,20 +1535,8 @@ module tb_port_mm_env
       end
       if (single) begin
         repeat (14) @(posedge tx_clk);
-        tx_rst_n = 0;
         expect_active = 0;
-        repeat (10) @(posedge tx_clk);
-        start_order.delete();
-        express_q.delete();
-        preempt_q.delete();
-        express_id_q.delete();
-        preempt_id_q.delete();
-        commit_clear(Variant);
-        next_seq = 0;
-        assembly_id = -1;
-        @(negedge tx_clk);
-        tx_rst_n = 1;
-        #(2us);
+        reset_transmit();
         if (tx_link_up !== 1'b1) fail({label, ": transmit link not up 2 us after the reset"});
         if (ended_seen[1] != base_ended[1] || end_toggles[1] != base_toggles[1])
           fail($sformatf(
