@@ -96,13 +96,14 @@ Tests that are known to fail are listed with their reason in
 ## Results
 
 Each figure below names the make target that measured it. The tests, proofs, mutants and CI times
-come from runs of `.ci/run` on a clean clone of commit 0d0020c with an empty HOME, which holds
-frame preemption and the repairs after it, and the layout figures from the RTL of that commit. The
-synthesis and coverage figures come from the release RTL unless a row says otherwise. The frame preemption figures of throughput, express latency and wait, and the
-preemptible octets after a hold come from runs of the named tests during its integration (commits
-b07854c to c3bf222); the fit rule changes after them were checked by those tests passing, not
-measured again. Detail is in [doc/verification.rst](doc/verification.rst) and
-[doc/signoff.rst](doc/signoff.rst), which also say which layout rows come from earlier RTL.
+come from runs of `.ci/run` on a clean clone of commit 0d0020c with an empty HOME, which holds frame
+preemption and the repairs after it, and the layout figures from the RTL of that commit. The
+synthesis and coverage figures come from the release RTL unless a row says otherwise. The
+throughput, latency and bound figures come from earlier runs of the named tests, which still pass on
+commit 0d0020c but whose figures were not read again, and those of frame preemption from runs during
+its integration (commits b07854c to c3bf222). Detail is in
+[doc/verification.rst](doc/verification.rst) and [doc/signoff.rst](doc/signoff.rst), which also say
+which layout rows come from earlier RTL.
 
 | what | result | target |
 |---|---|---|
