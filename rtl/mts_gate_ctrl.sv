@@ -2,16 +2,16 @@
 // store and the divider, the voted gate states and MAC hold, and the absolute close time of every
 // class with the next Set-And-Hold-MAC time.
 //
-// The close time of an open class is the end of the running entry plus the entry's stored open
-// run, and that of a closed class is the end of the entry. The next hold time is built as the
-// close time of a ninth class that only a Set-And-Hold-MAC entry closes. While a change is
-// pending, with or without a running list, a time past the change time is cut to the change time
-// plus the time the class stays open in the new list from its entry 0. In an extended last old
-// cycle the stored runs do not hold past the cycle end, so times stop there, and past it every
-// time is the end of the running entry. In the cycles ahead of the last old one a saturated run
-// stops at the change time less the extension. These times are computed
-// from the voted state in two stages, so they change in the same cycle as the gate states,
-// GATE_LATENCY cycles after a boundary. The MAC hold follows a cycle later.
+// The close time of an open class is the end of the running entry plus the entry's stored open run,
+// and that of a closed class is the end of the entry. The next hold time is built as the close time
+// of a ninth class that only a Set-And-Hold-MAC entry closes. While a change is pending, with or
+// without a running list, a time past the change time is cut to the change time plus the time the
+// class stays open in the new list from its entry 0. In an extended last old cycle the stored runs
+// do not hold past the cycle end, so times stop there, and past it every time is the end of the
+// running entry. In the cycles ahead of the last old one a saturated run stops at the change time
+// less the extension. These times are computed from the voted state in two stages, so they change
+// in the same cycle as the gate states, GATE_LATENCY cycles after a boundary. The MAC hold follows
+// a cycle later.
 module mts_gate_ctrl
   import mts_pkg::*;
   import mts_gcl_pkg::*;

@@ -1,11 +1,12 @@
 // One copy of the list store's writer, which runs the open-run precompute and the admin copy-back.
 //
 // The precompute reads the admin list into the state, scans it forward for the effective durations
-// and the end offsets (uncut, since an extended cycle runs past the cut), runs backward once for the open runs that wrap into the next cycle and again to
-// write every entry, and refuses a list with a short interval before writing anything. The
-// copy-back copies a port's oper bank into its admin bank after a swap. Each of the store's three
-// copies takes its next state and its own RAM copy's requests from its own vote of the three
-// states, so an upset in one copy never reaches a write.
+// and the end offsets (uncut, since an extended cycle runs past the cut), runs backward once for
+// the open runs that wrap into the next cycle and again to write every entry, and refuses a list
+// with a short interval before writing anything. The copy-back copies a port's oper bank into its
+// admin bank after a swap. Each of the store's three copies takes its next state and its own RAM
+// copy's requests from its own vote of the three states, so an upset in one copy never reaches a
+// write.
 (* keep_hierarchy *)
 module mts_gcl_precompute
   import mts_pkg::*;
@@ -166,9 +167,9 @@ module mts_gcl_precompute
   assign pc_err_interval = voted.err_interval;
   assign pc_entry0 = voted.entry0;
 
-  // Word written by the second backward pass. Entries after the last one that runs keep no
-  // runs, since only an extended cycle reaches them. An entry ahead of the first that sets or clears the hold
-  // takes the hold that the last such entry of the cycle leaves, so every cycle holds alike.
+  // Word written by the second backward pass. Entries after the last one that runs keep no runs,
+  // since only an extended cycle reaches them. An entry ahead of the first that sets or clears the
+  // hold takes the hold that the last such entry of the cycle leaves, so every cycle holds alike.
   logic running_entry;
   logic [NumTc-1:0][OpenRunW-1:0] run_step;
   logic [OpenRunW-1:0] hold_step;

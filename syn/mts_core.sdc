@@ -71,7 +71,8 @@ set fifo_storage [get_cells -quiet -hierarchical *.storage*]
 if {[llength $fifo_storage] > 0} {
   dict for {capture capture_period} $clock_periods {
     if {$capture ne "clk"} {
-      set_max_delay -ignore_clock_latency $capture_period -from $fifo_storage -to [get_clocks $capture]
+      set_max_delay -ignore_clock_latency $capture_period -from $fifo_storage \
+        -to [get_clocks $capture]
     }
   }
 }
