@@ -537,13 +537,16 @@ entry that fetches lasts at least ``MIN_INTERVAL`` (20 cycles at an increment of
 cut entry is the last of its cycle and fetches nothing. The one exception is the cut entry of an
 extended cycle, which fetches the next entry and then runs its whole interval (Config change).
 When the change is armed late in the cut entry, the entry after it starts late and fetches at once,
-so that engine can fetch twice within about 10 cycles, once per change. The figure below does not
-cover a wait that meets such a pair. A copy-back takes at most two of every five cycles, and each upset read adds one write-back. Over a
-wait of L cycles the other sources then take at most 1 + 8 x (1 + floor((L - 1) / 20)) +
-2 x ceil(L / 5) cycles, which is less than L for every L over 43. The precompute of a ConfigChange
-never meets an admin access, because the ConfigChange write completes only after it. Within
-``RESYNC_CYCLES`` of a time step the engines search for their place with a fetch every few cycles,
-so a grant can then come as late as ``RESYNC_CYCLES`` + ``GCL_GRANT_MAX`` cycles after the step.
+so that engine can fetch twice as little as 9 cycles apart, once per change. A swap does the same,
+because the old entry that the change time cuts may have fetched just before. Either adds at most
+one fetch of an engine to a wait, and ``GCL_GRANT_MAX`` covers both. A copy-back takes at most two
+of every five cycles, and each upset read adds one write-back. Over a wait of L cycles the other
+sources of N ports then take at most 1 + N x (2 + floor((L - 1) / 20)) + 2 x ceil(L / 5) cycles,
+which is less than L for every L over 83 with 8 ports and over 23 with 4. The precompute of a
+ConfigChange never meets an admin access, because the ConfigChange write completes only after it.
+Within ``RESYNC_CYCLES`` of a time step the engines search for their place with a fetch every few
+cycles, so a grant can then come as late as ``RESYNC_CYCLES`` + ``GCL_GRANT_MAX`` cycles after the
+step.
 
 The open-run precompute of a ConfigChange and the copy-back after a swap are jobs of the store's
 writer, which runs one at a time. When it is free, it takes the copy-back of a port whose own
@@ -2064,7 +2067,7 @@ Name                    Value                       Meaning
 ``APB_READ_WAIT``       2 cycles                    wait states of every register read
 ``GCL_ACCESS_LATENCY``  8 cycles                    from the list store's grant of an ADMIN_GATES or
                                                     ADMIN_INTERVAL read to its ``pready``
-``GCL_GRANT_MAX``       43 cycles                   at most, from the cycle after the first access
+``GCL_GRANT_MAX``       83 bus, 23 payload          at most, from the cycle after the first access
                                                     cycle of an admin list access (or after its wait
                                                     for INIT_DONE or COPY_BUSY) to the store's grant,
                                                     under the conditions in Gate control list
