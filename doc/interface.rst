@@ -1034,10 +1034,13 @@ start S of a cycle, that cycle is extended because 1,735 ns is within 562 + 1,54
 0x8A until S + 884 ns and 0x7C from there until CT. An extended cycle cuts no entry, so every
 boundary within it shows at ``GATE_LATENCY``, also one at or just after its cycle end. Its start
 follows the cut cycle before it, to which the note above on short cut entries applies. The engine
-fetches the entry after the cut while the cut entry runs, so when the change is armed less than
-about 20 cycles before the end of the cut entry, the entry after it can show up to that much later.
-The engine keeps the end of each entry from the cycle start as a 32-bit number of ns, so the entries
-after one that ends 2^32 - 1 ns or more after the cycle start do not run, and that entry holds.
+fetches the entry after the cut while the cut entry runs, so when PENDING is set less than
+``CUT_FETCH_LEAD`` cycles before the first cycle whose PTP time reaches the end of the cut entry, the
+entry after it can show up to ``CUT_FETCH_DELAY`` cycles later than ``GATE_LATENCY`` gives. At an
+increment above the reset one the entries after it can then show late too, each less late than the
+one before. The engine keeps the end of each entry from the cycle start as a 32-bit number of ns,
+so the entries after one that ends 2^32 - 1 ns or more after the cycle start do not run, and that
+entry holds.
 
 While a change is pending, writes to ADMIN_BASE_LO, ADMIN_BASE_HI, ADMIN_CYCLE, ADMIN_EXTENSION,
 ADMIN_LENGTH, ADMIN_GATES, ADMIN_INTERVAL and a further CONFIG_CHANGE are refused with ``pslverr``,
@@ -2087,6 +2090,27 @@ Name                    Value                       Meaning
                                                     selection showing the new states
 ``MIN_INTERVAL``        64 ns                       shortest entry interval and cycle time of a gate
                                                     control list
+``CUT_FETCH_LEAD``      20 bus, 12 payload          at most, cycles by which PENDING must come
+                                                    before the first cycle whose PTP time reaches
+                                                    the end of the cut entry of an extended cycle
+                                                    for the entry after it to show at
+                                                    ``GATE_LATENCY``, under the conditions of
+                                                    ``CUT_FETCH_DELAY`` (8 with a free store)
+``CUT_FETCH_DELAY``     17 bus, 13 payload          at most, cycles by which the entry after the cut
+                                                    of an extended cycle shows later than
+                                                    ``GATE_LATENCY`` gives, at increments up to
+                                                    3.2 ns and with at most one upset being
+                                                    corrected. With a free store it is 8 - k cycles,
+                                                    and none from k = 8 on, for a PENDING set k
+                                                    cycles before the first cycle whose PTP time
+                                                    reaches the end of the cut entry (k down to -1).
+                                                    Each cycle that the fetch of the entry waits for
+                                                    the store's grant adds one, at most one for each
+                                                    other port and one write-back. When the cut
+                                                    entry is entry 0 and PENDING is set less than
+                                                    6 cycles after the first cycle whose PTP time
+                                                    reaches the cycle start, k counts as if it were
+                                                    set 6 cycles after that cycle.
 ``OPEN_RUN_CAP``        65,535 ns                   value at which a stored open run saturates
 ``CHANGE_MARGIN``       8,192 ns                    earliest change time after a ConfigChange, measured
                                                     from its first access cycle
