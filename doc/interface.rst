@@ -818,8 +818,10 @@ that gets no cell at all (PORT_QUOTA is 0, or FREE_CELLS is 0 when it starts) is
 nothing to free, and the cell manager ignores a free of no cells.
 
 Frames from one ingress port to one egress port and traffic class leave in the order in which they
-ended. Frames of different ingress ports whose last octets are more than ``SETTLE_SKEW`` apart on
-the line are settled in the order of their ends, and closer ones in either order.
+ended. Express frames of 64 bytes or more that are not truncated, of different ingress ports, are
+settled in the order of their ends when their last octets are more than ``SETTLE_SKEW`` apart on
+the line, and closer ones in either order. Any other frame, a preemptible one for example, is
+settled in either order against the frames of other ingress ports, however far apart their ends.
 
 The admission pipeline takes at most one frame of a port in a cycle. The frames of one port, in
 both of its streams (Frame preemption), are settled in the order in which they ended on the line,
