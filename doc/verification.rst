@@ -376,7 +376,7 @@ held off every later admin access.
 The same test measures two waits. A register read of the admin list waits while a copy-back of
 another port runs and the engines ask for a fetch in every cycle in which the read would be
 granted, each at most once in 20 cycles, with one write-back. The longest wait for the grant was
-19 cycles against ``GCL_GRANT_MAX`` (43), which counts every source at its worst alignment at once.
+19 cycles against ``GCL_GRANT_MAX`` (83), which counts every source at its worst alignment at once.
 COPY_BUSY was measured while the writer ran 24 ConfigChange precomputes back to back, one at a
 time, with every port swapping again a change margin after its change and every engine fetching
 once in 20 cycles. It lasted at most 4,007 cycles against ``COPY_BUSY_MAX`` (15,408). The job

@@ -236,7 +236,7 @@ weakness found in review, or a feature not yet built.
   ingress takes them, so a long run of them fills the receive FIFO, which then cuts frames as the
   specification states.
 - Bounds never reached in a test: `CELL_RETURN_MAX` (longest 11 of 64 cycles bus, 10 payload,
-  `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 43 cycles) and `COPY_BUSY_MAX`
+  `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 83 cycles) and `COPY_BUSY_MAX`
   (longest 4,007 of 15,408 cycles), both `make test-gcl_store`.
 - The frer_messages Murphi model took 288 s of its 5-minute limit once at a load average of about
   45 (92 s at about 20), so `make model` can time out on a busier machine. The models leave out
@@ -249,14 +249,13 @@ weakness found in review, or a feature not yet built.
 - Weaknesses of the repairs after frame preemption, found in their readings and not mended: an
   INJ_ECC DESCRIPTOR injection armed before a flush can land on a ring word written during the
   flush, which the clear drops unread, so ARM clears and nothing is counted. The CDC FIFO proof
-  reaches the transmit FIFO's mark flag only in the last 15 of its 60 steps. A change armed late
-  can make one gate engine fetch twice within about 10 cycles, which `GCL_GRANT_MAX` does not cover,
-  as the specification states. `STREAM_CMD_WINDOW` and `SETTLE_SKEW` are worked out for express
-  frames of at least 64 bytes, and the bus figures add the worst case of every part, which no run
-  reached (the closest came within 2 ns). The constraints tell the payload port side by its MAC
-  cells' names and bound FIFO storage by the name `storage`. Synthesis warns that the reset of the
-  CDC FIFO's `rd_ack`, the AND of two synchronized resets, can pulse; the pulse can only release the
-  flop between clock edges, when its input is 0, so we left it.
+  reaches the transmit FIFO's mark flag only in the last 15 of its 60 steps. `STREAM_CMD_WINDOW` and
+  `SETTLE_SKEW` are worked out for express frames of at least 64 bytes, and the bus figures add the
+  worst case of every part, which no run reached (the closest came within 2 ns). The specification
+  leaves the order of a preemptible frame against other ports free. The constraints tell the payload
+  port side by its MAC cells' names and bound FIFO storage by the name `storage`. Synthesis warns
+  that the reset of the CDC FIFO's `rd_ack`, the AND of two synchronized resets, can pulse; the
+  pulse can only release the flop between clock edges, when its input is 0, so we left it.
 - Tests of the repairs: the flush tests sweep a window of flush offsets, not every offset, and
   top_repair_flush checks its counts per case, not against the model. tshark reads every L2 PTP
   header as version 2, so only the model comparison checks versionPTP there. A zero-delay
