@@ -537,13 +537,16 @@ entry that fetches lasts at least ``MIN_INTERVAL`` (20 cycles at an increment of
 cut entry is the last of its cycle and fetches nothing. The one exception is the cut entry of an
 extended cycle, which fetches the next entry and then runs its whole interval (Config change).
 When the change is armed late in the cut entry, the entry after it starts late and fetches at once,
-so that engine can fetch twice within about 10 cycles, once per change. The figure below does not
-cover a wait that meets such a pair. A copy-back takes at most two of every five cycles, and each upset read adds one write-back. Over a
-wait of L cycles the other sources then take at most 1 + 8 x (1 + floor((L - 1) / 20)) +
-2 x ceil(L / 5) cycles, which is less than L for every L over 43. The precompute of a ConfigChange
-never meets an admin access, because the ConfigChange write completes only after it. Within
-``RESYNC_CYCLES`` of a time step the engines search for their place with a fetch every few cycles,
-so a grant can then come as late as ``RESYNC_CYCLES`` + ``GCL_GRANT_MAX`` cycles after the step.
+so that engine can fetch twice as little as 9 cycles apart, once per change. A swap does the same,
+because the old entry that the change time cuts may have fetched just before. Either adds at most
+one fetch of an engine to a wait, and ``GCL_GRANT_MAX`` covers both. A copy-back takes at most two
+of every five cycles, and each upset read adds one write-back. Over a wait of L cycles the other
+sources of N ports then take at most 1 + N x (2 + floor((L - 1) / 20)) + 2 x ceil(L / 5) cycles,
+which is less than L for every L over 83 with 8 ports and over 23 with 4. The precompute of a
+ConfigChange never meets an admin access, because the ConfigChange write completes only after it.
+Within ``RESYNC_CYCLES`` of a time step the engines search for their place with a fetch every few
+cycles, so a grant can then come as late as ``RESYNC_CYCLES`` + ``GCL_GRANT_MAX`` cycles after the
+step.
 
 The open-run precompute of a ConfigChange and the copy-back after a swap are jobs of the store's
 writer, which runs one at a time. When it is free, it takes the copy-back of a port whose own
@@ -815,8 +818,10 @@ that gets no cell at all (PORT_QUOTA is 0, or FREE_CELLS is 0 when it starts) is
 nothing to free, and the cell manager ignores a free of no cells.
 
 Frames from one ingress port to one egress port and traffic class leave in the order in which they
-ended. Frames of different ingress ports whose last octets are more than ``SETTLE_SKEW`` apart on
-the line are settled in the order of their ends, and closer ones in either order.
+ended. Express frames of 64 bytes or more that are not truncated, of different ingress ports, are
+settled in the order of their ends when their last octets are more than ``SETTLE_SKEW`` apart on
+the line, and closer ones in either order. Any other frame, a preemptible one for example, is
+settled in either order against the frames of other ingress ports, however far apart their ends.
 
 The admission pipeline takes at most one frame of a port in a cycle. The frames of one port, in
 both of its streams (Frame preemption), are settled in the order in which they ended on the line,
@@ -1031,10 +1036,13 @@ start S of a cycle, that cycle is extended because 1,735 ns is within 562 + 1,54
 0x8A until S + 884 ns and 0x7C from there until CT. An extended cycle cuts no entry, so every
 boundary within it shows at ``GATE_LATENCY``, also one at or just after its cycle end. Its start
 follows the cut cycle before it, to which the note above on short cut entries applies. The engine
-fetches the entry after the cut while the cut entry runs, so when the change is armed less than
-about 20 cycles before the end of the cut entry, the entry after it can show up to that much later.
-The engine keeps the end of each entry from the cycle start as a 32-bit number of ns, so the entries
-after one that ends 2^32 - 1 ns or more after the cycle start do not run, and that entry holds.
+fetches the entry after the cut while the cut entry runs, so when PENDING is set less than
+``CUT_FETCH_LEAD`` cycles before the first cycle whose PTP time reaches the end of the cut entry, the
+entry after it can show up to ``CUT_FETCH_DELAY`` cycles later than ``GATE_LATENCY`` gives. At an
+increment above the reset one the entries after it can then show late too, each less late than the
+one before. The engine keeps the end of each entry from the cycle start as a 32-bit number of ns,
+so the entries after one that ends 2^32 - 1 ns or more after the cycle start do not run, and that
+entry holds.
 
 While a change is pending, writes to ADMIN_BASE_LO, ADMIN_BASE_HI, ADMIN_CYCLE, ADMIN_EXTENSION,
 ADMIN_LENGTH, ADMIN_GATES, ADMIN_INTERVAL and a further CONFIG_CHANGE are refused with ``pslverr``,
@@ -2064,7 +2072,7 @@ Name                    Value                       Meaning
 ``APB_READ_WAIT``       2 cycles                    wait states of every register read
 ``GCL_ACCESS_LATENCY``  8 cycles                    from the list store's grant of an ADMIN_GATES or
                                                     ADMIN_INTERVAL read to its ``pready``
-``GCL_GRANT_MAX``       43 cycles                   at most, from the cycle after the first access
+``GCL_GRANT_MAX``       83 bus, 23 payload          at most, from the cycle after the first access
                                                     cycle of an admin list access (or after its wait
                                                     for INIT_DONE or COPY_BUSY) to the store's grant,
                                                     under the conditions in Gate control list
@@ -2084,6 +2092,27 @@ Name                    Value                       Meaning
                                                     selection showing the new states
 ``MIN_INTERVAL``        64 ns                       shortest entry interval and cycle time of a gate
                                                     control list
+``CUT_FETCH_LEAD``      20 bus, 12 payload          at most, cycles by which PENDING must come
+                                                    before the first cycle whose PTP time reaches
+                                                    the end of the cut entry of an extended cycle
+                                                    for the entry after it to show at
+                                                    ``GATE_LATENCY``, under the conditions of
+                                                    ``CUT_FETCH_DELAY`` (8 with a free store)
+``CUT_FETCH_DELAY``     17 bus, 13 payload          at most, cycles by which the entry after the cut
+                                                    of an extended cycle shows later than
+                                                    ``GATE_LATENCY`` gives, at increments up to
+                                                    3.2 ns and with at most one upset being
+                                                    corrected. With a free store it is 8 - k cycles,
+                                                    and none from k = 8 on, for a PENDING set k
+                                                    cycles before the first cycle whose PTP time
+                                                    reaches the end of the cut entry (k down to -1).
+                                                    Each cycle that the fetch of the entry waits for
+                                                    the store's grant adds one, at most one for each
+                                                    other port and one write-back. When the cut
+                                                    entry is entry 0 and PENDING is set less than
+                                                    6 cycles after the first cycle whose PTP time
+                                                    reaches the cycle start, k counts as if it were
+                                                    set 6 cycles after that cycle.
 ``OPEN_RUN_CAP``        65,535 ns                   value at which a stored open run saturates
 ``CHANGE_MARGIN``       8,192 ns                    earliest change time after a ConfigChange, measured
                                                     from its first access cycle
