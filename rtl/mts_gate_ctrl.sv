@@ -335,31 +335,98 @@ module mts_gate_ctrl
     end
   end
 
-  // Change time less the old list's extension, in three steps. The last old cycle cannot start
-  // before this time less the cycle time, so an extended one leaves the cut list no earlier than
-  // here, while a saturated run follows the cut list past it.
+  // Change time less the old list's extension, in two steps and a delay. The last old cycle cannot
+  // start before this time less the cycle time, so an extended one leaves the cut list no earlier
+  // than here, while a saturated run follows the cut list past it. The middle and high words are
+  // formed for both borrows, so the value is ready a cycle before the second stage takes it, when
+  // the first stage compares with it.
   logic [15:0] early_low;
   logic early_low_borrow;
-  logic [TimeNsW-1:16] early_change_upper;
-  logic [31:16] early_extension_upper;
-  logic [31:0] early_word;
-  logic early_word_borrow;
+  logic [15:0] early_middle;
+  logic early_middle_borrow;
+  logic [15:0] early_middle_less;
+  logic early_middle_less_borrow;
   logic [TimeNsW-1:32] early_change_high;
+  logic [TimeNsW-1:32] early_change_high_less;
+  logic early_word_borrow;
+  logic [TimeNsW-1:0] early_next;
   logic [TimeNsW-1:0] early_cut;
 
   always_ff @(posedge clk) begin
     {early_low_borrow, early_low} <= {1'b0, out.change_time[15:0]} - {1'b0, out.extension[15:0]};
-    early_change_upper <= out.change_time[TimeNsW-1:16];
-    early_extension_upper <= out.extension[31:16];
-    {early_word_borrow, early_word[31:16]} <= {1'b0, early_change_upper[31:16]} -
-        {1'b0, early_extension_upper} - 17'(early_low_borrow);
-    early_word[15:0] <= early_low;
-    early_change_high <= early_change_upper[TimeNsW-1:32];
-    early_cut <= {early_change_high - 32'(early_word_borrow), early_word};
+    {early_middle_borrow, early_middle} <= {1'b0, out.change_time[31:16]} -
+        {1'b0, out.extension[31:16]};
+    {early_middle_less_borrow, early_middle_less} <= {1'b0, out.change_time[31:16]} -
+        {1'b0, out.extension[31:16]} - 17'd1;
+    early_change_high <= out.change_time[TimeNsW-1:32];
+    early_change_high_less <= out.change_time[TimeNsW-1:32] - 32'd1;
+    early_next <= {
+      early_word_borrow ? early_change_high_less : early_change_high,
+      early_low_borrow ? early_middle_less : early_middle,
+      early_low
+    };
+    early_cut <= early_next;
   end
 
+  assign early_word_borrow = early_low_borrow ? early_middle_less_borrow : early_middle_borrow;
+
   // Close times, first stage: entry end plus the open run
+  // Bits 63:16 of each close time are compared here with those of the cut times that the second
+  // stage will hold. We compare the entry end and the entry end with the run's carries into bits
+  // 16 and 32, and let the carries pick, so the second stage compares only the low 16 bits. A
+  // 64-bit compare and the select behind it in the second stage missed the clock at full size.
+  typedef struct packed {
+    logic greater;
+    logic equal;
+  } order_t;
+
+  typedef struct packed {
+    order_t top;
+    order_t high;
+    order_t middle;
+  } upper_order_t;
+
+  // Order of two 16-bit words
+  function automatic order_t order_of(input logic [15:0] value, input logic [15:0] cut);
+    return '{greater: value > cut, equal: value == cut};
+  endfunction
+
+  // Order of bits 63:16 of a close time against a cut
+  function automatic upper_order_t upper_order(
+      input logic [TimeNsW-1:16] cut, input logic [TimeNsW-1:16] entry_end,
+      input logic [31:0] entry_end_high_next, input logic valid, input logic carry_middle,
+      input logic carry_high);
+    upper_order_t order;
+    if (!valid) begin
+      order.top = order_of('1, cut[63:48]);
+      order.high = order_of('1, cut[47:32]);
+      order.middle = order_of('1, cut[31:16]);
+    end else begin
+      order.top = carry_high ? order_of(entry_end_high_next[31:16], cut[63:48]) :
+          order_of(entry_end[63:48], cut[63:48]);
+      order.high = carry_high ? order_of(entry_end_high_next[15:0], cut[47:32]) :
+          order_of(entry_end[47:32], cut[47:32]);
+      order.middle = carry_middle ? order_of(entry_end[31:16] + 16'd1, cut[31:16]) :
+          order_of(entry_end[31:16], cut[31:16]);
+    end
+    return order;
+  endfunction
+
+  // Carry of an open run into bit 16 of the time
+  function automatic logic run_carry(input logic [15:0] base, input logic [OpenRunW-1:0] run);
+    return {1'b0, base} + {1'b0, run} > 17'hFFFF;
+  endfunction
+
+  // Close time later than a cut
+  function automatic logic above(input upper_order_t order, input logic [15:0] close_low,
+                                 input logic [15:0] cut_low);
+    return order.top.greater || order.top.equal && (order.high.greater || order.high.equal &&
+        (order.middle.greater || order.middle.equal && close_low > cut_low));
+  endfunction
+
   logic [Lanes-1:0][TimeNsW-1:0] close_early;
+  upper_order_t [Lanes-1:0] cut_order;
+  upper_order_t [Lanes-1:0] early_order;
   logic [Lanes-1:0] early_lane;
   logic cut_enable;
   logic cut_ready;
@@ -368,6 +435,8 @@ module mts_gate_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_early <= '1;
+      cut_order <= '0;
+      early_order <= '0;
       early_lane <= '0;
       cut_enable <= 1'b0;
       cut_ready <= 1'b0;
@@ -381,21 +450,50 @@ module mts_gate_ctrl
       enable_close <= cfg_gate_enable;
       for (int c = 0; c < Lanes; c++) begin
         logic [IntervalW:0] low_sum;
+        logic add;
+        logic carry_middle;
+        logic carry_high;
         low_sum = add_run(out.entry_end[31:0], lane_run[c]);
+        add = out.show && lane_open[c] && !out.stretch;
+        carry_middle = add && run_carry(out.entry_end[15:0], lane_run[c]);
+        carry_high = add && low_sum[IntervalW];
         early_lane[c] <= out.before_last && out.extension != '0 && lane_run[c] == OpenRunCap;
         if (!out.oper_valid) close_early[c] <= '1;
-        else if (out.show && lane_open[c] && !out.stretch) begin
+        else if (add) begin
           close_early[c] <= {
             low_sum[IntervalW] ? out.entry_end_high_next : out.entry_end[63:32], low_sum[31:0]
           };
         end else close_early[c] <= out.entry_end;
+        cut_order[c] <= out.extended && !out.stretch ? upper_order(
+            out.cycle_end[63:16],
+            out.entry_end[63:16],
+            out.entry_end_high_next,
+            out.oper_valid,
+            carry_middle,
+            carry_high
+        ) : upper_order(
+            out.change_time[63:16],
+            out.entry_end[63:16],
+            out.entry_end_high_next,
+            out.oper_valid,
+            carry_middle,
+            carry_high
+        );
+        early_order[c] <= upper_order(
+            early_next[63:16],
+            out.entry_end[63:16],
+            out.entry_end_high_next,
+            out.oper_valid,
+            carry_middle,
+            carry_high
+        );
       end
     end
   end
 
   // Second stage: the cut at the change time, or in an extended cycle at its cycle end, which
-  // comes first. The time to cut at is picked a stage ahead, so each lane has one compare
-  // besides the early cut of a saturated run.
+  // comes first. The time to cut at is picked a stage ahead, so each lane compares its low bits
+  // with it and with the early cut of a saturated run.
   logic [TimeNsW-1:0] cut_time_q;
   logic [Lanes-1:0][TimeNsW-1:0] lane_close;
 
@@ -409,11 +507,8 @@ module mts_gate_ctrl
       for (int c = 0; c < Lanes; c++) begin
         logic later;
         logic early_later;
-        later = close_early[c][63:32] > cut_time_q[63:32] ||
-            close_early[c][63:32] == cut_time_q[63:32] &&
-            close_early[c][31:0] > cut_time_q[31:0];
-        early_later = close_early[c][63:32] > early_cut[63:32] ||
-            close_early[c][63:32] == early_cut[63:32] && close_early[c][31:0] > early_cut[31:0];
+        later = above(cut_order[c], close_early[c][15:0], cut_time_q[15:0]);
+        early_later = above(early_order[c], close_early[c][15:0], early_cut[15:0]);
         if (!enable_close) lane_close[c] <= '1;
         else if (early_lane[c] && early_later) lane_close[c] <= early_cut;
         else if (cut_enable && later) lane_close[c] <= cut_ready ? change_close[c] : cut_time_q;

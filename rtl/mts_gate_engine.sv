@@ -116,52 +116,54 @@ module mts_gate_engine
 
   always_ff @(posedge clk) fetch_word <= fetch_entry;
 
-  // Boundary compares: the top and high quarters and the low half apart, combined a cycle later.
-  // The time arrives late in the cycle, and a 32-bit compare of the high half after it came
-  // within 60 ps of the clock in one engine copy.
-  logic entry_top_greater;
-  logic entry_top_equal;
-  logic entry_high_greater;
-  logic entry_high_equal;
-  logic entry_low_reached;
-  logic change_top_greater;
-  logic change_top_equal;
-  logic change_high_greater;
-  logic change_high_equal;
-  logic change_low_reached;
-  logic full_top_greater;
-  logic full_top_equal;
-  logic full_high_greater;
-  logic full_high_equal;
-  logic full_low_reached;
+  // Boundary compares: the time against an end by 16-bit quarters, combined a cycle later. The
+  // time arrives late in the cycle, so no compare after it is wider than 16 bits.
+  typedef struct packed {
+    logic top_greater;
+    logic top_equal;
+    logic high_greater;
+    logic high_equal;
+    logic middle_greater;
+    logic middle_equal;
+    logic low_reached;
+  } time_order_t;
+
+  // Order of a time against an end
+  function automatic time_order_t time_order(input logic [TimeNsW-1:0] time_ns,
+                                             input logic [TimeNsW-1:0] limit);
+    time_order_t order;
+    order.top_greater = time_ns[63:48] > limit[63:48];
+    order.top_equal = time_ns[63:48] == limit[63:48];
+    order.high_greater = time_ns[47:32] > limit[47:32];
+    order.high_equal = time_ns[47:32] == limit[47:32];
+    order.middle_greater = time_ns[31:16] > limit[31:16];
+    order.middle_equal = time_ns[31:16] == limit[31:16];
+    order.low_reached = time_ns[15:0] >= limit[15:0];
+    return order;
+  endfunction
+
+  // Time at or past the end
+  function automatic logic time_reached(input time_order_t order);
+    return order.top_greater || order.top_equal && (order.high_greater || order.high_equal &&
+        (order.middle_greater || order.middle_equal && order.low_reached));
+  endfunction
+
+  time_order_t entry_order;
+  time_order_t change_order;
+  time_order_t full_order;
   logic entry_reached;
   logic change_reached;
   logic full_reached;
 
   always_ff @(posedge clk) begin
-    entry_top_greater <= now_ns[63:48] > voted.entry_end[63:48];
-    entry_top_equal <= now_ns[63:48] == voted.entry_end[63:48];
-    entry_high_greater <= now_ns[47:32] > voted.entry_end[47:32];
-    entry_high_equal <= now_ns[47:32] == voted.entry_end[47:32];
-    entry_low_reached <= now_ns[31:0] >= voted.entry_end[31:0];
-    change_top_greater <= now_ns[63:48] > voted.change_time[63:48];
-    change_top_equal <= now_ns[63:48] == voted.change_time[63:48];
-    change_high_greater <= now_ns[47:32] > voted.change_time[47:32];
-    change_high_equal <= now_ns[47:32] == voted.change_time[47:32];
-    change_low_reached <= now_ns[31:0] >= voted.change_time[31:0];
-    full_top_greater <= now_ns[63:48] > voted.full_end[63:48];
-    full_top_equal <= now_ns[63:48] == voted.full_end[63:48];
-    full_high_greater <= now_ns[47:32] > voted.full_end[47:32];
-    full_high_equal <= now_ns[47:32] == voted.full_end[47:32];
-    full_low_reached <= now_ns[31:0] >= voted.full_end[31:0];
+    entry_order  <= time_order(now_ns, voted.entry_end);
+    change_order <= time_order(now_ns, voted.change_time);
+    full_order   <= time_order(now_ns, voted.full_end);
   end
 
-  assign entry_reached = entry_top_greater || entry_top_equal &&
-      (entry_high_greater || entry_high_equal && entry_low_reached);
-  assign change_reached = change_top_greater || change_top_equal &&
-      (change_high_greater || change_high_equal && change_low_reached);
-  assign full_reached = full_top_greater || full_top_equal &&
-      (full_high_greater || full_high_equal && full_low_reached);
+  assign entry_reached  = time_reached(entry_order);
+  assign change_reached = time_reached(change_order);
+  assign full_reached   = time_reached(full_order);
 
   // A cancel is taken a cycle late, beside the change time compare. The swap of a change comes
   // one cycle after the first cycle at its change time, so a cancel written in that cycle must

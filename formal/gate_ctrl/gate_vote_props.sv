@@ -238,14 +238,18 @@ module gate_vote_props
       u_disturbed.cut_enable == u_intact.cut_enable &&
       u_disturbed.cut_ready == u_intact.cut_ready &&
       u_disturbed.close_early == u_intact.close_early &&
+      u_disturbed.cut_order == u_intact.cut_order &&
+      u_disturbed.early_order == u_intact.early_order &&
       u_disturbed.early_lane == u_intact.early_lane &&
       u_disturbed.early_low == u_intact.early_low &&
       u_disturbed.early_low_borrow == u_intact.early_low_borrow &&
-      u_disturbed.early_change_upper == u_intact.early_change_upper &&
-      u_disturbed.early_extension_upper == u_intact.early_extension_upper &&
-      u_disturbed.early_word == u_intact.early_word &&
-      u_disturbed.early_word_borrow == u_intact.early_word_borrow &&
+      u_disturbed.early_middle == u_intact.early_middle &&
+      u_disturbed.early_middle_borrow == u_intact.early_middle_borrow &&
+      u_disturbed.early_middle_less == u_intact.early_middle_less &&
+      u_disturbed.early_middle_less_borrow == u_intact.early_middle_less_borrow &&
       u_disturbed.early_change_high == u_intact.early_change_high &&
+      u_disturbed.early_change_high_less == u_intact.early_change_high_less &&
+      u_disturbed.early_next == u_intact.early_next &&
       u_disturbed.early_cut == u_intact.early_cut &&
       u_disturbed.cut_time_q == u_intact.cut_time_q &&
       u_disturbed.new_first_short == u_intact.new_first_short &&
@@ -272,16 +276,8 @@ module gate_vote_props
 
   `define GATE_ENGINE_SAME(a, b) ( \
       a.fetch_returned == b.fetch_returned && a.fetch_word == b.fetch_word && \
-      a.entry_top_greater == b.entry_top_greater && a.entry_top_equal == b.entry_top_equal && \
-      a.change_top_greater == b.change_top_greater && a.change_top_equal == b.change_top_equal && \
-      a.entry_high_greater == b.entry_high_greater && a.entry_high_equal == b.entry_high_equal && \
-      a.entry_low_reached == b.entry_low_reached && \
-      a.change_high_greater == b.change_high_greater && \
-      a.change_high_equal == b.change_high_equal && \
-      a.change_low_reached == b.change_low_reached && \
-      a.full_top_greater == b.full_top_greater && a.full_top_equal == b.full_top_equal && \
-      a.full_high_greater == b.full_high_greater && a.full_high_equal == b.full_high_equal && \
-      a.full_low_reached == b.full_low_reached && a.extend_parts == b.extend_parts && \
+      a.entry_order == b.entry_order && a.change_order == b.change_order && \
+      a.full_order == b.full_order && a.extend_parts == b.extend_parts && \
       a.change_within_parts == b.change_within_parts && \
       a.next_extend_parts == b.next_extend_parts && a.next_within_parts == b.next_within_parts && \
       a.next_cut == b.next_cut && a.first_cut == b.first_cut && \
