@@ -33,6 +33,8 @@ module mts_gate_ctrl
 
     output logic [  NumTc-1:0] gate_state,
     output logic [TimeNsW-1:0] close_ns  [NumTc],
+    output logic               gate_hold,
+    output logic [TimeNsW-1:0] hold_ns,
 
     output logic                        oper_bank,
     output logic                        pending,
@@ -105,6 +107,8 @@ module mts_gate_ctrl
       .change_time      (change_time),
       .gate_state       (gate_state),
       .close_ns         (close_ns_bits),
+      .gate_hold        (gate_hold),
+      .hold_ns          (hold_ns),
       .oper_bank        (oper_bank),
       .pending          (pending),
       .fetch_req        (fetch_req),
@@ -182,6 +186,7 @@ module mts_gate_ctrl
         status_resync,
         status_entry,
         gate_state,
+        gate_hold,
         oper_bank,
         pending,
         fetch_req,
