@@ -869,6 +869,16 @@ after it. For example, with seven entries of 5 us that open class 0 and then a c
 stores 30 us for class 0, so in entry 0 the class closes 35 us after the cycle start and a 12.3 us
 frame fits.
 
+The close times are formed from the voted engine state in two register stages, as many as the gate
+states pass through, so both change in the same cycle. The first stage adds each class's open run
+to the end of the running entry. Beside the add it compares bits 63:16 of the result with those of
+the limits that a pending change sets (the change time, or the cycle end of an extended cycle, and
+the change time less the extension for a saturated run). It compares the entry end as it is and
+with each carry of the run into it, and the run's carries pick the answer. The second stage then
+compares the low 16 bits and picks the close time or the time it is cut to. A 64-bit compare in
+the second stage, with the select of every lane's 64 bits behind it, is too long for the clock at
+full size.
+
 The engine loads the entry's hold and hold run with its gate states. The voted hold then passes one
 more register in the gate control, because it crosses into the transmit domain and a crossing must
 start at a flop, so it reaches the port's MAC merge sublayer one cycle after the gates. While the

@@ -115,7 +115,7 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       635 + 30   0d0020c  unit targets
 ``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
 ``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       281 + 18   c6b98ae  unit targets
-``mts_gate_ctrl``     68,060   9,349       142 / 0   42 / 0   552 / 0   14 / 0   0    all     proved       351 + 19   0d0020c  unit targets
+``mts_gate_ctrl``     68,073   9,376       190 / 0   46 / 0   558 / 0   15 / 0   0    all     proved       1828 + 73  8e826f1  unit targets
 ``mts_ingress``       12,592   1,783       448 / 0   36 / 0   602 / 0   26 / 0   0    all     not proved   99 + 2225  c6b98ae  unit targets
 ``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       420 + 32   c6b98ae  unit targets
 ``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       170 + 9    dacd06f  unit targets
@@ -126,11 +126,11 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 
 Rows with a commit in the RTL column were laid out under the present constraints (see Constraints
 above) by the unit targets, ``make PNR_CORES=4 build/pnr/UNIT/equiv.txt``, and also
-``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL of that commit of
-main. The RTL of these units has not changed since, up to commit 0d0020c, apart from a comment in
-the queue manager, so every such row holds for the present RTL. Recovery and removal are timed at
-every reset pin of these units. In the routed bus egress, for example, ``rst_n`` meets its worst
-recovery check with 1,100 ps to spare at WC and its worst removal check with 62 ps at BC.
+``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL of that commit. The
+RTL of these units has not changed since, up to commit 8e826f1, apart from a comment in the queue
+manager, so every such row holds for the present RTL. Recovery and removal are timed at every reset pin of these units. In the
+routed bus egress, for example, ``rst_n`` meets its worst recovery check with 1,100 ps to spare at
+WC and its worst removal check with 62 ps at BC.
 
 The rows marked earlier were laid out by ``make pnr`` under the earlier constraints, which timed no
 recovery or removal at the reset pins of a unit laid out alone, and have not been repeated under the
@@ -280,23 +280,23 @@ copy as the one signal that the RTL gives them all.
 =================  ====================================  ==============  ===================================
 Unit               Copies                                Registers each  Drivers reaching several copies
 =================  ====================================  ==============  ===================================
-``mts_gate_ctrl``  3 gate engine copies                  2,956           680 input ports, 4,101 copy registers
+``mts_gate_ctrl``  3 gate engine copies                  2,962           680 input ports, 4,101 copy registers
 ``mts_ptp_clock``  6 time copies (PTP and residence)     101             2 input ports, 162 cells outside the
                                                                          copies, 606 copy registers
 ``mts_gcl_store``  3 read pipeline copies                683             2 input ports, 219 cells outside the
                                                                          copies, 1,938 copy registers
 =================  ====================================  ==============  ===================================
 
-No tie cell or logic cell is shared between copies in any of them. The gate control and PTP clock
-rows are from their unit targets at commit 0d0020c, and the list store row is from ``make pnr
-PNR_UNITS="mts_gate_ctrl mts_ptp_clock mts_gcl_store"`` on an earlier RTL. Every TMR copy module
-that synthesis keeps falls under the same check, so the list store's writers and init and response
-copies will too when the store is laid out again. The payload variant's PTP clock, laid out by its
-unit targets at commit af3a3e8, has the same six copies of 101 registers and the same result: no
-shared tie or logic cell, with 2 input ports, 162 cells outside the copies and 606 copy registers
-reaching several copies. The router cloned none of the gate engine's state flops. ``make gatesim``
-flips state bits of one engine copy at a time in the routed gate control and finds every upset
-outvoted (see the gate-level runs below).
+No tie cell or logic cell is shared between copies in any of them. The gate control row is from its
+unit targets at commit 8e826f1, the PTP clock row from those at commit 0d0020c, and the list store
+row from ``make pnr PNR_UNITS="mts_gate_ctrl mts_ptp_clock mts_gcl_store"`` on an earlier RTL. Every
+TMR copy module that synthesis keeps falls under the same check, so the list store's writers and
+init and response copies will too when the store is laid out again. The payload variant's PTP clock,
+laid out by its unit targets at commit af3a3e8, has the same six copies of 101 registers and the
+same result: no shared tie or logic cell, with 2 input ports, 162 cells outside the copies and 606
+copy registers reaching several copies. The router cloned none of the gate engine's state flops.
+``make gatesim`` flips state bits of one engine copy at a time in the routed gate control and finds
+every upset outvoted (see the gate-level runs below).
 
 Synthesis hands every constant of a kept module to it through a port, so the constant that holds
 the unused set input (``SETN``) of every engine flop high came from one tie cell for all three
@@ -328,22 +328,22 @@ Top                       Cells      Area (um2)  Setup (WNS / TNS)  TMR copy che
 ``mts_switch_bus``        1,653,840  not read    -134.1 / -11,191   passed, every group three copies       ``make synth TOP=mts_switch_bus``
 ========================  =========  ==========  =================  =====================================  ======================================
 
-The last row is from the present RTL (commit 0d0020c), with frame preemption and the repaired
-constraints. It misses the period at 266 endpoints. The worst paths run in the gate controls of
-ports 6 and 3, from the registered cut time (``cut_time_q``) to the close time lanes
-(``lane_close``), where the close time of a cycle before an extended one is now cut as well.
-Synthesized alone at commit 14574a6, before its settle count moved into the voted state, ``make
-synth TOP=mts_gate_ctrl`` met the period with 125.8 ps to spare, and the gate control laid out at
-0d0020c meets it with 142 ps, so the full top loses about 260 ps on this path. Port 2's ingress misses by 37.2 ps at its
-current stamp (``cur_ts``) from the preemptible receive FIFO's pointer synchronizer, and the list
-store's writer by 21.1 ps from a gate engine state bit. The payload top was not synthesized on this
-RTL. The first two rows are from the release RTL (commit 4c537b4). There the bus top meets the 1,876 ps period at
-every endpoint, with 9.7 ps to spare. The payload top misses it by 2.1 ps (TNS -4.2 ps) at two
-bits of an egress select's committed descriptor (``commit_desc``), on the path from a queue head
-word through its SECDED correction. The check counts three copies of every gate engine (2,485
-registers each), both clocks (101), the list store's read pipeline (683), writer (6,406), init
-sequence (11) and register response (42), the queue head flags (128 bus, 64 payload) and enqueue
-flags (64 bus, 32 payload), and the head fields of every selection stage (13).
+The last row is from commit 0d0020c, with frame preemption and the repaired constraints. It misses
+the period at 266 endpoints. The worst paths run in the gate controls of ports 6 and 3, from the
+registered cut time (``cut_time_q``) to the close time lanes (``lane_close``), where the close time
+of a cycle before an extended one is now cut as well. Synthesized alone at commit 14574a6, before
+its settle count moved into the voted state, ``make synth TOP=mts_gate_ctrl`` met the period with
+125.8 ps to spare, and the gate control laid out at 0d0020c met it with 142 ps, so the full top
+loses about 260 ps on this path. Port 2's ingress misses by 37.2 ps at its current stamp
+(``cur_ts``) from the preemptible receive FIFO's pointer synchronizer, and the list store's writer
+by 21.1 ps from a gate engine state bit. The payload top was not synthesized on this RTL. The first
+two rows are from the release RTL (commit 4c537b4). There the bus top meets the 1,876 ps period at
+every endpoint, with 9.7 ps to spare. The payload top misses it by 2.1 ps (TNS -4.2 ps) at two bits
+of an egress select's committed descriptor (``commit_desc``), on the path from a queue head word
+through its SECDED correction. The check counts three copies of every gate engine (2,485 registers
+each), both clocks (101), the list store's read pipeline (683), writer (6,406), init sequence (11)
+and register response (42), the queue head flags (128 bus, 64 payload) and enqueue flags (64 bus, 32
+payload), and the head fields of every selection stage (13).
 
 Between the runs of this round the bus top missed by 42.4 ps at the queue manager's RAM address
 (``ram_addr``, from ``refill_last``), and a run on the branch that triplicated the flush
@@ -520,7 +520,7 @@ handshakes, status, gate states and events of the gate control, and ``pready``, 
 Netlist                   Test                                  Result  Edges checked                   Time (s)  Target
 ========================  ====================================  ======  ==============================  ========  =================
 ``mts_cell_mgr`` routed   ``tb_cell_mgr``, seed 1, two resets   passed  110,060 cycles                  30        ``make gatesim``
-``mts_gate_ctrl`` routed  ``tb_gate_ctrl`` upsets, seed 1       passed  9,761 cycles in 8 instances     37        ``make gatesim``
+``mts_gate_ctrl`` routed  ``tb_gate_ctrl`` upsets, seed 1       passed  9,693 cycles in 8 instances     107       ``make gatesim``
 ``mts_switch_bus``        top_smoke, seed 1                     passed  9,381 core and 17,592 port      107       ``make gatesim``
 ``mts_switch_payload``    top_payload_smoke, seed 1             passed  10,549 core and 12,365 port     175       ``make gatesim``
 ========================  ====================================  ======  ==============================  ========  =================
@@ -539,12 +539,13 @@ Upsets in the routed gate control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The gate control row runs the upset cases of the unit test (``tb_gate_ctrl`` with
-``+upsets_only``) on a routed netlist of an earlier RTL. Every port's gate control is a copy of
+``+upsets_only``) on the routed netlist of commit 8e826f1, from its unit targets
+(``build/pnr/gatesim_upset.result``). Every port's gate control is a copy of
 the netlist behind ``dv/gate/mts_gate_ctrl.sv``, while the gate list store and the divider stay
 RTL. Every port first arms a four-entry list from a past base. Then 48 upsets flip one state bit of
 one engine copy, going round the ports and copies, and 24 more come through the injection inputs.
 The run passes when the test's own checks pass: the gate states and close times match the schedule
-model in every cycle (146 boundaries), the mismatch event is seen in exactly one cycle per upset
+model in every cycle (177 boundaries), the mismatch event is seen in exactly one cycle per upset
 (72), and the bound assertions hold.
 
 The netlist is flat, so the state bits are found by name, for example
@@ -553,8 +554,8 @@ from the netlist and takes in any clone that the router made of a state flop. An
 output net of every flop of the bit to its inverse on a falling edge and releases it on the next
 one, so exactly one rising edge sees the flipped value, as in the RTL run.
 
-Every forced net slows the simulator down a lot, so this run lists only 32 of the 1,194 state bits
-of each copy, spread evenly over the state. With 32 the run took 37 s to 43 s, with 128 it had not
+Every forced net slows the simulator down a lot, so this run lists only 32 of the 1,367 state bits
+of each copy, spread evenly over the state. With 32 the run took 37 s to 107 s, with 128 it had not
 finished after 4 minutes, and with all of them not after 15 minutes. A drawn bit that is not listed
 moves on to the next listed one. To check the check, we ran it once with upsets that flipped
 nothing, which failed with 24 mismatch cycles for 72 upsets, and once with the same bit flipped in
@@ -600,19 +601,19 @@ the whole sweep 1,429 s. The PTP clock's runs are short (about 300 cycles and 10
 took 8 s to 9 s. With the expected correction left out of the testbench, the PTP clock's first run
 fails at its first upset, as the RTL run does.
 
-The sample run of the gate control above (32 bits of each copy, all three copies) still passes
-with these changes, in 86 s.
-
 Misses and limits
 -----------------
 
-- On the present RTL the bus top misses the 533 MHz clock at full size by 134.1 ps (TNS
-  -11,191 ps), worst in the gate control's close time lanes (above). The payload top was not
-  synthesized on it, and on the release RTL it missed by 2.1 ps at an egress select's committed
-  descriptor.
+- At commit 0d0020c the bus top missed the 533 MHz clock at full size by 134.1 ps (TNS
+  -11,191 ps), worst in the gate control's close time lanes, whose compares have since moved
+  (above). Neither full top has been synthesized on the present RTL, and on the release RTL the
+  payload top missed by 2.1 ps at an egress select's committed descriptor.
 - The payload variant's cell manager ends with 2 router DRC violations, both M5 end-of-line
   keep-out between two nets, in its latest layout (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
+- The gate control's upset sweep ran on the netlist of commit 9d7d5b4, whose engine state held
+  1,194 bits. On the present netlist, with 1,367 bits, only the sample run of 32 bits a copy has
+  run.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
 - The gate list store rows of both variants were laid out under the earlier constraints, with no
   recovery and removal checks at the unit's reset pins, and on older RTL.
