@@ -163,19 +163,24 @@ module mts_ingress
   localparam int unsigned StampW = $clog2(StampDepth);
 
   ts_capture_t              stamp_queue [StampDepth];
+  ts_capture_t              stamp_view  [ 2**StampW];
   logic        [StampW-1:0] stamp_rd;
   logic        [StampW-1:0] stamp_wr;
   logic        [  StampW:0] stamp_count;
   logic                     stamp_push;
   logic                     stamp_pop;
+  ts_capture_t              stamp_offer;
+  logic                     stamp_taken;
   ts_capture_t              cur_ts;
 
   function automatic logic [StampW-1:0] stamp_next(input logic [StampW-1:0] index);
     return index == StampW'(StampDepth - 1) ? '0 : index + 1'b1;
   endfunction
 
-  assign stamp_pop  = start && stamp_count != '0;
-  assign stamp_push = ts_valid && (start ? stamp_count != '0 : !cur_owed);
+  // An event that meets a start on an empty queue is pushed and popped in the same cycle, so that
+  // the push never waits for the take.
+  assign stamp_push = ts_valid && !cur_owed;
+  assign stamp_pop  = start && (stamp_count != '0 || ts_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,17 +202,28 @@ module mts_ingress
     end
   end
 
-  // A start never meets an owed stamp, so the stamp's source comes from flops alone and only the
-  // load waits for the take, which keeps the wide register off the end of the take path
-  logic stamp_from_queue;
-  logic stamp_load;
+  // Queue read through a power of two of entries, so that the index stays in range
+  for (genvar index = 0; index < StampDepth; index++) begin : gen_stamp_entry
+    assign stamp_view[index] = stamp_queue[index];
+  end
+  for (genvar index = StampDepth; index < 2 ** StampW; index++) begin : gen_stamp_pad
+    assign stamp_view[index] = '0;
+  end
 
-  assign stamp_from_queue = stamp_count != '0 && !cur_owed;
-  assign stamp_load = (start && (stamp_count != '0 || ts_valid)) || (ts_valid && cur_owed);
+  // The stamp that a start would take is registered every cycle, and the current stamp loads it
+  // in the cycle after the start. This keeps the take, which comes late from the receive FIFO's
+  // pointer, off the 128-bit load enable. No record reads the stamp in that cycle, because one is
+  // loaded two cycles after its start at the earliest. An owed stamp still loads at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp_taken <= 1'b0;
+    else stamp_taken <= stamp_pop;
+  end
 
   always_ff @(posedge clk) begin
     if (stamp_push) stamp_queue[stamp_wr] <= ts;
-    if (stamp_load) cur_ts <= stamp_from_queue ? stamp_queue[stamp_rd] : ts;
+    stamp_offer <= stamp_count != '0 ? stamp_view[stamp_rd] : ts;
+    if (stamp_taken) cur_ts <= stamp_offer;
+    else if (ts_valid && cur_owed) cur_ts <= ts;
   end
 
   // Gearbox to the buffer word; bytes past the end are zero
@@ -627,6 +643,11 @@ module mts_ingress
 
   // A frame's first word waits for the stamp of the frame before
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !cur_owed);
+  assert property (@(posedge clk) disable iff (!rst_n) cur_owed |-> stamp_count == '0);
+
+  // The current stamp loads from the offer a cycle after the start, never with an owed stamp and
+  // never in the cycle that a record reads it
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_taken |-> !cur_owed && !fin_load);
 
   // One answer per request
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> lk_outstanding != '0);
