@@ -80,7 +80,7 @@ Running it
 or by its own targets, ``make build/pnr/mts_lookup/equiv.txt`` (and ``build/pnr/UNIT/tmr.txt`` for a
 unit with TMR copies). ``make gatesim`` runs the gate-level check described further down. Both run
 outside CI. With ``PNR_CORES=4`` on a loaded 8-core machine, synthesis and layout of a unit took 1
-to 11 minutes in the last round, and a proof under a minute, except for the ingress (below).
+to 11 minutes in the last round, and a proof under a minute.
 
 A unit passes when all of these hold:
 
@@ -116,7 +116,7 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
 ``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       281 + 18   c6b98ae  unit targets
 ``mts_gate_ctrl``     68,060   9,349       142 / 0   42 / 0   552 / 0   14 / 0   0    all     proved       351 + 19   0d0020c  unit targets
-``mts_ingress``       12,592   1,783       448 / 0   36 / 0   602 / 0   26 / 0   0    all     not proved   99 + 2225  c6b98ae  unit targets
+``mts_ingress``       13,055   1,850       443 / 0   31 / 0   602 / 0   28 / 0   0    all     proved       226 + 10   fa98461  unit targets
 ``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       420 + 32   c6b98ae  unit targets
 ``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       170 + 9    dacd06f  unit targets
 ``mts_port``          64,602   9,034       408 / 0   53 / 0   859 / 0   26 / 0   0    all     proved       404 + 32   72c9f5c  unit targets
@@ -137,18 +137,11 @@ recovery or removal at the reset pins of a unit laid out alone, and have not bee
 present ones. The ``mts_gcl_store`` row predates the triplicated writer, init sequence and register
 response, which took the store from 40,750 to 138,776 cells in synthesis.
 
-Neither variant's routed ingress is proved equal to its RTL. Both route with no violation and meet
-setup and hold at both corners, but the proof ends without an answer inside its 3,600 s budget,
-after 2,225 s in the bus variant and 1,103 s in the payload variant. The checker cannot show the 128
-data bits of the current stamp (``cur_ts``) equal. That register loads from the stamp queue
-(``stamp_queue``) at its read index, and the queue has 12 entries (``RxStampDepth``) behind a 4-bit
-index, so the reference gives x for a read past the last entry. Under the strict rule for unknown
-values the netlist must agree with every value of that x, and the proof would have to find that the
-index never passes 11. With that x open to any netlist value (``golden_x: dont_care``), a run by
-hand outside any make target, the payload proof passes in seconds. The read therefore needs the
-same treatment in the RTL as those of the port side (see Port side equivalence below), through a
-view padded to 16 entries. Keeping the constant stamp bits that synthesis drops, which we tried
-first, left the payload proof without an answer after 933 s.
+The ingress reads its stamp queue (``stamp_queue``), which has 12 entries (``RxStampDepth``)
+behind a 4-bit index, through a view padded with zeros to 16 entries (``stamp_view``), as the port
+side does (see Port side equivalence below). A read past the last entry would give x in the
+reference, and under the strict rule for unknown values the proof would then have to show that the
+index never passes 11. The ingress rows were laid out with ``PNR_CORES=2``.
 
 Since its release path became a pipeline, the cell manager's count RAM is eight 128x64 register
 files. Each register file has a signal pin on every third M4 track along one edge, and its own M4
@@ -182,7 +175,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_egress``        31,184  4,266       416 / 0   45 / 0   894 / 0   20 / 0   0    all     proved       199 + 13    c6b98ae  unit targets
 ``mts_ptp_clock``     64,712  8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
 ``mts_lookup``        47,396  9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
-``mts_ingress``       17,178  2,426       396 / 0   33 / 0   580 / 0   29 / 0   0    all     not proved   158 + 1103  c6b98ae  unit targets
+``mts_ingress``       17,573  2,480       447 / 0   30 / 0   604 / 0   26 / 0   0    all     proved       277 + 16    fa98461  unit targets
 ``mts_csr``           47,104  6,460       356 / 0   54 / 0   559 / 0   28 / 0   0    all     proved       238 + 15    c6b98ae  unit targets
 ``mts_admission``     16,471  2,288       522 / 0   45 / 0   640 / 0   23 / 0   0    all     proved       144 + 7     dacd06f  unit targets
 ``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31    earlier  earlier
@@ -344,6 +337,36 @@ word through its SECDED correction. The check counts three copies of every gate 
 registers each), both clocks (101), the list store's read pipeline (683), writer (6,406), init
 sequence (11) and register response (42), the queue head flags (128 bus, 64 payload) and enqueue
 flags (64 bus, 32 payload), and the head fields of every selection stage (13).
+
+On the RTL of commit fa98461 the ingress loads its current stamp (``cur_ts``) in the cycle after a
+frame's start. A register (``stamp_offer``) takes in every cycle the stamp that a start would take,
+which is the head of the pairing queue, or the event of that cycle when the queue is empty. The
+start sets one flag (``stamp_taken``), and the current stamp loads the register in the next cycle,
+so the take from the receive FIFO no longer reaches the 128-bit load enable. An event that meets a
+start on an empty queue is pushed and popped in that cycle, so the queue's write enables do not
+wait for the take either. A record is loaded two cycles after its frame's start at the earliest,
+and an owed stamp still loads in the cycle of its event, so every record carries the same stamps as
+before. We ran the ingress unit tests by hand with the ingress of commit 2ef3a1e beside the new one
+on the same inputs (seeds 1 to 6 for ``ingress``, ``ingress_streams``, ``ingress_order`` and
+``ingress_link_cut``, seed 1 for the other ingress tests). Every handshake output was the same in
+every cycle, and so was every record, lookup request and buffer write.
+
+The take still loads the gearbox registers in its own cycle: the word buffer (``word_buffer``, 64
+bits bus, 256 payload) and, with more than one lane, the gather register (``gather``, 192 bits in
+use on the payload variant). No full-top run has shown them failing. The bus top was not
+synthesized again with this change. ``make synth TOP=mts_ingress`` gives the bus rows below, and
+the payload rows come from the same synthesis run by hand with ``BUF_LANES=4`` and
+``CELL_WORDS=4``. The ``cur_ts`` column comes from such runs with a timing report to that register
+added, which gave the same netlists. Slacks are in ps.
+
+=========  ========  ============================  ===============  ======
+Variant    RTL       Worst slack (endpoint)        Into ``cur_ts``  Cells
+=========  ========  ============================  ===============  ======
+bus        2ef3a1e   101.6 (``word_buffer``)       261.9            11,006
+bus        fa98461   201.1 (output ``bw_data``)    792.4            11,291
+payload    2ef3a1e   -20.6 (``gather``)            60.2             14,994
+payload    fa98461   8.4 (``gather``)              813.7            15,314
+=========  ========  ============================  ===============  ======
 
 Between the runs of this round the bus top missed by 42.4 ps at the queue manager's RAM address
 (``ram_addr``, from ``refill_last``), and a run on the branch that triplicated the flush
@@ -619,5 +642,3 @@ Misses and limits
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
 - Neither variant's gate list store has been laid out with its triplicated writer, or with a tie
   cell for every load, so its copies have not been checked for shared drivers.
-- Neither variant's routed ingress is proved equal to its RTL, because a read of its stamp queue can
-  pass the last of its 12 entries (above).
