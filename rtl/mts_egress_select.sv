@@ -318,55 +318,93 @@ module mts_egress_select
     end
   end
 
-  // Choice, express first
+  // Choice, express first. The head valid bits come last, through the queue manager's head check,
+  // so the other conditions of each class are folded into a mask from flops first, and the valid
+  // bits, enables and link_up meet only in the one-hot pick and the selects that it drives.
   logic [3:0] hold;
-  logic [NumTc-1:0] eligible;
-  logic [NumTc-1:0] eligible_unblocked;
-  logic [NumTc-1:0] eligible_top;
-  logic [NumTc-1:0] eligible_express;
-  logic [NumTc-1:0] eligible_pre;
-  logic [NumTc-1:0] eligible_chosen;
+  logic open_express;
+  logic open_pre;
+  logic [NumTc-1:0] valid;
+  logic [NumTc-1:0] mask_express;
+  logic [NumTc-1:0] mask_pre;
+  logic [NumTc-1:0] ready_express;
+  logic [NumTc-1:0] ready_pre;
+  logic [NumTc-1:0] pick_express;
+  logic [NumTc-1:0] pick_pre;
+  logic [NumTc-1:0] pick_sent;
+  logic [NumTc-1:0] pick_discard;
+  logic [NumTc-1:0] pick;
   logic [TcW-1:0] choice;
   logic choose;
   logic choose_express;
   logic choose_pre;
 
-  // With the link down only the highest head of either stream may go, so the discards run highest
-  // class first, one at a time, and a busy reader of that class's stream waits for nothing lower
-  always_comb begin
-    for (int tc = 0; tc < int'(NumTc); tc++) begin
-      eligible[tc] = head_valid[tc] && (!link_up || (s6_fit[tc] && gate_open[tc]));
-    end
-    eligible_unblocked = eligible & ~class_blocked;
-    for (int tc = 0; tc < int'(NumTc); tc++) begin
-      // A higher head whose class is changing stream still holds the lower ones back
-      eligible_top[tc] = eligible_unblocked[tc] && (link_up || (eligible >> (tc + 1)) == '0);
-    end
-    eligible_express = eligible_top & ~class_stream;
-    eligible_pre = eligible_top & class_stream & {NumTc{!(link_up && preempt_hold)}};
-  end
-
-  assign choose_express = enable && hold == '0 && |eligible_express;
   // A preemptible choice also waits out the cycle of a cut charge, because the raise below loads
   // the backlog in the same cycle
-  assign choose_pre = pre_enable && hold == '0 && |eligible_pre && !choose_express && !free_load;
-  assign choose = choose_express || choose_pre;
-  assign eligible_chosen = choose_express ? eligible_express : eligible_pre;
+  assign open_express = enable && hold == '0;
+  assign open_pre = pre_enable && hold == '0 && !free_load;
 
-  // Both streams are encoded in parallel, so the stream only picks a finished index
-  logic [TcW-1:0] choice_express;
-  logic [TcW-1:0] choice_pre;
-
+  // With the link up a class needs a fit and an open gate
   always_comb begin
-    choice_express = '0;
-    choice_pre = '0;
     for (int tc = 0; tc < int'(NumTc); tc++) begin
-      if (eligible_express[tc]) choice_express = TcW'(tc);
-      if (eligible_pre[tc]) choice_pre = TcW'(tc);
+      valid[tc] = head_valid[tc];
+      mask_express[tc] = s6_fit[tc] && gate_open[tc] && !class_blocked[tc] && !class_stream[tc];
+      mask_pre[tc] = s6_fit[tc] && gate_open[tc] && !class_blocked[tc] && class_stream[tc] &&
+          !preempt_hold;
     end
   end
 
-  assign choice = choose_express ? choice_express : choice_pre;
+  assign ready_express = valid & mask_express;
+  assign ready_pre = valid & mask_pre;
+
+  // Highest ready class of each stream, and a preemptible one only when no express class is. With
+  // the link down only the highest head of either stream may go, so the discards run highest
+  // class first, one at a time, and a busy reader of that class's stream waits for nothing lower.
+  // A higher head whose class is changing stream still holds the lower ones back.
+  always_comb begin
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      pick_express[tc] = link_up && open_express && ready_express[tc] &&
+          (ready_express >> (tc + 1)) == '0;
+      pick_pre[tc] = link_up && open_pre && ready_pre[tc] && (ready_pre >> (tc + 1)) == '0 &&
+          !(open_express && ready_express != '0);
+      pick_discard[tc] = !link_up && valid[tc] && !class_blocked[tc] &&
+          (valid >> (tc + 1)) == '0 && (class_stream[tc] ? open_pre : open_express);
+    end
+  end
+
+  assign pick_sent = pick_express | pick_pre;
+  assign pick = pick_sent | pick_discard;
+
+  // Whether a stream sends, found from the ready classes beside the pick and not from it
+  logic send_express;
+  logic send_pre;
+
+  assign send_express = link_up && open_express && ready_express != '0;
+  assign send_pre = link_up && open_pre && ready_pre != '0 &&
+      !(open_express && ready_express != '0);
+  assign choose_express = send_express || (pick_discard & ~class_stream) != '0;
+  assign choose_pre = send_pre || (pick_discard & class_stream) != '0;
+  assign choose = choose_express || choose_pre;
+
+  always_comb begin
+    choice = '0;
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      if (pick[tc]) choice = choice | TcW'(tc);
+    end
+  end
+
+  // Wire time and descriptor of the pick, selected by its one-hot bits
+  logic [31:0] wire_picked;
+  logic [DescriptorW-1:0] desc_picked;
+
+  always_comb begin
+    wire_picked = '0;
+    desc_picked = '0;
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      wire_picked = wire_picked | ({32{pick_sent[tc]}} & s3_wire[tc]);
+      desc_picked = desc_picked | ({DescriptorW{pick[tc]}} & head_desc[tc]);
+    end
+  end
 
   // Commit of a copy that is sent (commit and not commit_discard), kept in a flop of its own so
   // that the backlog select waits for no gate, and whether it was an express copy that the
@@ -394,12 +432,14 @@ module mts_egress_select
       commit_discard <= 1'b0;
     end else begin
       class_stream_last <= class_stream;
+      // A choice is made only at hold zero, so it comes last here
       if (restart || stream_changed) hold <= ResetHold;
-      else if (choose || hold_off) hold <= active ? HoldCyclesActive : HoldCycles;
+      else if (hold_off) hold <= active ? HoldCyclesActive : HoldCycles;
       else if (hold != '0) hold <= hold - 1'b1;
+      else if (choose) hold <= active ? HoldCyclesActive : HoldCycles;
       commit <= choose;
-      commit_sent <= choose && link_up;
-      commit_active <= choose_express && link_up && active;
+      commit_sent <= send_express || send_pre;
+      commit_active <= send_express && active;
       if (choose) begin
         commit_tc <= choice;
         commit_stream <= choose_pre ? StreamPreemptible : StreamExpress;
@@ -408,8 +448,9 @@ module mts_egress_select
     end
   end
 
+  // Loaded in every cycle, because the readers take it only with a commit
   always_ff @(posedge clk) begin
-    if (choose) commit_desc <= head_desc[choice];
+    commit_desc <= descriptor_t'(desc_picked);
   end
 
   mts_egress_projection #(
@@ -439,7 +480,7 @@ module mts_egress_select
   // The addend of the next cycle is chosen a cycle ahead, so the backlog loop starts at a flop:
   // the wire time of a copy about to be sent, or else the negated increment.
   always_ff @(posedge clk) begin
-    backlog_addend <= choose && link_up ? s3_wire[choice] : 32'd0 - increment_q16;
+    backlog_addend <= send_express || send_pre ? wire_picked : 32'd0 - increment_q16;
   end
 
   // A preemptible copy starts no earlier than T_P, so the backlog is raised to T_P plus one
@@ -452,7 +493,7 @@ module mts_egress_select
     backlog_low <= !at_least(backlog, raise_check);
   end
 
-  assign raise = choose_pre && link_up && backlog_low;
+  assign raise = send_pre && backlog_low;
 
   // Backlog countdown; in the cycle of a commit it only grows. An express copy committed with
   // preemption active leaves it alone until the projection loads it, and a held remainder keeps it.
@@ -553,10 +594,41 @@ module mts_egress_select
                    commit |-> head_valid[commit_tc] && (commit_discard || gate_open[commit_tc]))
   else $error("class %0d committed with no head or a closed gate", commit_tc);
 
-  // Strict priority within a stream: no higher class of the stream was eligible at the choice
+  // The pick against the priority rule written plainly: the highest eligible class of each
+  // stream, express first, and with the link down only the highest head of all
+  logic [NumTc-1:0] eligible;
+  logic [NumTc-1:0] eligible_top;
+  logic [NumTc-1:0] eligible_express;
+  logic [NumTc-1:0] eligible_pre;
+  logic rule_express;
+  logic rule_pre;
+  logic [TcW-1:0] rule_choice;
+
+  always_comb begin
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      eligible[tc] = head_valid[tc] && (!link_up || (s6_fit[tc] && gate_open[tc]));
+    end
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      eligible_top[tc] = eligible[tc] && !class_blocked[tc] &&
+          (link_up || (eligible >> (tc + 1)) == '0);
+    end
+    eligible_express = eligible_top & ~class_stream;
+    eligible_pre = eligible_top & class_stream & {NumTc{!(link_up && preempt_hold)}};
+    rule_express = enable && hold == '0 && eligible_express != '0;
+    rule_pre = pre_enable && hold == '0 && eligible_pre != '0 && !rule_express && !free_load;
+    rule_choice = '0;
+    for (int tc = 0; tc < int'(NumTc); tc++) begin
+      if (rule_express ? eligible_express[tc] : eligible_pre[tc]) rule_choice = TcW'(tc);
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-                   choose |-> (eligible_chosen >> choice) == NumTc'(1))
-  else $error("class %0d chosen over a higher eligible class", choice);
+                   choose_express == rule_express && choose_pre == rule_pre &&
+                   (!choose || choice == rule_choice))
+  else $error("class %0d chosen against the priority rule", choice);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick))
+  else $error("classes %b picked at once", pick);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit |-> class_stream[commit_tc] == commit_stream)
