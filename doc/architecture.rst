@@ -576,6 +576,13 @@ picked. While the transmit domain is in reset, only the highest class with a hea
 whichever stream it is, so the discards run highest class first, one at a time, and a busy reader
 makes the lower classes wait.
 
+The head valid bits are the last inputs of the choice to settle, because each one waits for the
+SECDED check of its head word in ``mts_queue_mgr``. The selection therefore folds every other
+condition of a class (fit, gate, stream, MAC merge hold) into a mask from its own flops and makes
+the choice a one-hot pick per class. The valid bits meet the masks in the pick, and the pick drives
+the AND-OR selects of the committed descriptor and of the backlog's wire time directly, with no
+class index in between. Whether a stream sends is found from the ready classes beside the pick.
+
 Both streams share one projection in commit order. The backlog of release 1.0 becomes F, the time
 at which the line is free of every committed frame, and ``mts_egress_projection`` keeps three more
 times beside it: X, the end of the last express frame, and S and E, the start and end of the last

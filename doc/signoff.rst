@@ -111,7 +111,7 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       77 + 3     0d0020c  unit targets
 ``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       212 + 6    0d0020c  unit targets
 ``mts_queue_mgr``     35,448   7,870       153 / 0   57 / 0   495 / 0   12 / 0   0    all     proved       210 + 7    c6b98ae  unit targets
-``mts_egress``        24,808   3,480       468 / 0   35 / 0   912 / 0   16 / 0   0    all     proved       165 + 6    c6b98ae  unit targets
+``mts_egress``        25,059   3,504       436 / 0   42 / 0   899 / 0   18 / 0   0    all     proved       317 + 22   06b9d50  unit targets
 ``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       635 + 30   0d0020c  unit targets
 ``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
 ``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       281 + 18   c6b98ae  unit targets
@@ -125,12 +125,13 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
 
 Rows with a commit in the RTL column were laid out under the present constraints (see Constraints
-above) by the unit targets, ``make PNR_CORES=4 build/pnr/UNIT/equiv.txt``, and also
-``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL of that commit of
-main. The RTL of these units has not changed since, up to commit 0d0020c, apart from a comment in
-the queue manager, so every such row holds for the present RTL. Recovery and removal are timed at
-every reset pin of these units. In the routed bus egress, for example, ``rst_n`` meets its worst
-recovery check with 1,100 ps to spare at WC and its worst removal check with 62 ps at BC.
+above) by the unit targets, ``make PNR_CORES=4 build/pnr/UNIT/equiv.txt`` (``PNR_CORES=2`` for
+the egress), and also ``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL
+of that commit of main. The RTL of the other units has not changed since, up to commit 0d0020c,
+apart from a comment in the queue manager, so every such row holds for the present RTL. Recovery
+and removal are timed at every reset pin of these units. In the routed bus egress, for example,
+``rst_n`` meets its worst recovery check with 1,103 ps to spare at WC and its worst removal check
+with 62 ps at BC.
 
 The rows marked earlier were laid out by ``make pnr`` under the earlier constraints, which timed no
 recovery or removal at the reset pins of a unit laid out alone, and have not been repeated under the
@@ -179,7 +180,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_buffer``        11,874  55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       121 + 3     0d0020c  unit targets
 ``mts_cell_mgr``      13,962  11,339      142 / 0   48 / 0   457 / 0   14 / 0   2    all     proved       247 + 4     0d0020c  unit targets
 ``mts_queue_mgr``     18,586  5,749       203 / 0   45 / 0   525 / 0   12 / 0   0    all     proved       175 + 7     c6b98ae  unit targets
-``mts_egress``        31,184  4,266       416 / 0   45 / 0   894 / 0   20 / 0   0    all     proved       199 + 13    c6b98ae  unit targets
+``mts_egress``        31,156  4,270       421 / 0   47 / 0   895 / 0   19 / 0   0    all     proved       354 + 29    06b9d50  unit targets
 ``mts_ptp_clock``     64,712  8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
 ``mts_lookup``        47,396  9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
 ``mts_ingress``       17,178  2,426       396 / 0   33 / 0   580 / 0   29 / 0   0    all     not proved   158 + 1103  c6b98ae  unit targets
