@@ -2,7 +2,9 @@
 // Every cycle the value adds its addend, which the user registers a cycle ahead: the negated
 // increment, or a wire time in a grow cycle. The value is kept as a low and a high half and the
 // carry out of the low half, which the high half takes one cycle later, so no chain in the loop
-// is longer than 16 bits. A load replaces the value, and a freeze keeps it.
+// is longer than 16 bits. A load replaces the value, and a freeze keeps it. The zero flag reads
+// the halves and the carry directly rather than the value, which keeps the carry's add off the
+// paths of its users.
 module mts_egress_countdown (
     input logic clk,
     input logic rst_n,
@@ -19,7 +21,8 @@ module mts_egress_countdown (
     input logic [31:0] load_value,
     input logic        freeze,
 
-    output logic [31:0] value
+    output logic [31:0] value,
+    output logic        zero
 );
 
   logic [15:0] value_low;
@@ -55,6 +58,7 @@ module mts_egress_countdown (
 
   // The high half with its carry is zero when it is all ones with a carry pending
   assign high_wrapped = &value_high && value_carry;
+  assign zero = value_low == '0 && (high_wrapped || (value_high == '0 && !value_carry));
   assign low_borrow = value_low < increment_q16[15:0];
   assign limit_index = 2'(low_borrow) - 2'(value_carry) + 2'd1;
 

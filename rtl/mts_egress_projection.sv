@@ -114,6 +114,7 @@ module mts_egress_projection
   logic [31:0] express_end;
   logic [31:0] pre_start;
   logic [31:0] pre_end;
+  logic pre_end_zero;
   logic load_express_end;
   logic load_pre_start;
   logic load_pre_end;
@@ -126,7 +127,7 @@ module mts_egress_projection
 
   assign pre_posting = (commit_sent && commit_stream == StreamPreemptible) ||
       (p1_valid && p1_stream == StreamPreemptible) || (p2_valid && p2_stream == StreamPreemptible);
-  assign pre_later = pre_end != '0 || pre_posting;
+  assign pre_later = !pre_end_zero || pre_posting;
   assign free_freeze = preempt_hold && pre_later;
 
   mts_egress_countdown u_express_end (
@@ -139,7 +140,10 @@ module mts_egress_projection
       .load         (load_express_end),
       .load_value   (express_end_value),
       .freeze       (commit_sent),
-      .value        (express_end)
+      .value        (express_end),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .zero         ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   mts_egress_countdown u_pre_start (
@@ -152,7 +156,10 @@ module mts_egress_projection
       .load         (load_pre_start),
       .load_value   (free_time),
       .freeze       (commit_sent || pre_post),
-      .value        (pre_start)
+      .value        (pre_start),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .zero         ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   mts_egress_countdown u_pre_end (
@@ -165,7 +172,8 @@ module mts_egress_projection
       .load         (load_pre_end),
       .load_value   (pre_end_value),
       .freeze       (free_freeze || commit_sent),
-      .value        (pre_end)
+      .value        (pre_end),
+      .zero         (pre_end_zero)
   );
 
   // Stage A1: max(S, T) + B in halves, and E at least T

@@ -507,7 +507,10 @@ module mts_egress_select
       .load         (free_load || raise),
       .load_value   (free_load ? free_load_value : raise_value),
       .freeze       (commit_sent || free_freeze),
-      .value        (backlog)
+      .value        (backlog),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .zero         ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_ff @(posedge clk) begin
