@@ -111,7 +111,7 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       77 + 3     0d0020c  unit targets
 ``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       212 + 6    0d0020c  unit targets
 ``mts_queue_mgr``     35,448   7,870       153 / 0   57 / 0   495 / 0   12 / 0   0    all     proved       210 + 7    c6b98ae  unit targets
-``mts_egress``        25,059   3,504       436 / 0   42 / 0   899 / 0   18 / 0   0    all     proved       317 + 22   06b9d50  unit targets
+``mts_egress``        24,770   3,479       430 / 0   36 / 0   897 / 0   16 / 0   0    all     proved       203 + 9    a7aa69a  unit targets
 ``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       635 + 30   0d0020c  unit targets
 ``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
 ``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       281 + 18   c6b98ae  unit targets
@@ -180,7 +180,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ``mts_buffer``        11,874  55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       121 + 3     0d0020c  unit targets
 ``mts_cell_mgr``      13,962  11,339      142 / 0   48 / 0   457 / 0   14 / 0   2    all     proved       247 + 4     0d0020c  unit targets
 ``mts_queue_mgr``     18,586  5,749       203 / 0   45 / 0   525 / 0   12 / 0   0    all     proved       175 + 7     c6b98ae  unit targets
-``mts_egress``        31,156  4,270       421 / 0   47 / 0   895 / 0   19 / 0   0    all     proved       354 + 29    06b9d50  unit targets
+``mts_egress``        30,813  4,247       429 / 0   42 / 0   898 / 0   17 / 0   0    all     proved       220 + 14    a7aa69a  unit targets
 ``mts_ptp_clock``     64,712  8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
 ``mts_lookup``        47,396  9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
 ``mts_ingress``       17,178  2,426       396 / 0   33 / 0   580 / 0   29 / 0   0    all     not proved   158 + 1103  c6b98ae  unit targets
