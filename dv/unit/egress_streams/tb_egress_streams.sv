@@ -709,6 +709,40 @@ module tb_egress_streams #(
     drain("hold time fit");
   endtask
 
+  // A class that moves to the preemptible stream is checked against the next hold time from its
+  // first choice there. Its 1,500-byte frame waits while the class's last express frame is on the
+  // line, and must not be committed across the hold time in the cycle in which the class moves.
+  task automatic change_fit_case();
+    longint unsigned long_end;
+    int taken;
+    class_preempt = 8'b0000_0000;
+    hold_ends = 1'b1;
+    enqueue(make_frame(200), 2);
+    wait_taken(2, "express frame");
+    while (!idle || end_due[0].size() != 0) cycles(1);
+    if (ends_held[0] != 1) fail($sformatf("%0d express ends held", ends_held[0]));
+    hold_time = now_ns + 64'd8000;
+    class_preempt = 8'b0000_0100;
+    enqueue(make_frame(1500), 2);
+    cycles(100);
+    if (queue[2].size() != 1) fail("class 2 changed stream before its express frame ended");
+    // T_P is the floor of 512 ns plus 511 ns, and the wire time 8 ns a byte
+    long_end = now_ns + 512 + 511 + (1500 + 20) * 8 + 100;
+    if (long_end <= hold_time) fail("long frame should not fit");
+    taken = commits_of_class[2];
+    hold_ends = 1'b0;
+    cycles(1000);
+    if (commits_of_class[2] != taken)
+      fail($sformatf(
+           "1,500-byte frame committed as its class moved, to end near %0d ns past a hold at %0d",
+           long_end,
+           hold_time
+           ));
+    hold_time = Never;
+    drain("change fit");
+    if (commits_of_class[2] != taken + 1) fail("class 2 never sent in its new stream");
+  endtask
+
   // While the transmit domain is in reset, head copies are discarded highest class first, one at
   // a time, whatever the stream of their class
   task automatic link_down_order_case();
@@ -779,6 +813,7 @@ module tb_egress_streams #(
       3: hold_time_fit_case();
       4: link_down_order_case();
       5: link_down_flip_case();
+      6: change_fit_case();
       default: begin
         mixed_traffic();
         hold_case();
