@@ -1232,3 +1232,16 @@ make formal were run on the committed design. A test marked planned does not exi
      - No RTL change. Config change says that the start can come up to two cycles later when the
        entry before S is cut to less than two cycles.
      - Read from the gate engine. No test.
+   * - 125
+     - Class 2 express, its 200-byte frame on the line with its end held back, the next hold time
+       about 8 us ahead, then MM_CLASS_PREEMPT moves class 2 to the preemptible stream with a
+       1,500-byte frame at its head. In the cycle in which the frame's end let the class move, the
+       selection's hold was at zero, so it chose the frame as preemptible on a fit checked under
+       the express rule, with no check against the hold time or T_P. The copy was committed to end
+       near 15,391 ns, 5.5 us past the hold time at 9,908 ns. The nine quiet cycles after a change
+       of a class's stream start one cycle late.
+     - medium
+     - Not mended yet. The selection should make no choice in the cycle in which a class's stream
+       changes (Fit rule with preemption), for which the comparison of the class streams with their
+       copy of a cycle before is already at hand in flops.
+     - egress_streams_change_fit and its random start run (fail, on the known-failures list).
