@@ -91,6 +91,25 @@ module mts_queue_mgr
     return index[0];
   endfunction
 
+  // Entry of the lowest set bit, by the same halving tree, so that no encoded index has to
+  // select among every queue afterwards
+  function automatic logic [PtrW-1:0] lowest_entry(input logic [NumQueues-1:0] bits,
+                                                   input logic [NumQueues*PtrW-1:0] entries);
+    logic [TreeW-1:0] found;
+    logic [PtrW-1:0] entry[TreeW];
+    found = TreeW'(bits);
+    for (int node = 0; node < int'(TreeW); node++) begin
+      entry[node] = node < int'(NumQueues) ? entries[node*PtrW+:PtrW] : '0;
+    end
+    for (int level = 0; level < int'(QueueIdxW); level++) begin
+      for (int node = 0; node < int'(TreeW >> (level + 1)); node++) begin
+        entry[node] = found[2*node] ? entry[2*node] : entry[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return entry[0];
+  endfunction
+
   function automatic logic [CheckPortW-1:0] lowest_port(input logic [NUM_PORTS-1:0] bits);
     logic [CheckPortW-1:0] index;
     index = '0;
@@ -300,23 +319,41 @@ module mts_queue_mgr
     end
   end
 
-  // Refill choice: round robin over the waiting queues, when no enqueue holds the port
+  // Refill choice: round robin over the waiting queues, when no enqueue holds the port. The
+  // queues after the last one refilled are kept as a mask, loaded with each refill, and the
+  // head pointer is picked along with the queue, so neither waits for a compare or an index.
   logic refill_issue;
   logic [QueueIdxW-1:0] refill_queue;
-  logic [QueueIdxW-1:0] refill_last;
+  logic [NumQueues-1:0] refill_after;
   logic [NumQueues-1:0] wait_after_last;
+  logic any_after_last;
+  logic [NumQueues*PtrW-1:0] head_ptr_flat;
+  logic [PtrW-1:0] refill_ptr;
 
   always_comb begin
-    for (int queue = 0; queue < int'(NumQueues); queue++)
-    wait_after_last[queue] = fill_wait[queue] && QueueIdxW'(queue) > refill_last;
+    for (int queue = 0; queue < int'(NumQueues); queue++) begin
+      head_ptr_flat[queue*PtrW+:PtrW] = head_ptr[queue];
+    end
   end
 
-  assign refill_issue = |fill_wait && !initializing && !check_issue && !enq_fire && !flush_clear;
-  assign refill_queue = |wait_after_last ? lowest_of(wait_after_last) : lowest_of(fill_wait);
+  assign wait_after_last = fill_wait & refill_after;
+  assign any_after_last = |wait_after_last;
 
+  // Both candidate sets are searched side by side, and the set is chosen last
+  assign refill_issue = |fill_wait && !initializing && !check_issue && !enq_fire && !flush_clear;
+  assign refill_queue = any_after_last ? lowest_of(wait_after_last) : lowest_of(fill_wait);
+  assign refill_ptr = any_after_last ? lowest_entry(wait_after_last, head_ptr_flat) :
+      lowest_entry(fill_wait, head_ptr_flat);
+
+  // From reset the round starts as if queue 0 had just been refilled
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) refill_last <= '0;
-    else if (refill_issue) refill_last <= refill_queue;
+    if (!rst_n) begin
+      refill_after <= ~NumQueues'(1);
+    end else if (refill_issue) begin
+      for (int queue = 0; queue < int'(NumQueues); queue++) begin
+        refill_after[queue] <= QueueIdxW'(queue) > refill_queue;
+      end
+    end
   end
 
   // Read pipeline: RAM request, array read, output register, decode register. A flush drops the
@@ -499,7 +536,7 @@ module mts_queue_mgr
       ram_addr  <= {enq_queue, tail_ptr[enq_queue]};
       ram_wdata <= enq_desc;
     end else begin
-      ram_addr  <= {refill_queue, head_ptr[refill_queue]};
+      ram_addr  <= {refill_queue, refill_ptr};
       ram_wdata <= '0;
     end
   end
