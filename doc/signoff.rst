@@ -110,7 +110,7 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
 ``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       77 + 3     0d0020c  unit targets
 ``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       212 + 6    0d0020c  unit targets
-``mts_queue_mgr``     35,448   7,870       153 / 0   57 / 0   495 / 0   12 / 0   0    all     proved       210 + 7    c6b98ae  unit targets
+``mts_queue_mgr``     35,132   7,886       189 / 0   58 / 0   471 / 0   15 / 0   0    all     proved       290 + 13   01c7aab  unit targets
 ``mts_egress``        24,808   3,480       468 / 0   35 / 0   912 / 0   16 / 0   0    all     proved       165 + 6    c6b98ae  unit targets
 ``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       635 + 30   0d0020c  unit targets
 ``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
@@ -178,7 +178,7 @@ Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  
 ====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
 ``mts_buffer``        11,874  55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       121 + 3     0d0020c  unit targets
 ``mts_cell_mgr``      13,962  11,339      142 / 0   48 / 0   457 / 0   14 / 0   2    all     proved       247 + 4     0d0020c  unit targets
-``mts_queue_mgr``     18,586  5,749       203 / 0   45 / 0   525 / 0   12 / 0   0    all     proved       175 + 7     c6b98ae  unit targets
+``mts_queue_mgr``     18,551  5,766       209 / 0   55 / 0   543 / 0   18 / 0   0    all     proved       194 + 8     01c7aab  unit targets
 ``mts_egress``        31,184  4,266       416 / 0   45 / 0   894 / 0   20 / 0   0    all     proved       199 + 13    c6b98ae  unit targets
 ``mts_ptp_clock``     64,712  8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
 ``mts_lookup``        47,396  9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
