@@ -128,6 +128,7 @@ package mts_gcl_pkg;
   typedef enum logic [3:0] {
     SeqIdle,
     SeqCopyRead,
+    SeqCopyAdvance,
     SeqCopyWait,
     SeqCopyWrite,
     SeqLoad,

@@ -188,6 +188,19 @@ module mts_gcl_precompute
     run_word.interval = voted.list_interval[voted.index];
   end
 
+  // Index steps. A copy-back moves its index on in the cycle after its read is granted, while the
+  // read is under way, so its write goes to the entry below the index and no grant waits for an
+  // add.
+  logic [GclIdxW-1:0] index_up;
+  logic [GclIdxW-1:0] copy_index;
+  logic copy_last_entry;
+  logic [GclIdxW:0] load_issued_up;
+
+  assign index_up = voted.index + 1'b1;
+  assign copy_index = voted.index - 1'b1;
+  assign copy_last_entry = copy_index == GclIdxW'(GclDepth - 1);
+  assign load_issued_up = voted.load_issued + 1'b1;
+
   always_comb begin
     seq_op_valid = 1'b0;
     seq_op_we = 1'b0;
@@ -200,12 +213,14 @@ module mts_gcl_precompute
         seq_op_valid = seq_read_valid;
         seq_op_we = 1'b1;
         seq_op_bank = !voted.bank;
+        seq_op_index = copy_index;
         seq_op_wdata = seq_read_word;
       end
       SeqCopyWrite: begin
         seq_op_valid = 1'b1;
         seq_op_we = 1'b1;
         seq_op_bank = !voted.bank;
+        seq_op_index = copy_index;
       end
       SeqLoad: begin
         seq_op_valid = voted.load_issued != voted.count;
@@ -225,15 +240,11 @@ module mts_gcl_precompute
   // are registered, and the entry just done becomes the follower of the next step.
   logic follow_first;
   logic follow_step;
-  logic follow_written;
-  logic [GclIdxW-1:0] follow_index;
 
   // In the second pass the entry just written becomes the follower a cycle after its write,
   // so the follower load never waits for the arbitration
-  assign follow_index = voted.step == SeqRunNext ? voted.index + 1'b1 : voted.index;
-  assign follow_written = 7'(voted.index) + 7'd1 <= 7'(voted.last_running);
   assign follow_first = voted.step == SeqRunStart || voted.step == SeqRunBack && voted.index == '0;
-  assign follow_step = voted.step == SeqRunBack || voted.step == SeqRunNext && follow_written;
+  assign follow_step  = voted.step == SeqRunBack || voted.step == SeqRunNext && running_entry;
 
   always_comb begin
     for (int c = 0; c < NumTc; c++) begin
@@ -282,9 +293,9 @@ module mts_gcl_precompute
       next.follow_free = !is_hold(voted.list_op[0]);
       next.follow_duration = voted.list_duration[0];
     end else if (follow_step) begin
-      next.follow_gates = voted.list_gates[follow_index];
-      next.follow_free = !is_hold(voted.list_op[follow_index]);
-      next.follow_duration = voted.list_duration[follow_index];
+      next.follow_gates = voted.list_gates[voted.index];
+      next.follow_free = !is_hold(voted.list_op[voted.index]);
+      next.follow_duration = voted.list_duration[voted.index];
     end
 
     // The entry's interval is taken ahead of its scan step, so the step's adds start from a
@@ -324,8 +335,25 @@ module mts_gcl_precompute
     end
 
     unique case (voted.step)
+      // The start values of a precompute are loaded in every idle cycle, whichever job is taken,
+      // because a copy-back reads none of them. Only the port, bank and step then wait for the
+      // job pick, which comes late behind the gate engines' request votes.
       SeqIdle: begin
         next.index = '0;
+        next.count = pick_count;
+        next.cycle = pick_cycle;
+        next.remaining = pick_cycle;
+        next.elapsed = '0;
+        next.load_issued = '0;
+        next.load_received = '0;
+        next.last_running = '0;
+        next.all_open = '1;
+        next.all_free = 1'b1;
+        next.hold_now = 1'b0;
+        next.hold_known = 1'b0;
+        next.hold_seen = 1'b0;
+        next.hold_seen_known = 1'b0;
+        next.interval_error = 1'b0;
         if (take_round_robin) next.copy_last = PortW'(copy_port);
         if (take_copy) begin
           next.port = PortW'(copy_port);
@@ -334,43 +362,24 @@ module mts_gcl_precompute
         end else if (take_precompute) begin
           next.port = PortW'(pc_port);
           next.bank = !oper_bank[pc_port];
-          next.count = pick_count;
-          next.cycle = pick_cycle;
-          next.remaining = pick_cycle;
-          next.elapsed = '0;
-          next.load_issued = '0;
-          next.load_received = '0;
-          next.last_running = '0;
-          next.all_open = '1;
-          next.all_free = 1'b1;
-          next.hold_now = 1'b0;
-          next.hold_known = 1'b0;
-          next.hold_seen = 1'b0;
-          next.hold_seen_known = 1'b0;
-          next.interval_error = 1'b0;
           next.step = SeqLoad;
         end
       end
 
-      // Copy-back, entry by entry
-      SeqCopyRead: if (seq_op_grant) next.step = SeqCopyWait;
+      // Copy-back, entry by entry. The read word is kept even when its write goes out at once.
+      SeqCopyRead: ;
+      SeqCopyAdvance: begin
+        next.index = index_up;
+        next.step  = SeqCopyWait;
+      end
       SeqCopyWait, SeqCopyWrite:
-      if (voted.step == SeqCopyWait && seq_read_valid && !seq_op_grant) begin
+      if (voted.step == SeqCopyWait && seq_read_valid) begin
         next.word = seq_read_word;
         next.step = SeqCopyWrite;
-      end else if (seq_op_grant) begin
-        next.index = voted.index + 1'b1;
-        if (voted.index == GclIdxW'(GclDepth - 1)) begin
-          next.cb_done = 1'b1;
-          next.step = SeqIdle;
-        end else begin
-          next.step = SeqCopyRead;
-        end
       end
 
       // Reads of the whole list, back to back, with the interval check
       SeqLoad: begin
-        if (seq_op_grant) next.load_issued = voted.load_issued + 1'b1;
         if (seq_read_valid) begin
           next.load_received = voted.load_received + 1'b1;
           if (seq_read_word.interval < 32'(MinIntervalNs)) next.interval_error = 1'b1;
@@ -383,22 +392,26 @@ module mts_gcl_precompute
 
       // Forward scan. The hold that the cycle end carries into the next cycle counts the entries
       // that run, and the hold of each entry counts every entry up to it, for an extended cycle.
+      // Each entry's own hold is found a step before it is written, so the writes of the hold
+      // flops do not wait for the read of its operation.
       SeqScanStep: next.step = SeqScanHigh;
-      SeqScanHigh: next.step = SeqScanOffset;
-      SeqScanOffset: begin
+      SeqScanHigh: begin
         if (voted.list_op[voted.index] inside {OpSetAndHold, OpSetAndRelease}) begin
           next.hold_seen = is_hold(voted.list_op[voted.index]);
           next.hold_seen_known = 1'b1;
         end
+        next.step = SeqScanOffset;
+      end
+      SeqScanOffset: begin
         if (scan_running) begin
           next.last_running = voted.index;
           next.all_open = voted.all_open & voted.list_gates[voted.index];
           next.all_free = voted.all_free && !is_hold(voted.list_op[voted.index]);
-          next.hold_now = next.hold_seen;
-          next.hold_known = next.hold_seen_known;
+          next.hold_now = voted.hold_seen;
+          next.hold_known = voted.hold_seen_known;
         end
-        next.list_hold[voted.index] = next.hold_seen;
-        next.list_hold_known[voted.index] = next.hold_seen_known;
+        next.list_hold[voted.index] = voted.hold_seen;
+        next.list_hold_known[voted.index] = voted.hold_seen_known;
         next.remaining = remaining_next;
         next.elapsed = scan_end;
         next.index = voted.index + 1'b1;
@@ -425,22 +438,18 @@ module mts_gcl_precompute
         end
       end
 
-      // Second backward pass writes every entry of the list
-      SeqRunWrite:
-      if (seq_op_grant) begin
+      // Second backward pass writes every entry of the list. The runs and the index follow in
+      // SeqRunNext, and entry 0 is taken while its write waits, since neither changes before the
+      // write goes out.
+      SeqRunWrite: if (voted.index == '0) next.entry0 = entry_of(run_word);
+      SeqRunNext: begin
         if (running_entry) begin
           next.run_next = run_step;
           next.hold_run_next = hold_step;
         end
         next.index = voted.index - 1'b1;
-        if (voted.index == '0) begin
-          next.entry0 = entry_of(run_word);
-          next.step   = SeqReport;
-        end else begin
-          next.step = SeqRunNext;
-        end
+        next.step  = SeqRunWrite;
       end
-      SeqRunNext: next.step = SeqRunWrite;
 
       SeqReport: begin
         next.pc_done = 1'b1;
@@ -450,12 +459,29 @@ module mts_gcl_precompute
 
       default: next.step = SeqIdle;
     endcase
+
+    // Granted access. The grant comes late, behind the gate engines' fetch requests, so it only
+    // picks between values worked out from the flops, and it is the last select of every field
+    // that it moves.
+    if (seq_op_grant) begin
+      unique case (voted.step)
+        SeqCopyRead: next.step = SeqCopyAdvance;
+        SeqCopyWait, SeqCopyWrite: begin
+          next.cb_done = copy_last_entry;
+          next.step = copy_last_entry ? SeqIdle : SeqCopyRead;
+        end
+        SeqLoad: next.load_issued = load_issued_up;
+        SeqRunWrite: next.step = voted.index == '0 ? SeqReport : SeqRunNext;
+        default: ;
+      endcase
+    end
   end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      copy_busy[p] = cb_valid[p] || voted.step inside {SeqCopyRead, SeqCopyWait, SeqCopyWrite} &&
-          voted.port == PortW'(p);
+      copy_busy[p] = cb_valid[p] || voted.step inside {
+        SeqCopyRead, SeqCopyAdvance, SeqCopyWait, SeqCopyWrite
+      } && voted.port == PortW'(p);
     end
   end
 
@@ -484,6 +510,9 @@ module mts_gcl_precompute
 
   // The job's port exists
   assert property (@(posedge clk) disable iff (!rst_n) 32'(voted.port) < NUM_PORTS);
+
+  // A copy-back read returns after its index has moved on
+  assert property (@(posedge clk) disable iff (!rst_n) voted.step == SeqCopyAdvance |-> !seq_read_valid);
 `endif
 
 endmodule

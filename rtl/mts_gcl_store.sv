@@ -273,7 +273,9 @@ module mts_gcl_store
   end
 
   // Request of the granted source, registered on its way to the RAMs. Each RAM copy gets the
-  // write, address and data of its own writer copy and its own write-back slot.
+  // write, address and data of its own writer copy and its own write-back slot. The sources
+  // below the fetches are picked by their own requests, so the late fetch pick is the last
+  // select and the writer's grant drives nothing here.
   logic issue_req;
   logic [2:0] issue_we;
   addr_t [2:0] issue_addr;
@@ -288,18 +290,18 @@ module mts_gcl_store
       if (init_active) begin
         issue_we[i]   = 1'b1;
         issue_addr[i] = init_voted[i].addr;
-      end else if (grant_correction) begin
+      end else if (correction_valid) begin
         issue_we[i]   = !correction_cancel;
         issue_addr[i] = pipe_voted[i].correction_addr;
-      end else if (grant_fetch) begin
+      end else if (fetch_pick_valid) begin
         issue_addr[i] = word_addr(fetch_pick, fetch_bank[fetch_pick], fetch_index[fetch_pick]);
-      end else if (grant_sequencer) begin
+      end else if (seq_op_valid[0]) begin
         issue_we[i]   = seq_op_we[i];
         issue_addr[i] = seq_addr[i];
-      end else if (grant_register) begin
+      end else if (register_op_valid) begin
         issue_we[i]   = cmd.write;
         issue_addr[i] = register_addr;
-      end else if (grant_scrub) begin
+      end else if (cfg_scrub_enable) begin
         issue_addr[i] = scrub_addr;
       end
     end
