@@ -848,6 +848,15 @@ ConfigChange never waits behind the copy-backs of other ports. Other copy-backs 
 robin. Taking them lowest port first, as we did before, let a stream of changes on low ports hold
 a high port's copy-back, and COPY_BUSY, without a bound.
 
+The writer's grant comes late in the cycle, behind the gate engines' fetch requests and their vote,
+and its job pick comes late behind their copy-back and precompute requests. The writer therefore
+works out every value that a grant moves from its own flops, and the grant only selects it. A
+copy-back moves its index on in the cycle after its read is granted, while the read is under way,
+and writes the entry below the index. The second backward pass steps its index and open runs in the
+cycle after each write. An idle writer loads the start values of a precompute in every cycle,
+because a copy-back reads none of them, so the job pick only sets the port, bank and step. None of
+this changes the length of a job.
+
 The init sequence and the register response are triplicated too. At reset the init walk writes
 zeros to every word of all three copies, and a single flag that said it was running would start it
 again after one upset and clear every list at once. Its flag and address are therefore one small

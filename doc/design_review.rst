@@ -16,8 +16,8 @@ transmit side and the readings of the other frame preemption units, except row 7
 by reading the register block after release 1.0. Rows 80 to 84 come from the review of the frame
 preemption plan before its RTL was written. Rows 96 to 101, 105, 106 and 109 to 112 come from a
 reading of the RTL and the constraints against the specification after frame preemption landed, and
-the other rows from 102 on from independent readings of their mends and of the specification. The
-last column names the tests and runs that exist and says whether they pass. A top-level test passes
+the other rows from 102 on from independent readings of their mends and of the specification, except
+row 125, which the full-size synthesis of the bus top found. The last column names the tests and runs that exist and says whether they pass. A top-level test passes
 unless it is on the known-failures list (dv/known_failures.txt), and the unit tests, make model and
 make formal were run on the committed design. A test marked planned does not exist yet.
 
@@ -1232,3 +1232,20 @@ make formal were run on the committed design. A test marked planned does not exi
      - No RTL change. Config change says that the start can come up to two cycles later when the
        entry before S is cut to less than two cycles.
      - Read from the gate engine. No test.
+   * - 125
+     - Full-size synthesis of the bus top missed the period by 21.1 ps from the last-entry flag of
+       one gate engine copy, through its fetch request, the request vote and the store's arbiter,
+       into the index of every writer copy. Synthesis had folded the writer's grant into the carry-in
+       of the index add, and the grant also loaded the copied word, the open runs and entry 0 of
+       every copy. The store alone missed by 173.6 ps from a copy-back request through the job pick
+       into the start values of the precompute.
+     - medium
+     - The writer works out every value that a grant moves from its flops and the grant picks it
+       last. A copy-back moves its index on in the cycle after its read is granted, the second
+       backward pass steps its index and runs in the cycle after each write, and an idle writer
+       loads the start values of a precompute in every cycle. Every job takes the same cycles.
+     - ``make synth TOP=mts_gcl_store`` (no path from a fetch request into the index, worst slack
+       105.5 ps) and ``make synth TOP=mts_gate_sched`` (no failing path in the store), the gcl_store
+       unit tests with the exact job lengths and the writer upsets, the gate_ctrl unit tests, the
+       gcl, gate, upset and repair_gates top-level tests of both variants, and the bus store's
+       layout, proof and routed TMR check (pass). The full top has not been synthesized again.

@@ -120,7 +120,7 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       420 + 32   c6b98ae  unit targets
 ``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       170 + 9    dacd06f  unit targets
 ``mts_port``          64,602   9,034       408 / 0   53 / 0   859 / 0   26 / 0   0    all     proved       404 + 32   72c9f5c  unit targets
-``mts_gcl_store``     51,517   40,508      121 / 0   79 / 0   452 / 0   36 / 0   0    all     proved       3348 + 84  earlier  earlier
+``mts_gcl_store``     195,869  59,365      33 / 0    89 / 0   428 / 0   38 / 0   0    all     proved       2575+657   b6e5319  unit targets
 ``mts_gate_divider``  4,718    582         739 / 0   52 / 0   1034 / 0  38 / 0   0    all     proved       66 + 2     8ce339e  unit targets
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
 
@@ -132,10 +132,14 @@ the queue manager, so every such row holds for the present RTL. Recovery and rem
 every reset pin of these units. In the routed bus egress, for example, ``rst_n`` meets its worst
 recovery check with 1,100 ps to spare at WC and its worst removal check with 62 ps at BC.
 
-The rows marked earlier were laid out by ``make pnr`` under the earlier constraints, which timed no
-recovery or removal at the reset pins of a unit laid out alone, and have not been repeated under the
-present ones. The ``mts_gcl_store`` row predates the triplicated writer, init sequence and register
-response, which took the store from 40,750 to 138,776 cells in synthesis.
+The gate list store was laid out the same way with ``PNR_CORES=3``, together with its
+``build/pnr/mts_gcl_store/tmr.txt``, on the RTL of commit b6e5319, which has the triplicated writer,
+init sequence and register response. Its worst check at WC is the recovery of ``rst_n`` at a
+writer flop, at the end of a long buffer chain, with 33.1 ps to spare.
+
+A row marked earlier was laid out by ``make pnr`` under the earlier constraints, which timed no
+recovery or removal at the reset pins of a unit laid out alone, and has not been repeated under the
+present ones.
 
 Neither variant's routed ingress is proved equal to its RTL. Both route with no violation and meet
 setup and hold at both corners, but the proof ends without an answer inside its 3,600 s budget,
@@ -283,16 +287,17 @@ Unit               Copies                                Registers each  Drivers
 ``mts_gate_ctrl``  3 gate engine copies                  2,956           680 input ports, 4,101 copy registers
 ``mts_ptp_clock``  6 time copies (PTP and residence)     101             2 input ports, 162 cells outside the
                                                                          copies, 606 copy registers
-``mts_gcl_store``  3 read pipeline copies                683             2 input ports, 219 cells outside the
-                                                                         copies, 1,938 copy registers
+``mts_gcl_store``  3 writer copies                       6,721           338 input ports, 1 cell outside the
+                                                                         copies, 20,163 copy registers
+``mts_gcl_store``  3 read pipeline, init and response    740, 11 and 44  2 input ports, 8 cells outside the
+                   copies                                                copies, 2,274 copy registers
 =================  ====================================  ==============  ===================================
 
 No tie cell or logic cell is shared between copies in any of them. The gate control and PTP clock
-rows are from their unit targets at commit 0d0020c, and the list store row is from ``make pnr
-PNR_UNITS="mts_gate_ctrl mts_ptp_clock mts_gcl_store"`` on an earlier RTL. Every TMR copy module
-that synthesis keeps falls under the same check, so the list store's writers and init and response
-copies will too when the store is laid out again. The payload variant's PTP clock, laid out by its
-unit targets at commit af3a3e8, has the same six copies of 101 registers and the same result: no
+rows are from their unit targets at commit 0d0020c, and the list store rows from its unit targets
+at commit b6e5319. Every TMR copy module that synthesis keeps falls under the same check. The
+payload variant's PTP clock, laid out by its unit targets at commit af3a3e8, has the same six
+copies of 101 registers and the same result: no
 shared tie or logic cell, with 2 input ports, 162 cells outside the copies and 606 copy registers
 reaching several copies. The router cloned none of the gate engine's state flops. ``make gatesim``
 flips state bits of one engine copy at a time in the routed gate control and finds every upset
@@ -483,7 +488,14 @@ write of the forward scan. The pick now selects each kind of job's port and para
 one-hot, and the scan takes its last-entry and running flags a step early. Triplicating the init
 sequence and the register response added 621 cells. In that run the worst path goes from a fetch
 request input (``fetch_req``) through the arbiter's writer grant into the state of each writer
-copy, with 21.2 ps to spare. The last row is the present RTL.
+copy, with 21.2 ps to spare. The operations and holds of frame preemption then took the writer state
+to 6,721 bits and each read pipeline copy to 740, and the store missed by 173.6 ps from ``cb_valid``
+through the job pick into the start values of the precompute, with 208.5 ps left from ``fetch_req``
+into the writer's index. The writer now takes every value that its grant or its job pick moves from
+its own flops (see Gates in the architecture page). Timed on the netlist of the last row, no fetch
+request reaches the index, every path from ``fetch_req`` into the writer state keeps 345.3 ps and
+every path from ``cb_valid`` or ``pc_valid`` keeps 392.3 ps, and the worst path is the feed-through
+from ``pc_valid`` to ``cb_ready`` with 105.5 ps. The last row is the present RTL.
 
 =============================  =======  ==========  =================  =====================  ===============================
 RTL                            Cells    Area (um2)  Setup (WNS / TNS)  TMR copy check         Target
@@ -495,13 +507,25 @@ writer in TMR as well          138,155  54,989      119.8 / 0          passed, 3
 init and response in TMR       138,776  55,072      21.2 / 0           passed, 3 x 6,406,     ``make synth TOP=mts_gcl_store``
                                                                        3 x 683, 3 x 42 and
                                                                        3 x 11
+hold of frame preemption       157,962  56,573      -173.6 / -5,406.2  passed, 3 x 6,721,     ``make synth TOP=mts_gcl_store``
+                                                                       3 x 740, 3 x 44 and
+                                                                       3 x 11
+grant and job pick from flops  155,087  56,289      105.5 / 0          passed, 3 x 6,721,     ``make synth TOP=mts_gcl_store``
+                                                                       3 x 740, 3 x 44 and
+                                                                       3 x 11
 =============================  =======  ==========  =================  =====================  ===============================
 
 The whole gate scheduler, synthesized alone by ``make synth TOP=mts_gate_sched`` (about 390,000
 cells), misses the period in both runs, by 92.2 ps before and by 21.9 ps after (TNS -20,038 and
 -1,404 ps). Every failing path runs inside a gate control, from its change time register to its
 close times, and none ends in the store. The TMR copy check passes in both, with the store's
-group of three copies of 683 registers in the second.
+group of three copies of 683 registers in the second. With the hold of frame preemption (commit
+2ef3a1e) the scheduler synthesizes to 614,414 cells and misses by 114.5 ps (TNS -75,686 ps), and
+with the writer's grant and job pick taken from flops to 614,659 cells and -132.1 ps (TNS -64,946
+ps). In both, every failing path still ends in a gate control's close times. The path from the
+last-entry flag of a gate engine copy through its fetch request into the writer's index, which
+missed at full size, had 130.7 ps to spare in the first and is gone in the second, where the
+writer's worst path (from the follower's duration into entry 0) keeps 135.8 ps.
 
 Gate-level runs
 ---------------
