@@ -5,8 +5,9 @@ module tb_gate_ctrl
 #(
     // 1 runs a step during the acceptance of a change on a port with an oper list instead of the
     // usual run, 2 a step before the change time that shows in the first access cycle, 3 the edge
-    // cases of the hold and the next hold time, 4 GATE_ENABLE set in mid-entry, and 5 the edge
-    // cases of an extended last old cycle
+    // cases of the hold and the next hold time, 4 GATE_ENABLE set in mid-entry, 5 the edge cases
+    // of an extended last old cycle, and 6 close times and cut times at the edges of the 16-bit
+    // parts of the time
     parameter int SCENARIO = 0
 );
 
@@ -1885,6 +1886,207 @@ module tb_gate_ctrl
     repeat (10000) @(negedge clk);
   endtask
 
+  // Close times at the edges of the 16-bit parts of the time
+
+  // List whose entry 0 ends 200 us into a 400 us cycle. In entry 0 classes 0 to 3 stay open about
+  // 40 us past its end, class 7 and the next hold time saturate, and the others close at its end.
+  function automatic list_t edge_list(input longint extension);
+    list_t list;
+    list = hold_list(4, 200000, 400000, '{0, 0, 0, 0}, '{8'hFF, 8'h8F, 8'h85, 8'h80});
+    list.interval[1] = 40000;
+    list.interval[2] = 64;
+    list.interval[3] = 159936;
+    list.extension = extension;
+    return list;
+  endfunction
+
+  // State bit of one field of a copy, given as a one-hot probe
+  function automatic int probe_bit(input gate_state_t probe);
+    for (int i = 0; i < GateStateW; i++) if (probe[i]) return i;
+    return -1;
+  endfunction
+
+  // Close times and the next hold time cycle by cycle from the first cycle in which PENDING is
+  // set. A time later than the change time is cut to it from the third cycle for 7 cycles, and
+  // then to the change time plus the new list's open time. Lanes in early_lanes (bit 8 for the
+  // hold) have a saturated run in a cycle ahead of the last old one, and are cut to the change
+  // time less the extension from the fourth cycle. An upset of the given state bit in copy 1
+  // meets the second cycle.
+  task automatic cut_window(input int port, input longint base, input logic [8:0] early_lanes,
+                            input int upset_bit, input string what);
+    logic [63:0] uncut[NumTc+1];
+    logic [63:0] seen[14][NumTc+1];
+    logic [63:0] change;
+    logic [63:0] early;
+    bit enabled;
+    int mismatch_before;
+    for (int c = 0; c < NumTc; c++) uncut[c] = 64'(model[port].close[c]);
+    uncut[NumTc] = 64'(model[port].hold_ns);
+    enabled = model[port].enable;
+    mismatch_before = mismatch_cycles;
+    fork
+      config_change(port, base, 1);
+      begin
+        do @(negedge clk); while (!status_pending[port]);
+        for (int k = 0; k < 14; k++) begin
+          for (int c = 0; c < NumTc; c++) seen[k][c] = close_ns[port][c];
+          seen[k][NumTc] = hold_ns[port];
+          @(negedge clk);
+        end
+      end
+      if (upset_bit >= 0) begin
+        do @(negedge clk); while (!status_pending[port]);
+        gen_port[0].upset(1, upset_bit);
+      end
+    join
+    change = change_time[port];
+    if (change !== 64'(base))
+      fail($sformatf("%s: change time %0d, expected %0d", what, change, base));
+    early = change - 64'(model[port].oper.extension);
+    for (int k = 0; k < 14; k++) begin
+      for (int c = 0; c <= NumTc; c++) begin
+        logic [63:0] expected;
+        logic [63:0] changed;
+        changed = c == NumTc ? 64'(change_hold(model[port])) : 64'(change_close(model[port], c));
+        if (!enabled) expected = '1;
+        else if (k >= 3 && early_lanes[c] && uncut[c] > early) expected = early;
+        else if (k >= 2 && uncut[c] > change) expected = k < 9 ? change : changed;
+        else expected = uncut[c];
+        if (seen[k][c] !== expected) begin
+          fail($sformatf("%s: %s %0d in cycle %0d of PENDING, expected %0d (uncut %0d)", what,
+                         c == NumTc ? "next hold" : $sformatf("class %0d close", c), seen[k][c], k,
+                         expected, uncut[c]));
+        end
+      end
+    end
+    if (upset_bit >= 0 && mismatch_cycles - mismatch_before != 1)
+      fail($sformatf("%s: %0d mismatch cycles for one upset", what,
+                     mismatch_cycles - mismatch_before));
+  endtask
+
+  // Cut times around the close times of entry 0 of the edge list, each followed by a cancel
+  task automatic edge_cuts(input int port, input longint cuts[$], input int upset_bit,
+                           input string what);
+    foreach (cuts[n]) begin
+      cut_window(port, cuts[n], '0, n == 0 ? upset_bit : -1, $sformatf("%s, cut %0d", what, n));
+      cancel_change(port);
+      repeat (100) @(negedge clk);
+    end
+  endtask
+
+  // Run the edge list with entry 0 ending at entry_end, from a step to just before its start
+  task automatic place_edge_list(input int port, input longint entry_end);
+    longint start = entry_end - 200000;
+    write_list(port, edge_list(100000));
+    time_step_to(start - 40000);
+    if (model[port].oper_valid) config_change(port, start, 1);
+    else cut_window(port, start, '0, -1, "first change at an edge");
+    wait_swap(port);
+    write_list(port, hold_list(2, 1000, 2000, '{0, 0}, '{8'h0F, 8'h03}));
+    while (longint'(now_ns) < start + 2000) @(negedge clk);
+  endtask
+
+  task automatic part_edges();
+    gate_state_t probe;
+    longint entry_end;
+    longint close_open;
+    longint close_saturated;
+    longint start;
+    longint change;
+    list_t list;
+
+    // Entry 0 ends 100 ns before a 64 Ki ns edge, so the runs carry into bit 16. The cuts take
+    // the close times of classes 0 and 7 and the end of entry 0 with equal upper parts and the
+    // low part less, equal and greater, and with the middle part one apart.
+    entry_end = 64'h0013_FF9C;
+    place_edge_list(0, entry_end);
+    close_open = entry_end + 40064;
+    close_saturated = entry_end + 65535;
+    probe = '0;
+    probe.change_time[16] = 1'b1;
+    edge_cuts(0, '{close_saturated - 1, close_saturated, close_saturated + 1, close_open - 1,
+                   close_open & ~longint'(16'hFFFF), entry_end, entry_end - 1,
+                   entry_end | longint'(16'hFFFF)}, probe_bit(probe), "carry into bit 16");
+
+    // The same with GATE_ENABLE clear: every close time stays infinite
+    set_enable(0, 0);
+    repeat (10) @(negedge clk);
+    cut_window(0, close_open - 1, '0, -1, "gate enable clear");
+    cancel_change(0);
+    repeat (10) @(negedge clk);
+    set_enable(0, 1);
+    repeat (100) @(negedge clk);
+
+    // Entry 0 ends 100 ns before 2^48, so the runs carry into bits 16, 32 and 48
+    entry_end = 64'h0000_FFFF_FFFF_FF9C;
+    place_edge_list(0, entry_end);
+    close_open = entry_end + 40064;
+    close_saturated = entry_end + 65535;
+    probe = '0;
+    probe.entry_end[48] = 1'b1;
+    edge_cuts(0, '{64'h0000_FFFF_FFFF_FFFF, 64'h0001_0000_0000_0000, close_saturated,
+                   close_saturated - 1, close_open + 64'h1_0000, entry_end}, probe_bit(probe),
+              "carry into bit 48");
+
+    // A change time at a 64 Ki ns edge past 2^48 swaps, and the new list runs across the edges
+    change = 64'h0001_0000_0001_0000;
+    cut_window(0, change, '0, -1, "swap at an edge");
+    wait_swap(0);
+    repeat (5000) @(negedge clk);
+
+    // A step back to entry 0 ending 100 ns before 2^32, so the runs carry into bits 16 and 32
+    entry_end = 64'h0000_0000_FFFF_FF9C;
+    place_edge_list(0, entry_end);
+    close_open = entry_end + 40064;
+    close_saturated = entry_end + 65535;
+    probe = '0;
+    probe.pending = 1'b1;
+    edge_cuts(0, '{64'h0000_0000_FFFF_FFFF, 64'h0000_0001_0000_0000, close_saturated - 64'h1_0000,
+                   close_saturated + 64'h1_0000, close_saturated}, probe_bit(probe),
+              "carry into bit 32");
+
+    // In entry 3 of the same cycle, a change time more than a cycle and the extension ahead cuts
+    // the saturated class 7 and the next hold time at the change time less the extension, which
+    // falls on each side of them
+    start = entry_end - 200000;
+    while (longint'(now_ns) < start + 241000) @(negedge clk);
+    close_saturated = start + 400000 + 65535;
+    probe = '0;
+    probe.before_last = 1'b1;
+    begin
+      longint early_cuts[5] = '{close_saturated - 1, close_saturated, close_saturated + 1,
+                                close_saturated & ~longint'(16'hFFFF),
+                                (close_saturated & ~longint'(16'hFFFF)) - 1};
+      foreach (early_cuts[n]) begin
+        cut_window(0, early_cuts[n] + 100000, 9'h180, n == 0 ? probe_bit(probe) : -1,
+                   $sformatf("early cut %0d", n));
+        cancel_change(0);
+        repeat (100) @(negedge clk);
+      end
+    end
+
+    // An extended last old cycle whose entry 2 runs to 2^33, past the cycle end 180 us earlier,
+    // and a change time 64 Ki ns past 2^33. Close times later than the cycle end are cut to it
+    // until then and at the change time from then on, both checked by the output checker.
+    list = hold_list(4, 360000, 400000, '{0, 0, 0, 0}, '{8'h8F, 8'h9B, 8'h99, 8'h00});
+    list.interval[1] = 20000;
+    list.interval[2] = 200000;
+    list.interval[3] = 64;
+    list.extension = 300000;
+    start = 64'h2_0000_0000 - 580000;
+    write_list(0, list);
+    time_step_to(start - 840000);
+    config_change(0, start - 800000, 1);
+    wait_swap(0);
+    write_list(0, hold_list(2, 1000, 2000, '{0, 0}, '{8'h0F, 8'h03}));
+    while (longint'(now_ns) < start - 380000) @(negedge clk);
+    probe = '0;
+    probe.extension[16] = 1'b1;
+    cut_window(0, 64'h2_0001_0000, '0, probe_bit(probe), "extended cycle");
+    wait_swap(0);
+    repeat (5000) @(negedge clk);
+  endtask
+
   initial begin
     list_t list;
     bit upsets_only;
@@ -1919,6 +2121,8 @@ module tb_gate_ctrl
       cancel_in_cut_entry(6);
       armed_after_cycle_start(4);
       settle_count_upset();
+    end else if (SCENARIO == 6) begin
+      part_edges();
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
