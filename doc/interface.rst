@@ -2109,8 +2109,8 @@ Name                    Value                       Meaning
                                                     Each cycle that the fetch of the entry waits for
                                                     the store's grant adds one, at most one for each
                                                     other port and one write-back. When the cut
-                                                    entry is entry 0 and PENDING is set less than
-                                                    6 cycles after the first cycle whose PTP time
+                                                    entry is entry 0 and PENDING is set 2 to 5
+                                                    cycles after the first cycle whose PTP time
                                                     reaches the cycle start, k counts as if it were
                                                     set 6 cycles after that cycle.
 ``OPEN_RUN_CAP``        65,535 ns                   value at which a stored open run saturates
