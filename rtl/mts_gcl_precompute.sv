@@ -337,7 +337,8 @@ module mts_gcl_precompute
     unique case (voted.step)
       // The start values of a precompute are loaded in every idle cycle, whichever job is taken,
       // because a copy-back reads none of them. Only the port, bank and step then wait for the
-      // job pick, which comes late behind the gate engines' request votes.
+      // job pick, which comes late behind the gate engines' request votes. The copy-back pointer
+      // (copy_last) moves only when a copy-back is taken with no precompute requested.
       SeqIdle: begin
         next.index = '0;
         next.count = pick_count;
@@ -512,7 +513,8 @@ module mts_gcl_precompute
   assert property (@(posedge clk) disable iff (!rst_n) 32'(voted.port) < NUM_PORTS);
 
   // A copy-back read returns after its index has moved on
-  assert property (@(posedge clk) disable iff (!rst_n) voted.step == SeqCopyAdvance |-> !seq_read_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      voted.step == SeqCopyAdvance |-> !seq_read_valid);
 `endif
 
 endmodule

@@ -275,7 +275,7 @@ module mts_gcl_store
   // Request of the granted source, registered on its way to the RAMs. Each RAM copy gets the
   // write, address and data of its own writer copy and its own write-back slot. The sources
   // below the fetches are picked by their own requests, so the late fetch pick is the last
-  // select and the writer's grant drives nothing here.
+  // select. The writer's grant only reaches the request flag, not the write, address or data.
   logic issue_req;
   logic [2:0] issue_we;
   addr_t [2:0] issue_addr;

@@ -524,7 +524,9 @@ module tb_gcl_store
       PhaseRunWrite: return step inside {SeqRunWrite, SeqRunNext} && at == index;
       PhaseReport: return step == SeqReport;
       PhaseTakeCopy: return cb_ready[port];
-      default: return step inside {SeqCopyRead, SeqCopyWait, SeqCopyWrite} && at == index;
+      default:
+      return step == SeqCopyRead && at == index ||
+          step inside {SeqCopyAdvance, SeqCopyWait, SeqCopyWrite} && at == (index + 1) % GclDepth;
     endcase
   endfunction
 
