@@ -1261,4 +1261,5 @@ make formal were run on the committed design. A test marked planned does not exi
        105.5 ps) and ``make synth TOP=mts_gate_sched`` (no failing path in the store), the gcl_store
        unit tests with the exact job lengths and the writer upsets, the gate_ctrl unit tests, the
        gcl, gate, upset and repair_gates top-level tests of both variants, and the bus store's
-       layout, proof and routed TMR check (pass). The full top has not been synthesized again.
+       layout, proof and routed TMR check (pass). ``make synth TOP=mts_switch_bus`` at
+       commit 2e159f5 shows no failing path in the store.

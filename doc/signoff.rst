@@ -323,30 +323,28 @@ Top                       Cells      Area (um2)  Setup (WNS / TNS)  TMR copy che
 ``mts_switch_bus``        1,080,424  245,418     9.7 / 0            passed, every group three copies       ``make synth TOP=mts_switch_bus``
 ``mts_switch_payload``    729,105    199,794     -2.1 / -4.2        passed, every group three copies       ``make synth TOP=mts_switch_payload``
 ``mts_switch_bus``        1,653,840  not read    -134.1 / -11,191   passed, every group three copies       ``make synth TOP=mts_switch_bus``
+``mts_switch_bus``        1,654,243  330,832     -77.2 / -1,911.8   passed, every group three copies       ``make synth TOP=mts_switch_bus``
+``mts_switch_payload``    1,058,624  249,138     -28.3 / -96.8      passed, every group three copies       ``make synth TOP=mts_switch_payload``
 ========================  =========  ==========  =================  =====================================  ======================================
 
-The last row is from commit 0d0020c, with frame preemption and the repaired constraints. It misses
-the period at 266 endpoints. The worst paths run in the gate controls of ports 6 and 3, from the
-registered cut time (``cut_time_q``) to the close time lanes (``lane_close``), where the close time
-of a cycle before an extended one is now cut as well. Synthesized alone at commit 14574a6, before
-its settle count moved into the voted state, ``make synth TOP=mts_gate_ctrl`` met the period with
-125.8 ps to spare, and the gate control laid out at 0d0020c met it with 142 ps, so the full top
-loses about 260 ps on this path. Port 2's ingress misses by 37.2 ps at its current stamp
-(``cur_ts``) from the preemptible receive FIFO's pointer synchronizer, and the list store's writer
-by 21.1 ps from a gate engine state bit. The payload top was not synthesized on this RTL. The first
-two rows are from the release RTL (commit 4c537b4). There the bus top meets the 1,876 ps period at
-every endpoint, with 9.7 ps to spare. The payload top misses it by 2.1 ps (TNS -4.2 ps) at two bits
-of an egress select's committed descriptor (``commit_desc``), on the path from a queue head word
-through its SECDED correction. The check counts three copies of every gate engine (2,485 registers
-each), both clocks (101), the list store's read pipeline (683), writer (6,406), init sequence (11)
-and register response (42), the queue head flags (128 bus, 64 payload) and enqueue flags (64 bus, 32
-payload), and the head fields of every selection stage (13).
+The last two rows are from the present RTL (commit 2e159f5). The bus top misses the period at 35
+endpoints. 34 lie in the gate engine copy 2 of port 6, from a state bit of copy 1 through the voter
+into the next state, on nets of 145 and 215 loads. The other seven gate controls meet the period,
+and ``make synth TOP=mts_gate_ctrl`` meets it with 270.1 ps. The last endpoint is a bit of the
+register read data (-5.0 ps). The payload top misses at 8 bits of two egress selections' committed
+descriptors (``commit_desc``), on the path from a queue head word through its SECDED correction.
+A run of the same RTL without the zero check of the preemptible end in the egress and without the
+refill choice of the queue manager, both on paths that then missed, gave -9.9 ps (bus) and +5.1 ps
+(payload). Both tops therefore sit near the period, and their worst paths move with changes
+elsewhere in the design.
 
-Between the runs of this round the bus top missed by 42.4 ps at the queue manager's RAM address
-(``ram_addr``, from ``refill_last``), and a run on the branch that triplicated the flush
-sequence's state missed by 121.3 ps at the stream table's write data from ``init_busy``. Neither
-path was changed in the RTL afterwards, and neither misses in the release run, so both sit close
-to the period and move with changes elsewhere.
+The third row is from commit 0d0020c, the first RTL with the extended last old cycle run on through
+its list. There the worst paths ran from the gate control's registered cut time to its close time
+lanes, which now compare their upper bits a stage earlier (see Gates in the architecture document).
+The first two rows are from the release RTL (commit 4c537b4). The check counts three copies of every
+gate engine (2,962 registers each at present), both clocks (101), the list store's writer (6,721),
+read pipeline, init sequence and register response, the queue head flags (128 bus, 64 payload) and
+enqueue flags (64 bus, 32 payload), and the head fields of every selection stage (13).
 
 The payload top used to miss by 5.8 ps (TNS -52.6 ps) at nine bits of the stream table's newest
 entry (``newest`` in ``mts_frer``), on the path from the recovery stage's sequence delta

@@ -131,11 +131,11 @@ which layout rows come from earlier RTL.
 | longest express wait behind a preemptible remainder, a = 0 / 1 / 2 / 3 | payload 70 / 122 / 173 / 224 ns against B of 115 / 166 / 218 / 269 ns | `make test-top_payload_mm_block` |
 | latest preemptible octet after a Set-And-Hold-MAC boundary | 91 ns bus, 87 ns payload, against MM_HOLD_ADVANCE (1,210 ns and 240 ns at a = 0) | `make test-top_mm_hold`, `make test-top_payload_mm_hold` |
 | 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
-| full-size synthesis, slow corner, 1,876 ps | present RTL, bus: -134.1 ps (TNS -11,191 ps, 266 endpoints), 1,653,840 cells, every TMR copy kept apart; payload not run. Release RTL: bus +9.7 ps, payload -2.1 ps | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
+| full-size synthesis, slow corner, 1,876 ps | present RTL (commit 2e159f5): bus -77.2 ps (TNS -1,911.8 ps, 35 endpoints), 1,654,243 cells; payload -28.3 ps (TNS -96.8 ps, 8 endpoints), 1,058,624 cells; every TMR copy kept apart in both. Release RTL: bus +9.7 ps, payload -2.1 ps | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
 | routed gate control, upset sweep | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
 | routed PTP clock, upset sweep | all 606 count bits of the six copies flipped over 6 runs, time, stamps and corrections exact | `make gatesim` |
-| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants but the gate list store laid out again on the present RTL: every net routed, no negative setup or hold slack; no router DRC violation but 2 in the payload cell manager; every routed netlist proved equal to its RTL but the ingress of both variants; routed TMR copies share no tie cell or driver | `make pnr` (the units' own targets, doc/signoff.rst) |
+| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants but the payload gate list store laid out again on the present RTL: every net routed, no negative setup or hold slack; no router DRC violation but 2 in the payload cell manager; every routed netlist proved equal to its RTL; routed TMR copies share no tie cell or driver | `make pnr` (the units' own targets, doc/signoff.rst) |
 
 ## Known issues
 
@@ -144,9 +144,9 @@ weakness found in review, or a feature not yet built.
 
 - Not built: 802.1CB latent error detection, cyclic queuing, asynchronous shaping and the 25 Gb/s
   trunk variant.
-- Frame preemption is not signed off. Every unit but the gate list store is laid out on its RTL,
-  but the full bus top misses the clock (below), the payload top was not synthesized on it,
-  gate-level runs and coverage were not run on it, there is no proof of `mts_mm_tx` or `mts_mm_rx`,
+- Frame preemption is not signed off. Every unit is laid out on its RTL (the gate list store in
+  the bus variant only), but both full tops miss the clock (below), gate-level runs of the full
+  tops and coverage were not run on it, there is no proof of `mts_mm_tx` or `mts_mm_rx`,
   and the planted-fault table holds no row in its units, because the table's 30 rows were all drawn
   before they landed.
 - Frame preemption, by specification: the payload variant's `PRE_RELEASE_EXTRA` (256 ns) is set
@@ -169,26 +169,34 @@ weakness found in review, or a feature not yet built.
 - Frame preemption, tests: the verify FAILED state is checked at the top level only in `make soak`
   (its 3.2 ms wait), releaseAdvance is checked for continuations only, and the top-level tests do
   not run under Verilator, whose coverage run has not been repeated on this RTL.
-- The full-size bus top misses the 533 MHz clock at the slow corner by 134.1 ps on the present RTL
-  (TNS -11,191 ps at 266 endpoints, `make synth TOP=mts_switch_bus`), worst from the gate
-  control's registered cut time to its close time lanes, which the cut of the cycles before an
-  extended one lengthened. The gate control alone meets the period with 142 ps to spare after
-  layout, so the path is lost at full size. The path was not pipelined in this round, and the run
-  was not repeated. Port 2's ingress (-37.2 ps) and the list store's writer (-21.1 ps) also miss.
-  The release RTL met it with 9.7 ps (bus) and missed by 2.1 ps (payload). The payload top was not
-  synthesized on the present RTL.
+- Both full-size tops miss the 533 MHz clock at the slow corner (`make synth`, commit 2e159f5).
+  The bus top misses by 77.2 ps (TNS -1,911.8 ps at 35 endpoints). 34 of them lie in one gate
+  engine copy of port 6, from a state bit of another copy through its voter into the next state,
+  on nets of up to 215 loads, and one in the register read data (-5.0 ps). The other seven gate
+  controls, of the same RTL, meet it, and the gate control alone meets it with 270.1 ps
+  (`make synth TOP=mts_gate_ctrl`) and with 190 ps after layout. The payload top misses by 28.3 ps
+  (TNS -96.8 ps at 8 endpoints) at the egress selections' committed descriptor (`commit_desc`),
+  from a queue head word through its SECDED correction. These figures follow two rounds of RTL
+  repair of the worst paths. The first, without the last egress and queue manager changes, gave
+  -9.9 ps (bus) and +5.1 ps (payload) in one run outside any commit of main, so both paths sit near
+  the period and move with changes elsewhere. The bus top is worse than the -29.1 ps listed before
+  the extended-cycle repair, and better than the -134.1 ps (TNS -11,191 ps) after it. The release
+  RTL met the period with 9.7 ps (bus) and missed by 2.1 ps (payload).
 - `make pnr` lays the design out unit by unit, so paths between units are timed only by
   `make synth`. The payload variant's cell manager ends with 2 router DRC violations (M5
   end-of-line keep-out between two nets) at the pin edges of its count RAM register files, after
   earlier attempts ended at 29 (macro pins on the track grid, a tie cell for every write mask pin,
   and the router run again while the count falls). The bus variant closes.
-- The gate list store has not been laid out since its writer was triplicated (138,776 cells in
-  `make synth TOP=mts_gcl_store`), nor under the repaired constraints. The routed ingress of both
-  variants meets timing with no DRC violation, but its equivalence proof gives no answer: the read
-  of its 12-entry stamp queue through a 4-bit index gives x past the last entry, which the proof
-  would have to rule out. Read through a view padded to 16 entries, as the port side does, it would
-  prove, but that RTL change was not made. The gate-level runs of doc/signoff.rst use earlier
-  netlists and were not repeated.
+- The payload variant's gate list store has not been laid out since its writer was triplicated,
+  nor under the repaired constraints. The gate-level runs of the full tops use earlier netlists
+  and were not repeated, and of the routed gate control only the upset cases of its unit test were
+  run on the present RTL, not the upset sweep.
+- By specification: `COPY_BUSY_MAX` counts one fetch of the list store for every list swap but
+  none for the fetch that a late-armed extended cycle adds, at most one for each ConfigChange
+  whose precompute falls in the window. Counted, they would raise it by about 17 cycles (bus) and
+  5 (payload). Worked out again, its own formula gives 15,400 and 6,060 cycles, not 15,408 and
+  6,064. The figures have not been corrected, and the list store's checker times only the
+  writer's own jobs, so no test would see the difference.
 - The constraints bound the paths from FIFO storage toward every port clock, its own write clock
   included, so the loop from a storage word back to itself through its load mux is checked against
   the port period rather than the write clock's period. That loop is one mux deep, far inside
