@@ -96,18 +96,18 @@ Tests that are known to fail are listed with their reason in
 ## Results
 
 Each figure below names the make target that measured it. The tests, proofs, mutants and CI times
-come from runs of `.ci/run` on a clean clone of commit 0d0020c with an empty HOME, which holds frame
-preemption and the repairs after it, and the layout figures from the RTL of that commit. The
-synthesis and coverage figures come from the release RTL unless a row says otherwise. The
+come from a run of `.ci/run` on a clean clone of commit d0c83f9 with an empty HOME, and the full-size
+synthesis from commit 2e159f5, of the same RTL. The layout figures come from the RTL of the commit
+that each row of doc/signoff.rst names. The coverage figures come from commit 39f7b2c. The
 throughput, latency and bound figures come from earlier runs of the named tests, which still pass on
-commit 0d0020c but whose figures were not read again, and those of frame preemption from runs during
+commit d0c83f9 but whose figures were not read again, and those of frame preemption from runs during
 its integration (commits b07854c to c3bf222). Detail is in
 [doc/verification.rst](doc/verification.rst) and [doc/signoff.rst](doc/signoff.rst), which also say
 which layout rows come from earlier RTL.
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 294 passed, 0 failed, none on the known-failures list (commit 0d0020c) | `make test` |
+| unit and top-level tests, both variants | 296 passed, 0 failed, 2 on the known-failures list (commit d0c83f9) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -122,7 +122,8 @@ which layout rows come from earlier RTL.
 | line and branch coverage of rtl/, and cover points | 95.9% of lines, 98.1% of branches; all 288 cover point bins hit, none waived (commit 39f7b2c, with the list store testbench fix) | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason; no row lies in the frame preemption units yet | `make mutants` |
-| CI on the 8-core machine, clean clone of commit 0d0020c, empty HOME, a full-top synthesis sharing the machine in its first minutes | every step passed; 130.4 CPU minutes (install 0.1, formal 28.3, lint 4.2, elab 0.1, test 94.4, mutants 3.3) and 18 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
+| CI on the 8-core machine, clean clone of commit d0c83f9, empty HOME, nothing else running | every step passed; 218.4 CPU minutes (install 0.1, formal 36.4, lint 5.1, elab 0.1, test 171.7, mutants 5.0) and 27 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
+| CI on the same machine, clean clone of commit 0d0020c, a full-top synthesis sharing the machine in its first minutes | every step passed; 130.4 CPU minutes (test 94.4) and 18 min wall | `.ci/run` |
 | the same CI while layouts and coverage builds loaded the machine (load average 20 to 25) | every step passed, 154.5 CPU minutes and 30 min wall, over the budget | `.ci/run` |
 | CI on two cores of the same machine (`taskset -c 0,1`), clean clone of commit d288f01, before frame preemption's tests | 44 min wall and 84.6 CPU minutes; with the 130.4 CPU minutes above, two cores need at least 65 min | `.ci/run` |
 | frame preemption at the top level, both variants: verify, mixed traffic, the five findings of the plan's review, holds, class changes, SMD errors and every reset | every test passes, with frames, counters, mCRC, FCS, fragment sizes, gaps, commit order and every correctionField as the model and the specification predict | `make test-top_mm_verify`, `_traffic`, `_block`, `_ptp`, `_hold`, `_flip`, `_smd`, `_resets` (and `top_payload_mm_...`) |
@@ -201,9 +202,12 @@ weakness found in review, or a feature not yet built.
   included, so the loop from a storage word back to itself through its load mux is checked against
   the port period rather than the write clock's period. That loop is one mux deep, far inside
   either bound, but the bound is wider than its reason.
-- CI's CPU time grows with the load of the machine: the same commit took 130.4 CPU minutes alone
-  and 154.5 beside layouts and coverage builds, over the budget of 150. The repairs added 16 test
-  runs.
+- CI misses its budget of 150 CPU minutes: commit d0c83f9 took 218.4 (test 171.7, 27 min wall),
+  where commit 0d0020c took 130.4 (test 94.4) and 154.5 beside layouts and coverage builds. The
+  tests of this RTL add only four runs, and the slowest top-level tests alone (top_cover_resets
+  304 s, top_drop_reasons 228 s, top_flush 222 s) took far longer than their share of the earlier
+  total. The cause has not been found.
+  Two cores would need at least 109 minutes, close to CI's stop at two hours.
 - Coverage (`make coverage`) no longer runs in CI, which cannot afford it: it took 227 of the 362
   CPU minutes of the release's CI run, and CI has 150. It has to be run by hand, so a change can
   lower coverage or miss a cover point unseen until the next such run; the figures above come
