@@ -1135,6 +1135,12 @@ holds only on a machine that CI has to itself. The CDC FIFO proof now also prove
 FIFO's mark flag, which took it from about 95 seconds to between 330 and 470 seconds of wall time
 under load.
 
+A clean clone of commit d0c83f9, which adds four test runs, run the same way with nothing else on the
+machine, passed every step with 296 tests passed, none failed and two on the known-failures list.
+It took 27 minutes of wall time and 218.4 CPU minutes (formal 36.4, lint 5.1, test 171.7, mutants
+5.0), over the budget. The slowest top-level tests took far more than their earlier share, and the
+cause has not been found.
+
 Mutants
 -------
 
