@@ -366,7 +366,7 @@ make formal were run on the committed design. A test marked planned does not exi
      - medium
      - Copy-backs of other ports are taken round robin, and ``COPY_BUSY_MAX`` is derived and its job
        part asserted.
-     - gcl_store unit test, COPY_BUSY against back-to-back config changes (longest 4,007 of 15,408
+     - gcl_store unit test, COPY_BUSY against back-to-back config changes (longest 4,007 of 15,418
        cycles), and the assertion in every test (pass).
    * - 36
      - An XGMII frame cut as oversize in its /T/ cycle and followed by a /S/ under 8 idle bytes

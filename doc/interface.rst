@@ -564,10 +564,12 @@ job running when COPY_BUSY rises counts as one more precompute. So the jobs take
 (N + 1) x ``PRECOMPUTE_CYCLES`` + 2N x ``COPY_BACK_CYCLES`` + 1 cycles (9,223 for the bus variant
 and 4,839 for the payload variant), the last one being the cycle of the copy-back's end. The
 writer is held only by write-backs and fetches. Over a time of L cycles the engines fetch at
-most N x (1 + floor((L - 1) / 20)) times, as above, and once more for each swap during it, of
-which there are at most 2N + 1 (the first of every port and one for each precompute). L cannot
-pass that sum, which gives ``COPY_BUSY_MAX``. A time step adds its resync time as for
-``GCL_GRANT_MAX``.
+most N x (1 + floor((L - 1) / 20)) times, as above, once more for each swap during it, of which
+there are at most 2N + 1 (the first of every port and one for each precompute), and once more for
+each change armed late in its cut entry during it or just before it, of which there are at most
+N + 2 (one for each precompute and the change armed last before the time begins). COPY_BUSY has
+ended by the first L that reaches that sum, which gives ``COPY_BUSY_MAX``. A time step adds its
+resync time as for ``GCL_GRANT_MAX``.
 
 Port counters
 ~~~~~~~~~~~~~
@@ -2080,7 +2082,7 @@ Name                    Value                       Meaning
 ``COPY_BACK_CYCLES``    321 cycles                  one copy-back with a free store (Gate control
                                                     list registers)
 ``PRECOMPUTE_CYCLES``   454 cycles                  one precompute of 64 entries with a free store
-``COPY_BUSY_MAX``       15,408 bus, 6,064 payload   at most, cycles of GCL_STATUS.COPY_BUSY set for one
+``COPY_BUSY_MAX``       15,418 bus, 6,070 payload   at most, cycles of GCL_STATUS.COPY_BUSY set for one
                                                     swap, under the conditions in Gate control list
                                                     registers
 ``INIT_CYCLES``         2,304 cycles                at most, from the release of ``rst_n`` to

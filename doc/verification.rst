@@ -379,7 +379,7 @@ granted, each at most once in 20 cycles, with one write-back. The longest wait f
 19 cycles against ``GCL_GRANT_MAX`` (83), which counts every source at its worst alignment at once.
 COPY_BUSY was measured while the writer ran 24 ConfigChange precomputes back to back, one at a
 time, with every port swapping again a change margin after its change and every engine fetching
-once in 20 cycles. It lasted at most 4,007 cycles against ``COPY_BUSY_MAX`` (15,408). The job
+once in 20 cycles. It lasted at most 4,007 cycles against ``COPY_BUSY_MAX`` (15,418). The job
 lengths with a free store, ``COPY_BACK_CYCLES`` and ``PRECOMPUTE_CYCLES``, are checked exactly.
 An assertion in the store checks the job part of the COPY_BUSY bound in every test: the cycles of
 COPY_BUSY in which the writer was not held by a fetch or a write-back.

@@ -192,12 +192,6 @@ weakness found in review, or a feature not yet built.
   nor under the repaired constraints. The gate-level runs of the full tops use earlier netlists
   and were not repeated, and of the routed gate control only the upset cases of its unit test were
   run on the present RTL, not the upset sweep.
-- By specification: `COPY_BUSY_MAX` counts one fetch of the list store for every list swap but
-  none for the fetch that a late-armed extended cycle adds, at most one for each ConfigChange
-  whose precompute falls in the window. Counted, they would raise it by about 17 cycles (bus) and
-  5 (payload). Worked out again, its own formula gives 15,400 and 6,060 cycles, not 15,408 and
-  6,064. The figures have not been corrected, and the list store's checker times only the
-  writer's own jobs, so no test would see the difference.
 - The constraints bound the paths from FIFO storage toward every port clock, its own write clock
   included, so the loop from a storage word back to itself through its load mux is checked against
   the port period rather than the write clock's period. That loop is one mux deep, far inside
@@ -254,7 +248,7 @@ weakness found in review, or a feature not yet built.
   specification states.
 - Bounds never reached in a test: `CELL_RETURN_MAX` (longest 11 of 64 cycles bus, 10 payload,
   `make test-top_cell_return`), `GCL_GRANT_MAX` (longest 19 of 83 cycles) and `COPY_BUSY_MAX`
-  (longest 4,007 of 15,408 cycles), both `make test-gcl_store`.
+  (longest 4,007 of 15,418 cycles), both `make test-gcl_store`.
 - The frer_messages Murphi model took 288 s of its 5-minute limit once at a load average of about
   45 (92 s at about 20), so `make model` can time out on a busier machine. The models leave out
   the parts listed in doc/frer_recovery.rst, among them a match stream's stored history and
