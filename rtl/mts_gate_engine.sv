@@ -862,13 +862,23 @@ module mts_gate_engine
   end
 
 `ifndef SYNTHESIS
+  // Cut entry of an extended cycle, past the cycle end
+  logic cut_running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cut_running <= 1'b0;
+    else cut_running <= next.stretch && !advance && (stretch_start || cut_running);
+  end
+
   // Entries of at least the minimum interval leave time to fetch the next one, so the engine
   // never waits at a boundary
   // The entry after the cut of an extended cycle is fetched once the extension is known, which
-  // can be too late when the change is armed within the cut entry.
+  // can be too late when the change is armed within the cut entry. At the end of the cut entry
+  // we therefore let the engine wait until that entry has returned and its sums have settled.
   assert property (@(posedge clk) disable iff (!rst_n)
       voted.mode == ModeRun && voted.show && !voted.hold && boundary_reached && !voted.last &&
-      !change_due && !time_step && !(voted.stretch && !voted.next_valid) |-> advance);
+      !change_due && !time_step &&
+      !(voted.stretch && cut_running && !(voted.next_valid && voted.age >= 3'd3)) |-> advance);
 
   // Decoded mode follows the mode. This reads the voted state, which an upset of one copy does
   // not reach.
