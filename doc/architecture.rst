@@ -939,6 +939,10 @@ Each TMR copy (each gate engine copy, each time base copy and each copy of the l
 pipeline, writer, init sequence and register response) is a module instance of its own,
 holding its register, its own voter over the three copies' outputs, and its own next-state logic
 fed from that voter. An upset in one copy is outvoted at once and overwritten in the next cycle.
+A gate engine copy builds its next state twice, once from its voter and once from a second voter
+of its own whose hierarchy synthesis keeps. The first build drives the cycle and entry times of
+the register and the second the rest, so no voted bit or boundary decision loads every
+next-state select, which at full size had missed the clock.
 Synthesis keeps the hierarchy of these copy modules, so it never merges the three registers into
 one, and make synth counts the register copies in the netlist and fails if any bit has fewer than
 three.

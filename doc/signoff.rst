@@ -338,6 +338,15 @@ refill choice of the queue manager, both on paths that then missed, gave -9.9 ps
 (payload). Both tops therefore sit near the period, and their worst paths move with changes
 elsewhere in the design.
 
+Since those runs each gate engine copy builds its next state twice from two voters (see Triple
+modular redundancy in the architecture document), so that the voted state and the boundary
+decisions each load part of the next-state selects. In ``make synth TOP=mts_gate_ctrl`` the worst
+slack into the engines' state rose from 270.1 ps to 352.5 ps and the largest load of a voted engine
+net fell from 100 to 18. The unit's worst slack is now 253.8 ps, at the gate control's own
+close-time compare. ``make synth TOP=mts_gate_engine``, with the copies' state due at 30 % of the
+period, gives -32.7 ps (TNS -42.6 ps) against -54.8 ps (TNS -110.0 ps) before. Neither full top
+has been synthesized with this change.
+
 The third row is from commit 0d0020c, the first RTL with the extended last old cycle run on through
 its list. There the worst paths ran from the gate control's registered cut time to its close time
 lanes, which now compare their upper bits a stage earlier (see Gates in the architecture document).

@@ -71,7 +71,7 @@ module mts_gate_engine
 );
 
   gate_state_t voted;
-  gate_state_t next;
+  gate_state_t next_state;
 
   function automatic logic [GateModes-1:0] onehot(input gate_mode_e mode);
     return GateModes'(1) << mode;
@@ -86,8 +86,8 @@ module mts_gate_engine
       state.shown <= '1;
       state.gates <= '1;
     end else begin
-      state <= next;
-      state.gates <= next.gates ^ flip_gates;
+      state <= next_state;
+      state.gates <= next_state.gates ^ flip_gates;
     end
   end
 
@@ -404,19 +404,9 @@ module mts_gate_engine
   assign change_unsettled = voted.change_stepped &&
       (voted.change != CfgIdle || voted.pending && voted.change_age != 2'd3);
 
-  // Next state
-  /* verilator lint_off UNOPTFLAT */
-  // Part of the same false loop as the change outputs
-  logic swap;
-  /* verilator lint_on UNOPTFLAT */
-  logic advance;
-  logic new_cycle;
-  logic stretch_start;
-  logic resync;
+  // Boundary conditions
   logic boundary_reached;
   logic cycle_sums_ready;
-
-  assign swapped = swap;
 
   // Past the cycle end of an extended cycle the entries run to their uncut ends. That compare has
   // settled since the entry was loaded, so an end at or just after the cycle end is not held up.
@@ -427,234 +417,145 @@ module mts_gate_engine
   // a cancel leaves unused, so age is not consulted there.
   assign cycle_sums_ready = voted.age >= 3'd4 || voted.extended && voted.last && !voted.stretch;
 
-  always_comb begin
-    next = voted;
-    swap = 1'b0;
-    advance = 1'b0;
-    new_cycle = 1'b0;
-    stretch_start = 1'b0;
+  // Next state, built twice
+  // Each build reads its own vote of the three copies and drives its own fields of the state
+  // register, so a voted bit or a boundary decision loads only part of the next-state selects.
+  // With one build these nets reached 145 and 215 loads in the full switch and missed the
+  // clock. The second build's voter keeps its hierarchy, so synthesis does not merge it with
+  // the first and the builds stay apart.
+  function automatic logic [GateStateW-1:0] first_build_fields();
+    gate_state_t fields;
+    fields = '0;
+    fields.cycle = '1;
+    fields.extension = '1;
+    fields.length = '1;
+    fields.cycle_start = '1;
+    fields.cycle_end = '1;
+    fields.entry = '1;
+    fields.last = '1;
+    fields.entry_end = '1;
+    fields.entry_end_high_next = '1;
+    fields.cycle_end_high_next = '1;
+    return fields;
+  endfunction
 
-    next.hold = 1'b0;
-    if (voted.age != 3'd7) next.age = voted.age + 3'd1;
+  localparam logic [GateStateW-1:0] FirstBuildFields = first_build_fields();
 
-    // Search candidate, registered ahead of the fetch request. The request reaches the store's
-    // round robin and comes back as another port's grant in one cycle, so it leaves straight
-    // from the state. The candidate is good the second cycle after search_low or search_step
-    // changes, which search_ready tells.
-    next.search_index = search_candidate;
-    next.search_hit   = search_in_list;
-    next.search_ready = 1'b1;
-    if (voted.change_age != 2'd3) next.change_age = voted.change_age + 2'd1;
+  gate_state_t [1:0] build_vote;
+  gate_state_t [1:0] build_next;
 
-    // Output stages: all open without a list, all closed while finding the place
-    next.shown_early = !voted.oper_valid ? '1 : voted.show ? voted.gates : '0;
-    next.shown = voted.shown_early;
+  assign build_vote[0] = voted;
 
-    // The MAC hold is clear without a list and set while finding the place, so no preemptible
-    // octet goes out while we do not know whether a hold runs at the new time
-    next.mac_hold_early = voted.oper_valid && (!voted.show || voted.mac_hold);
-    next.mac_hold_shown = voted.mac_hold_early;
+  (* keep_hierarchy *)
+  mts_tmr_vote #(
+      .WIDTH(GateStateW)
+  ) u_build_vote (
+      .a    (copies[0]),
+      .b    (copies[1]),
+      .c    (copies[2]),
+      .voted(build_vote[1])
+  );
 
-    // Fetch bookkeeping
-    if (fetch_grant) next.fetching = 1'b1;
-    if (fetch_returned) begin
-      next.fetching = 1'b0;
-      next.fetch_stale = 1'b0;
-      if (!voted.fetch_stale && voted.mode_onehot[ModeRun]) begin
-        next.next = fetch_word;
-        next.next_valid = 1'b1;
-        next.age = '0;
-      end
-    end
+  assign next_state = build_next[0] & FirstBuildFields | build_next[1] & ~FirstBuildFields;
 
-    // Boundaries
-    if (voted.mode_onehot[ModeIdle] && change_due) swap = 1'b1;
-    if (voted.mode_onehot[ModeRun]) begin
-      // The change time compare never goes stale, so a swap does not wait out a hold
-      if (change_due) begin
-        swap = 1'b1;
-      end else if (!voted.hold) begin
-        if (boundary_reached) begin
-          if (!voted.last) begin
-            advance = voted.next_valid && voted.age >= 3'd3;
-          end else if (!(voted.pending && !cancel_late && extend)) begin
-            new_cycle = cycle_sums_ready;
-          end else if (!voted.stretch) begin
-            stretch_start = 1'b1;
-            if (!voted.list_last && full_reached) advance = voted.next_valid && voted.age >= 3'd3;
-          end
-        end else if (voted.last || voted.next_valid && voted.age >= 3'd3) begin
-          // Gates reopen after a time step once the engine is in the running entry and
-          // ready for its end
-          if (!change_unsettled) next.show = 1'b1;
+  for (genvar b = 0; b < 2; b++) begin : gen_build
+    /* verilator lint_off VARHIDDEN */
+    // The build reads its own vote and writes its own next state under the names of the whole
+    // engine
+    gate_state_t voted;
+    gate_state_t next;
+    /* verilator lint_on VARHIDDEN */
+    /* verilator lint_off UNOPTFLAT */
+    // Part of the same false loop as the change outputs
+    logic swap;
+    /* verilator lint_on UNOPTFLAT */
+    logic advance;
+    logic new_cycle;
+    logic stretch_start;
+    logic resync;
+
+    assign voted = build_vote[b];
+
+    always_comb begin
+      next = voted;
+      swap = 1'b0;
+      advance = 1'b0;
+      new_cycle = 1'b0;
+      stretch_start = 1'b0;
+
+      next.hold = 1'b0;
+      if (voted.age != 3'd7) next.age = voted.age + 3'd1;
+
+      // Search candidate, registered ahead of the fetch request. The request reaches the store's
+      // round robin and comes back as another port's grant in one cycle, so it leaves straight
+      // from the state. The candidate is good the second cycle after search_low or search_step
+      // changes, which search_ready tells.
+      next.search_index = search_candidate;
+      next.search_hit   = search_in_list;
+      next.search_ready = 1'b1;
+      if (voted.change_age != 2'd3) next.change_age = voted.change_age + 2'd1;
+
+      // Output stages: all open without a list, all closed while finding the place
+      next.shown_early = !voted.oper_valid ? '1 : voted.show ? voted.gates : '0;
+      next.shown = voted.shown_early;
+
+      // The MAC hold is clear without a list and set while finding the place, so no preemptible
+      // octet goes out while we do not know whether a hold runs at the new time
+      next.mac_hold_early = voted.oper_valid && (!voted.show || voted.mac_hold);
+      next.mac_hold_shown = voted.mac_hold_early;
+
+      // Fetch bookkeeping
+      if (fetch_grant) next.fetching = 1'b1;
+      if (fetch_returned) begin
+        next.fetching = 1'b0;
+        next.fetch_stale = 1'b0;
+        if (!voted.fetch_stale && voted.mode_onehot[ModeRun]) begin
+          next.next = fetch_word;
+          next.next_valid = 1'b1;
+          next.age = '0;
         end
       end
-    end
 
-    // Past the cycle end of an extended cycle the running entry goes on to its own end. Close
-    // times then take no open run, so the high word plus one is not needed.
-    if (stretch_start) begin
-      next.stretch = 1'b1;
-      next.entry_end = voted.full_end;
-      next.last = voted.list_last;
-    end
-
-    if (advance) begin
-      next.entry = voted.entry + 1'b1;
-      if (voted.stretch || stretch_start || !next_cut) begin
-        next.entry_end = next_entry_end;
-        next.entry_end_high_next = next_entry_end_high;
-      end else begin
-        next.entry_end = voted.cycle_end;
-        next.entry_end_high_next = voted.cycle_end_high_next;
-      end
-      next.full_end = next_entry_end;
-      next.list_last = next_final;
-      next.gates = voted.next.gates;
-      next.run = voted.next.run;
-      next.mac_hold = voted.next.hold;
-      next.hold_run = voted.next.hold_run;
-      next.last = voted.stretch || stretch_start ? next_final : next_cut;
-      next.next_valid = 1'b0;
-      next.hold = 1'b1;
-    end
-
-    if (new_cycle) begin
-      next.cycle_start = voted.cycle_end;
-      next.cycle_end = following_cycle_end;
-      next.cycle_end_high_next = following_cycle_end_high;
-      next.entry = '0;
-      if (first_cut) begin
-        next.entry_end = following_cycle_end;
-        next.entry_end_high_next = following_cycle_end_high;
-      end else begin
-        next.entry_end = first_entry_end;
-        next.entry_end_high_next = first_entry_end_high;
-      end
-      next.full_end = first_entry_end;
-      next.list_last = first_final;
-      next.gates = voted.first.gates;
-      next.run = voted.first.run;
-      next.mac_hold = voted.first.hold;
-      next.hold_run = voted.first.hold_run;
-      next.last = first_cut;
-      next.extended = voted.pending && next_extend && next_after_end;
-      next.before_last = voted.pending && !next_extend;
-      next.stretch = 1'b0;
-      next.next_valid = 1'b0;
-      // A fetch that the cut entry of a cancelled extension started is stale
-      next.fetch_stale = voted.fetching && !fetch_returned || fetch_grant;
-      next.hold = 1'b1;
-      next.age = '0;
-    end
-
-    // Cancelled past the cycle end. The cycles from OPER_START have moved on meanwhile, so the
-    // engine finds its place as after a time step, from the cycle in which PENDING clears.
-    resync = voted.mode_onehot[ModeRun] && voted.stretch && voted.pending && cancel_late && !swap;
-    if (resync) begin
-      next.show = 1'b0;
-      next.stretch = 1'b0;
-      next.next_valid = 1'b0;
-      next.hold = 1'b1;
-      if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
-      next.mode = ModeStep;
-    end
-
-    // Resync after a time step
-    if (voted.mode_onehot[ModeStep]) begin
-      if (!voted.hold && !voted.fetching && !change_unsettled) begin
+      // Boundaries
+      if (voted.mode_onehot[ModeIdle] && change_due) swap = 1'b1;
+      if (voted.mode_onehot[ModeRun]) begin
+        // The change time compare never goes stale, so a swap does not wait out a hold
         if (change_due) begin
           swap = 1'b1;
-        end else if (voted.oper_valid) begin
-          next.mode = ModeDivide;
-        end else begin
-          next.mode = ModeIdle;
+        end else if (!voted.hold) begin
+          if (boundary_reached) begin
+            if (!voted.last) begin
+              advance = voted.next_valid && voted.age >= 3'd3;
+            end else if (!(voted.pending && !cancel_late && extend)) begin
+              new_cycle = cycle_sums_ready;
+            end else if (!voted.stretch) begin
+              stretch_start = 1'b1;
+              if (!voted.list_last && full_reached) advance = voted.next_valid && voted.age >= 3'd3;
+            end
+          end else if (voted.last || voted.next_valid && voted.age >= 3'd3) begin
+            // Gates reopen after a time step once the engine is in the running entry and
+            // ready for its end
+            if (!change_unsettled) next.show = 1'b1;
+          end
         end
       end
-    end
-    if (voted.mode_onehot[ModeDivide]) begin
-      if (!voted.div_claimed && !voted.div_busy) begin
-        next.div_claimed = 1'b1;
-        next.div_for_change = 1'b0;
+
+      // Past the cycle end of an extended cycle the running entry goes on to its own end. Close
+      // times then take no open run, so the high word plus one is not needed.
+      if (stretch_start) begin
+        next.stretch = 1'b1;
+        next.entry_end = voted.full_end;
+        next.last = voted.list_last;
       end
-      if (div_grant && !voted.div_for_change) begin
-        next.div_busy = 1'b1;
-        next.mode = ModeDivideWait;
-      end
-    end
-    if (voted.mode_onehot[ModeDivideWait]) begin
-      if (div_done && !voted.div_for_change) begin
-        if (voted.restart) begin
-          next.restart = 1'b0;
-          next.mode = ModeStep;
-          next.hold = 1'b1;
-        end else begin
-          next.offset = div_remainder;
-          next.cycle_start = div_sampled;
-          next.word = '0;
-          next.carry = 1'b1;
-          next.mode = ModeStart;
-        end
-      end
-    end
-    if (voted.mode_onehot[ModeStart]) begin
-      next.cycle_start = {start_sum[15:0], voted.cycle_start[TimeNsW-1:16]};
-      next.carry = start_sum[16];
-      next.word = voted.word + 1'b1;
-      if (voted.word == 2'd3) begin
-        next.cycle_end = next.cycle_start;
-        next.age = '0;
-        next.mode = ModeCycleEnd;
-      end
-    end
-    if (voted.mode_onehot[ModeCycleEnd]) begin
-      if (voted.age >= 3'd3) begin
-        next.cycle_end = following_cycle_end;
-        next.cycle_end_high_next = following_cycle_end_high;
-        next.search_low = '0;
-        next.search_step = 3'(GclIdxW - 1);
-        next.search_ready = 1'b0;
-        next.mode = ModeSearch;
-      end
-    end
-    if (voted.mode_onehot[ModeSearch]) begin
-      if (fetch_grant) begin
-        next.mode = ModeSearchWait;
-      end else if (voted.search_ready && !voted.search_hit && !voted.fetching) begin
-        if (voted.search_step == '0) next.mode = ModeEntryFetch;
-        else next.search_step = voted.search_step - 1'b1;
-        next.search_ready = 1'b0;
-      end
-    end
-    if (voted.mode_onehot[ModeSearchWait]) begin
-      if (fetch_returned) begin
-        if (fetch_word.end_offset <= voted.offset) next.search_low = voted.search_index + 1'b1;
-        if (voted.search_step == '0) begin
-          next.mode = ModeEntryFetch;
-        end else begin
-          next.search_step = voted.search_step - 1'b1;
-          next.search_ready = 1'b0;
-          next.mode = ModeSearch;
-        end
-      end
-    end
-    if (voted.mode_onehot[ModeEntryFetch] && fetch_grant) next.mode = ModeEntryWait;
-    if (voted.mode_onehot[ModeEntryWait]) begin
-      if (fetch_returned) begin
-        next.next  = fetch_word;
-        next.entry = GclIdxW'(voted.search_low);
-        next.age   = '0;
-        next.mode  = ModeEnter;
-      end
-    end
-    if (voted.mode_onehot[ModeEnter]) begin
-      if (voted.age >= 3'd3) begin
-        if (next_cut) begin
-          next.entry_end = voted.cycle_end;
-          next.entry_end_high_next = voted.cycle_end_high_next;
-        end else begin
+
+      if (advance) begin
+        next.entry = voted.entry + 1'b1;
+        if (voted.stretch || stretch_start || !next_cut) begin
           next.entry_end = next_entry_end;
           next.entry_end_high_next = next_entry_end_high;
+        end else begin
+          next.entry_end = voted.cycle_end;
+          next.entry_end_high_next = voted.cycle_end_high_next;
         end
         next.full_end = next_entry_end;
         next.list_last = next_final;
@@ -662,203 +563,357 @@ module mts_gate_engine
         next.run = voted.next.run;
         next.mac_hold = voted.next.hold;
         next.hold_run = voted.next.hold_run;
-        next.last = next_cut;
+        next.last = voted.stretch || stretch_start ? next_final : next_cut;
         next.next_valid = 1'b0;
         next.hold = 1'b1;
-        next.mode = ModeRun;
       end
-    end
 
-    // Divider results for a config change
-    if (div_grant && voted.div_for_change) begin
-      next.div_busy  = 1'b1;
-      next.div_phase = PhaseWait;
-    end
-    if (div_done) begin
-      next.div_busy = 1'b0;
-      next.div_claimed = 1'b0;
-    end
-
-    // Oper bank swap at the change time
-    if (swap) begin
-      next.bank = !voted.bank;
-      next.cycle = voted.new_cycle;
-      next.extension = voted.new_extension;
-      next.length = voted.new_length;
-      next.cycle_start = voted.change_time;
-      next.cycle_end = change_cycle_end;
-      next.cycle_end_high_next = change_cycle_end_high;
-      next.entry = '0;
-      if (new_first_cut) begin
-        next.entry_end = change_cycle_end;
-        next.entry_end_high_next = change_cycle_end_high;
-      end else begin
-        next.entry_end = change_entry_end;
-        next.entry_end_high_next = change_entry_end_high;
+      if (new_cycle) begin
+        next.cycle_start = voted.cycle_end;
+        next.cycle_end = following_cycle_end;
+        next.cycle_end_high_next = following_cycle_end_high;
+        next.entry = '0;
+        if (first_cut) begin
+          next.entry_end = following_cycle_end;
+          next.entry_end_high_next = following_cycle_end_high;
+        end else begin
+          next.entry_end = first_entry_end;
+          next.entry_end_high_next = first_entry_end_high;
+        end
+        next.full_end = first_entry_end;
+        next.list_last = first_final;
+        next.gates = voted.first.gates;
+        next.run = voted.first.run;
+        next.mac_hold = voted.first.hold;
+        next.hold_run = voted.first.hold_run;
+        next.last = first_cut;
+        next.extended = voted.pending && next_extend && next_after_end;
+        next.before_last = voted.pending && !next_extend;
+        next.stretch = 1'b0;
+        next.next_valid = 1'b0;
+        // A fetch that the cut entry of a cancelled extension started is stale
+        next.fetch_stale = voted.fetching && !fetch_returned || fetch_grant;
+        next.hold = 1'b1;
+        next.age = '0;
       end
-      next.full_end = change_entry_end;
-      next.list_last = new_first_final;
-      next.gates = voted.new_first.gates;
-      next.run = voted.new_first.run;
-      next.mac_hold = voted.new_first.hold;
-      next.hold_run = voted.new_first.hold_run;
-      next.first = voted.new_first;
-      next.last = new_first_cut;
-      next.extended = 1'b0;
-      next.before_last = 1'b0;
-      next.stretch = 1'b0;
-      next.pending = 1'b0;
-      next.oper_valid = 1'b1;
-      next.next_valid = 1'b0;
-      next.fetch_stale = voted.fetching && !fetch_returned || fetch_grant;
-      next.hold = 1'b1;
-      next.age = '0;
-      next.copy_request = 1'b1;
-      next.change_stepped = 1'b0;
-      if (voted.mode_onehot[ModeStep] || voted.change_stepped) begin
+
+      // Cancelled past the cycle end. The cycles from OPER_START have moved on meanwhile, so the
+      // engine finds its place as after a time step, from the cycle in which PENDING clears.
+      resync = voted.mode_onehot[ModeRun] && voted.stretch && voted.pending && cancel_late && !swap;
+      if (resync) begin
         next.show = 1'b0;
-        next.mode = ModeDivide;
-      end else begin
-        next.show = 1'b1;
-        next.mode = ModeRun;
+        next.stretch = 1'b0;
+        next.next_valid = 1'b0;
+        next.hold = 1'b1;
+        if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
+        next.mode = ModeStep;
       end
-    end
 
-    // Copy-back handshake
-    if (cb_ready) begin
-      next.copy_request = 1'b0;
-      next.copy_wait = 1'b1;
-    end
-    if (cb_done) next.copy_wait = 1'b0;
-
-    // Time step: gates close until the engine has found its place
-    if (time_step && (voted.oper_valid || voted.pending)) begin
-      next.show = 1'b0;
-      next.next_valid = 1'b0;
-      next.extended = 1'b0;
-      next.before_last = 1'b0;
-      next.stretch = 1'b0;
-      next.hold = 1'b1;
-      if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
-      if (next.mode == ModeDivideWait) next.restart = 1'b1;
-      else if (next.mode != ModeDivide) next.mode = ModeStep;
-    end
-
-    // A step during the acceptance or the first pending cycles can pass the change time before
-    // its compare has settled. We keep a flag until the compare is seen, so a late swap finds
-    // its place in the new list instead of starting entry 0 at the change time.
-    if (voted.pending && voted.change_age == 2'd3 && !change_reached) next.change_stepped = 1'b0;
-    if (time_step && !swap && (voted.pending || voted.change != CfgIdle)) begin
-      next.change_stepped = 1'b1;
-    end
-
-    // Config change: checks, precompute and change time
-    unique case (voted.change)
-      CfgIdle: begin
-        if (change_valid && !voted.pending) begin
-          next.change_time = now_ns;
-          next.change_stepped = time_step && !swap;
-          next.err_length = cfg_length == '0 || cfg_length > GclLenW'(GclDepth);
-          next.err_cycle = cfg_cycle < IntervalW'(MinIntervalNs);
-          next.err_interval = 1'b0;
-          next.word = '0;
-          next.carry = 1'b0;
-          next.change = CfgMargin;
-        end
-      end
-      CfgMargin: begin
-        next.change_time = {margin_sum[15:0], voted.change_time[TimeNsW-1:16]};
-        next.carry = margin_sum[16];
-        next.word = voted.word + 1'b1;
-        if (voted.word == 2'd3) next.change = CfgStart;
-      end
-      CfgStart: begin
-        next.pc_phase = cfg_length != '0 ? PhaseRequest : PhaseNone;
-        next.div_phase = voted.err_length || voted.err_cycle ? PhaseNone : PhaseRequest;
-        next.change = CfgWait;
-      end
-      CfgWait: begin
-        if (pc_ready) next.pc_phase = PhaseWait;
-        if (pc_done) begin
-          next.pc_phase = PhaseNone;
-          next.err_interval = pc_err_interval;
-          next.new_first = pc_entry0;
-        end
-        if (voted.div_phase == PhaseRequest && !voted.div_claimed && !voted.div_busy &&
-            !voted.mode_onehot[ModeDivide]) begin
-          next.div_claimed = 1'b1;
-          next.div_for_change = 1'b1;
-        end
-        if (div_done && voted.div_for_change) begin
-          next.div_phase = PhaseNone;
-          next.offset = div_remainder;
-          next.negative = div_negative;
-        end
-        if (voted.pc_phase == PhaseNone && voted.div_phase == PhaseNone) begin
-          if (voted.err_length || voted.err_cycle) begin
-            next.change = CfgFinish;
-          end else if (voted.negative) begin
-            next.word   = '0;
-            next.carry  = 1'b0;
-            next.change = CfgTime;
+      // Resync after a time step
+      if (voted.mode_onehot[ModeStep]) begin
+        if (!voted.hold && !voted.fetching && !change_unsettled) begin
+          if (change_due) begin
+            swap = 1'b1;
+          end else if (voted.oper_valid) begin
+            next.mode = ModeDivide;
           end else begin
-            next.change_time = cfg_base;
-            next.change = CfgFinish;
+            next.mode = ModeIdle;
           end
         end
       end
-      CfgTime: begin
-        next.change_time = {time_sum[15:0], voted.change_time[TimeNsW-1:16]};
-        next.carry = time_sum[16];
-        next.word = voted.word + 1'b1;
-        if (voted.word == 2'd3) next.change = CfgFinish;
-      end
-      CfgFinish: begin
-        if (!change_refused) begin
-          next.pending = 1'b1;
-          next.new_cycle = cfg_cycle;
-          next.new_extension = cfg_extension;
-          next.new_length = cfg_length;
-          next.change_age = '0;
+      if (voted.mode_onehot[ModeDivide]) begin
+        if (!voted.div_claimed && !voted.div_busy) begin
+          next.div_claimed = 1'b1;
+          next.div_for_change = 1'b0;
         end
-        next.change = CfgIdle;
+        if (div_grant && !voted.div_for_change) begin
+          next.div_busy = 1'b1;
+          next.mode = ModeDivideWait;
+        end
       end
-      default: next.change = CfgIdle;
-    endcase
+      if (voted.mode_onehot[ModeDivideWait]) begin
+        if (div_done && !voted.div_for_change) begin
+          if (voted.restart) begin
+            next.restart = 1'b0;
+            next.mode = ModeStep;
+            next.hold = 1'b1;
+          end else begin
+            next.offset = div_remainder;
+            next.cycle_start = div_sampled;
+            next.word = '0;
+            next.carry = 1'b1;
+            next.mode = ModeStart;
+          end
+        end
+      end
+      if (voted.mode_onehot[ModeStart]) begin
+        next.cycle_start = {start_sum[15:0], voted.cycle_start[TimeNsW-1:16]};
+        next.carry = start_sum[16];
+        next.word = voted.word + 1'b1;
+        if (voted.word == 2'd3) begin
+          next.cycle_end = next.cycle_start;
+          next.age = '0;
+          next.mode = ModeCycleEnd;
+        end
+      end
+      if (voted.mode_onehot[ModeCycleEnd]) begin
+        if (voted.age >= 3'd3) begin
+          next.cycle_end = following_cycle_end;
+          next.cycle_end_high_next = following_cycle_end_high;
+          next.search_low = '0;
+          next.search_step = 3'(GclIdxW - 1);
+          next.search_ready = 1'b0;
+          next.mode = ModeSearch;
+        end
+      end
+      if (voted.mode_onehot[ModeSearch]) begin
+        if (fetch_grant) begin
+          next.mode = ModeSearchWait;
+        end else if (voted.search_ready && !voted.search_hit && !voted.fetching) begin
+          if (voted.search_step == '0) next.mode = ModeEntryFetch;
+          else next.search_step = voted.search_step - 1'b1;
+          next.search_ready = 1'b0;
+        end
+      end
+      if (voted.mode_onehot[ModeSearchWait]) begin
+        if (fetch_returned) begin
+          if (fetch_word.end_offset <= voted.offset) next.search_low = voted.search_index + 1'b1;
+          if (voted.search_step == '0) begin
+            next.mode = ModeEntryFetch;
+          end else begin
+            next.search_step = voted.search_step - 1'b1;
+            next.search_ready = 1'b0;
+            next.mode = ModeSearch;
+          end
+        end
+      end
+      if (voted.mode_onehot[ModeEntryFetch] && fetch_grant) next.mode = ModeEntryWait;
+      if (voted.mode_onehot[ModeEntryWait]) begin
+        if (fetch_returned) begin
+          next.next  = fetch_word;
+          next.entry = GclIdxW'(voted.search_low);
+          next.age   = '0;
+          next.mode  = ModeEnter;
+        end
+      end
+      if (voted.mode_onehot[ModeEnter]) begin
+        if (voted.age >= 3'd3) begin
+          if (next_cut) begin
+            next.entry_end = voted.cycle_end;
+            next.entry_end_high_next = voted.cycle_end_high_next;
+          end else begin
+            next.entry_end = next_entry_end;
+            next.entry_end_high_next = next_entry_end_high;
+          end
+          next.full_end = next_entry_end;
+          next.list_last = next_final;
+          next.gates = voted.next.gates;
+          next.run = voted.next.run;
+          next.mac_hold = voted.next.hold;
+          next.hold_run = voted.next.hold_run;
+          next.last = next_cut;
+          next.next_valid = 1'b0;
+          next.hold = 1'b1;
+          next.mode = ModeRun;
+        end
+      end
 
-    // Cancel, unless the swap takes the change in this cycle
-    if (cancel_late && voted.pending && !swap) begin
-      next.pending = 1'b0;
+      // Divider results for a config change
+      if (div_grant && voted.div_for_change) begin
+        next.div_busy  = 1'b1;
+        next.div_phase = PhaseWait;
+      end
+      if (div_done) begin
+        next.div_busy = 1'b0;
+        next.div_claimed = 1'b0;
+      end
 
-      // In the cut entry of an extended cycle the entry after the cut is no longer needed
-      if (voted.extended && voted.last && !voted.stretch && !new_cycle) begin
+      // Oper bank swap at the change time
+      if (swap) begin
+        next.bank = !voted.bank;
+        next.cycle = voted.new_cycle;
+        next.extension = voted.new_extension;
+        next.length = voted.new_length;
+        next.cycle_start = voted.change_time;
+        next.cycle_end = change_cycle_end;
+        next.cycle_end_high_next = change_cycle_end_high;
+        next.entry = '0;
+        if (new_first_cut) begin
+          next.entry_end = change_cycle_end;
+          next.entry_end_high_next = change_cycle_end_high;
+        end else begin
+          next.entry_end = change_entry_end;
+          next.entry_end_high_next = change_entry_end_high;
+        end
+        next.full_end = change_entry_end;
+        next.list_last = new_first_final;
+        next.gates = voted.new_first.gates;
+        next.run = voted.new_first.run;
+        next.mac_hold = voted.new_first.hold;
+        next.hold_run = voted.new_first.hold_run;
+        next.first = voted.new_first;
+        next.last = new_first_cut;
+        next.extended = 1'b0;
+        next.before_last = 1'b0;
+        next.stretch = 1'b0;
+        next.pending = 1'b0;
+        next.oper_valid = 1'b1;
+        next.next_valid = 1'b0;
+        next.fetch_stale = voted.fetching && !fetch_returned || fetch_grant;
+        next.hold = 1'b1;
+        next.age = '0;
+        next.copy_request = 1'b1;
+        next.change_stepped = 1'b0;
+        if (voted.mode_onehot[ModeStep] || voted.change_stepped) begin
+          next.show = 1'b0;
+          next.mode = ModeDivide;
+        end else begin
+          next.show = 1'b1;
+          next.mode = ModeRun;
+        end
+      end
+
+      // Copy-back handshake
+      if (cb_ready) begin
+        next.copy_request = 1'b0;
+        next.copy_wait = 1'b1;
+      end
+      if (cb_done) next.copy_wait = 1'b0;
+
+      // Time step: gates close until the engine has found its place
+      if (time_step && (voted.oper_valid || voted.pending)) begin
+        next.show = 1'b0;
+        next.next_valid = 1'b0;
+        next.extended = 1'b0;
+        next.before_last = 1'b0;
+        next.stretch = 1'b0;
+        next.hold = 1'b1;
         if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
-        next.age = 3'd7;
+        if (next.mode == ModeDivideWait) next.restart = 1'b1;
+        else if (next.mode != ModeDivide) next.mode = ModeStep;
       end
+
+      // A step during the acceptance or the first pending cycles can pass the change time before
+      // its compare has settled. We keep a flag until the compare is seen, so a late swap finds
+      // its place in the new list instead of starting entry 0 at the change time.
+      if (voted.pending && voted.change_age == 2'd3 && !change_reached) next.change_stepped = 1'b0;
+      if (time_step && !swap && (voted.pending || voted.change != CfgIdle)) begin
+        next.change_stepped = 1'b1;
+      end
+
+      // Config change: checks, precompute and change time
+      unique case (voted.change)
+        CfgIdle: begin
+          if (change_valid && !voted.pending) begin
+            next.change_time = now_ns;
+            next.change_stepped = time_step && !swap;
+            next.err_length = cfg_length == '0 || cfg_length > GclLenW'(GclDepth);
+            next.err_cycle = cfg_cycle < IntervalW'(MinIntervalNs);
+            next.err_interval = 1'b0;
+            next.word = '0;
+            next.carry = 1'b0;
+            next.change = CfgMargin;
+          end
+        end
+        CfgMargin: begin
+          next.change_time = {margin_sum[15:0], voted.change_time[TimeNsW-1:16]};
+          next.carry = margin_sum[16];
+          next.word = voted.word + 1'b1;
+          if (voted.word == 2'd3) next.change = CfgStart;
+        end
+        CfgStart: begin
+          next.pc_phase = cfg_length != '0 ? PhaseRequest : PhaseNone;
+          next.div_phase = voted.err_length || voted.err_cycle ? PhaseNone : PhaseRequest;
+          next.change = CfgWait;
+        end
+        CfgWait: begin
+          if (pc_ready) next.pc_phase = PhaseWait;
+          if (pc_done) begin
+            next.pc_phase = PhaseNone;
+            next.err_interval = pc_err_interval;
+            next.new_first = pc_entry0;
+          end
+          if (voted.div_phase == PhaseRequest && !voted.div_claimed && !voted.div_busy &&
+              !voted.mode_onehot[ModeDivide]) begin
+            next.div_claimed = 1'b1;
+            next.div_for_change = 1'b1;
+          end
+          if (div_done && voted.div_for_change) begin
+            next.div_phase = PhaseNone;
+            next.offset = div_remainder;
+            next.negative = div_negative;
+          end
+          if (voted.pc_phase == PhaseNone && voted.div_phase == PhaseNone) begin
+            if (voted.err_length || voted.err_cycle) begin
+              next.change = CfgFinish;
+            end else if (voted.negative) begin
+              next.word   = '0;
+              next.carry  = 1'b0;
+              next.change = CfgTime;
+            end else begin
+              next.change_time = cfg_base;
+              next.change = CfgFinish;
+            end
+          end
+        end
+        CfgTime: begin
+          next.change_time = {time_sum[15:0], voted.change_time[TimeNsW-1:16]};
+          next.carry = time_sum[16];
+          next.word = voted.word + 1'b1;
+          if (voted.word == 2'd3) next.change = CfgFinish;
+        end
+        CfgFinish: begin
+          if (!change_refused) begin
+            next.pending = 1'b1;
+            next.new_cycle = cfg_cycle;
+            next.new_extension = cfg_extension;
+            next.new_length = cfg_length;
+            next.change_age = '0;
+          end
+          next.change = CfgIdle;
+        end
+        default: next.change = CfgIdle;
+      endcase
+
+      // Cancel, unless the swap takes the change in this cycle
+      if (cancel_late && voted.pending && !swap) begin
+        next.pending = 1'b0;
+
+        // In the cut entry of an extended cycle the entry after the cut is no longer needed
+        if (voted.extended && voted.last && !voted.stretch && !new_cycle) begin
+          if (voted.fetching && !fetch_returned || fetch_grant) next.fetch_stale = 1'b1;
+          next.age = 3'd7;
+        end
+      end
+
+      // Armed within a cycle, an extended cycle and the cycles ahead of the last old one are known
+      // once the compares of the running cycle have settled. Just after a cycle start they still
+      // compare with the cycle before, so a change time within the new cycle looks past its end.
+      if (voted.pending && extend && change_after_end && voted.mode_onehot[ModeRun] &&
+          next.mode == ModeRun && voted.cycle_age >= 3'd4) begin
+        next.extended = 1'b1;
+      end
+      if (voted.pending && voted.mode_onehot[ModeRun] && next.mode == ModeRun &&
+          voted.cycle_age >= 3'd4 && !new_cycle) begin
+        next.before_last = !extend;
+      end
+      if (!next.pending) begin
+        next.extended = 1'b0;
+        next.before_last = 1'b0;
+      end
+
+      // The compares of the running cycle settle 4 cycles after its end moves. A fetch return does
+      // not touch them, so this count is kept apart from age, which a return restarts.
+      if (new_cycle || swap || voted.mode_onehot[ModeCycleEnd]) next.cycle_age = '0;
+      else if (voted.cycle_age != 3'd7) next.cycle_age = voted.cycle_age + 3'd1;
+
+      next.mode_onehot = onehot(next.mode);
     end
 
-    // Armed within a cycle, an extended cycle and the cycles ahead of the last old one are known
-    // once the compares of the running cycle have settled. Just after a cycle start they still
-    // compare with the cycle before, so a change time within the new cycle looks past its end.
-    if (voted.pending && extend && change_after_end && voted.mode_onehot[ModeRun] &&
-        next.mode == ModeRun && voted.cycle_age >= 3'd4) begin
-      next.extended = 1'b1;
+    assign build_next[b] = next;
+    if (b == 0) begin : gen_swapped
+      assign swapped = swap;
     end
-    if (voted.pending && voted.mode_onehot[ModeRun] && next.mode == ModeRun &&
-        voted.cycle_age >= 3'd4 && !new_cycle) begin
-      next.before_last = !extend;
-    end
-    if (!next.pending) begin
-      next.extended = 1'b0;
-      next.before_last = 1'b0;
-    end
-
-    // The compares of the running cycle settle 4 cycles after its end moves. A fetch return does
-    // not touch them, so this count is kept apart from age, which a return restarts.
-    if (new_cycle || swap || voted.mode_onehot[ModeCycleEnd]) next.cycle_age = '0;
-    else if (voted.cycle_age != 3'd7) next.cycle_age = voted.cycle_age + 3'd1;
-
-    next.mode_onehot = onehot(next.mode);
   end
 
 `ifndef SYNTHESIS
@@ -867,7 +922,10 @@ module mts_gate_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cut_running <= 1'b0;
-    else cut_running <= next.stretch && !advance && (stretch_start || cut_running);
+    else begin
+      cut_running <= next_state.stretch && !gen_build[0].advance &&
+          (gen_build[0].stretch_start || cut_running);
+    end
   end
 
   // Entries of at least the minimum interval leave time to fetch the next one, so the engine
@@ -878,7 +936,8 @@ module mts_gate_engine
   assert property (@(posedge clk) disable iff (!rst_n)
       voted.mode == ModeRun && voted.show && !voted.hold && boundary_reached && !voted.last &&
       !change_due && !time_step &&
-      !(voted.stretch && cut_running && !(voted.next_valid && voted.age >= 3'd3)) |-> advance);
+      !(voted.stretch && cut_running && !(voted.next_valid && voted.age >= 3'd3)) |->
+      gen_build[0].advance);
 
   // Decoded mode follows the mode. This reads the voted state, which an upset of one copy does
   // not reach.
