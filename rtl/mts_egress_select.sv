@@ -63,6 +63,7 @@ module mts_egress_select
   localparam logic [3:0] HoldCycles = 4'(Stages + 1);
   localparam logic [3:0] HoldCyclesActive = 4'(Stages + 3);
   localparam logic [3:0] ResetHold = 4'(Stages + 3);
+  localparam logic [3:0] StreamHold = ResetHold - 4'd1;
   localparam logic [WireW-1:0] AlignMask = ~WireW'(WIRE_ALIGN - 1);
   localparam logic [WireW-1:0] AlignAdd = WireW'(WIRE_ALIGN - 1);
   // PRE_RELEASE_EXTRA in whole ns. On the bus variant it is 16 words at one word per slot turn
@@ -322,6 +323,7 @@ module mts_egress_select
   // so the other conditions of each class are folded into a mask from flops first, and the valid
   // bits, enables and link_up meet only in the one-hot pick and the selects that it drives.
   logic [3:0] hold;
+  logic quiet;
   logic open_express;
   logic open_pre;
   logic [NumTc-1:0] valid;
@@ -339,10 +341,18 @@ module mts_egress_select
   logic choose_express;
   logic choose_pre;
 
+  // In the cycle in which a class's stream changes, the stages still hold fits worked out under
+  // its old stream, so no class is chosen in that cycle either
+  logic [NumTc-1:0] class_stream_last;
+  logic stream_changed;
+
+  assign stream_changed = class_stream != class_stream_last;
+  assign quiet = hold != '0 || stream_changed;
+
   // A preemptible choice also waits out the cycle of a cut charge, because the raise below loads
   // the backlog in the same cycle
-  assign open_express = enable && hold == '0;
-  assign open_pre = pre_enable && hold == '0 && !free_load;
+  assign open_express = enable && !quiet;
+  assign open_pre = pre_enable && !quiet && !free_load;
 
   // With the link up a class needs a fit and an open gate
   always_comb begin
@@ -412,14 +422,11 @@ module mts_egress_select
   logic commit_sent;
   logic commit_active;
 
-  logic [NumTc-1:0] class_stream_last;
-  logic stream_changed;
-
-  assign stream_changed = class_stream != class_stream_last;
-
   // Stages hold samples from before a commit, a flush or a reset for Stages + 1 cycles, and for
   // two more after a reset, a change of the preemption setting or of a class's stream, or a hold
-  // that stops the projected times, while the configuration copies and the backlog settle.
+  // that stops the projected times, while the configuration copies and the backlog settle. The
+  // restart comes a cycle ahead of the change of setting, and a change of stream is quiet in its
+  // own cycle, so both are nine quiet cycles from the change on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold <= ResetHold;
@@ -432,8 +439,9 @@ module mts_egress_select
       commit_discard <= 1'b0;
     end else begin
       class_stream_last <= class_stream;
-      // A choice is made only at hold zero, so it comes last here
-      if (restart || stream_changed) hold <= ResetHold;
+      // A choice is made only in a cycle that is not quiet, so it comes last here
+      if (restart) hold <= ResetHold;
+      else if (stream_changed) hold <= StreamHold;
       else if (hold_off) hold <= active ? HoldCyclesActive : HoldCycles;
       else if (hold != '0) hold <= hold - 1'b1;
       else if (choose) hold <= active ? HoldCyclesActive : HoldCycles;
@@ -527,6 +535,9 @@ module mts_egress_select
   logic [TimeNsW-1:0] past_hold[Stages+1];
   // The express start meets the backlog of its cycle three cycles later
   logic [31:0] past_express[4];
+  // Stage 3 takes the class streams and the active state two cycles after the time
+  logic [NumTc-1:0] past_stream[Stages-1];
+  logic past_active[Stages-1];
   logic [Stages:0] past_known;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -550,6 +561,12 @@ module mts_egress_select
       past_hold[stage] <= past_hold[stage-1];
     end
     for (int stage = 1; stage < 4; stage++) past_express[stage] <= past_express[stage-1];
+    past_stream[0] <= class_stream;
+    past_active[0] <= active;
+    for (int stage = 1; stage < int'(Stages) - 1; stage++) begin
+      past_stream[stage] <= past_stream[stage-1];
+      past_active[stage] <= past_active[stage-1];
+    end
   end
 
   logic [31:0] past_start;
@@ -587,6 +604,17 @@ module mts_egress_select
   ) <= {1'b0, past_hold[Stages], 16'h0})
   else $error("preemptible class %0d committed across the next hold time", commit_tc);
 
+  // A copy sent was checked under the stream and the active state of its commit
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit && !commit_discard && past_known[Stages] |->
+                   past_stream[Stages-2][commit_tc] == (commit_stream == StreamPreemptible) &&
+                   (commit_stream == StreamPreemptible || past_active[Stages-2] == commit_active))
+  else $error("class %0d committed on a fit checked under another stream or setting", commit_tc);
+
+  // No choice from a change of a class's stream through the eight cycles after it
+  assert property (@(posedge clk) disable iff (!rst_n) stream_changed |-> !choose [* 9])
+  else $error("choice within nine cycles of a change of a class's stream");
+
   // The wire-free time never moves earlier: it falls by at most the increment in a cycle
   assert property (@(posedge clk) disable iff (!rst_n)
                    past_known[1] |-> {1'b0, backlog} + {1'b0, increment_q16} >=
@@ -617,8 +645,8 @@ module mts_egress_select
     end
     eligible_express = eligible_top & ~class_stream;
     eligible_pre = eligible_top & class_stream & {NumTc{!(link_up && preempt_hold)}};
-    rule_express = enable && hold == '0 && eligible_express != '0;
-    rule_pre = pre_enable && hold == '0 && eligible_pre != '0 && !rule_express && !free_load;
+    rule_express = enable && !quiet && eligible_express != '0;
+    rule_pre = pre_enable && !quiet && eligible_pre != '0 && !rule_express && !free_load;
     rule_choice = '0;
     for (int tc = 0; tc < int'(NumTc); tc++) begin
       if (rule_express ? eligible_express[tc] : eligible_pre[tc]) rule_choice = TcW'(tc);
