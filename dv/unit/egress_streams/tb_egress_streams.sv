@@ -743,6 +743,27 @@ module tb_egress_streams #(
     if (commits_of_class[2] != taken + 1) fail("class 2 never sent in its new stream");
   endtask
 
+  // The same change the other way: class 2 moves from the preemptible to the express stream with
+  // a frame at its head. The frame fits under either rule, and the selection's own check flags a
+  // copy committed on a fit worked out under the old stream.
+  task automatic change_back_case();
+    int taken;
+    class_preempt = 8'b0000_0100;
+    hold_ends = 1'b1;
+    enqueue(make_frame(200), 2);
+    wait_taken(2, "preemptible frame");
+    while (!idle || end_due[1].size() != 0) cycles(1);
+    if (ends_held[1] != 1) fail($sformatf("%0d preemptible ends held", ends_held[1]));
+    class_preempt = 8'b0000_0000;
+    enqueue(make_frame(1500), 2);
+    cycles(100);
+    if (queue[2].size() != 1) fail("class 2 changed stream before its preemptible frame ended");
+    taken = commits_of_class[2];
+    hold_ends = 1'b0;
+    drain("change back");
+    if (commits_of_class[2] != taken + 1) fail("class 2 never sent in its new stream");
+  endtask
+
   // While the transmit domain is in reset, head copies are discarded highest class first, one at
   // a time, whatever the stream of their class
   task automatic link_down_order_case();
@@ -814,6 +835,7 @@ module tb_egress_streams #(
       4: link_down_order_case();
       5: link_down_flip_case();
       6: change_fit_case();
+      7: change_back_case();
       default: begin
         mixed_traffic();
         hold_case();
