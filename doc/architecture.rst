@@ -612,7 +612,10 @@ preemption active uses the express start and E of two cycles before its choice, 
 up to seven cycles late, which only ever makes the projection later. With preemption active the
 selection therefore waits two more cycles after a commit (nine in all) before it commits again,
 and it waits nine cycles after a change of the setting in force or of a class's stream, after a
-hold that stops E, and after that hold's charge, so no check in flight uses stale times.
+hold that stops E, and after that hold's charge, so no check in flight uses stale times. The
+projection flags a change of the setting a cycle ahead, but a class's stream is seen only in the
+cycle in which it changes, while the fit stages still hold checks made under the old stream. The
+selection therefore makes no choice in that cycle either and counts the nine cycles from it.
 
 When the hold sets while E is later than now, or while a preemptible commit is still on its way
 to E, E and F stand still from that cycle on and take the cut's cost C once. E takes it as a grow

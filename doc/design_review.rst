@@ -1241,10 +1241,14 @@ make formal were run on the committed design. A test marked planned does not exi
        near 15,391 ns, 5.5 us past the hold time at 9,908 ns. The nine quiet cycles after a change
        of a class's stream start one cycle late.
      - medium
-     - Not mended yet. The selection should make no choice in the cycle in which a class's stream
-       changes (Fit rule with preemption), for which the comparison of the class streams with their
-       copy of a cycle before is already at hand in flops.
-     - egress_streams_change_fit and its random start run (fail, on the known-failures list).
+     - The selection makes no choice in the cycle in which a class's stream changes, found by
+       comparing the class streams with their copy of a cycle before, and its quiet count then
+       runs eight more cycles, so the nine quiet cycles start with the change. This holds in both
+       directions. An assertion in the selection checks that every copy sent was checked under the
+       stream and the active state of its commit.
+     - egress_streams_change_fit, egress_streams_change_back (the move back to the express stream)
+       and their random start runs (pass). The first fails on the RTL before the mend, and the
+       second fails there on the new assertion.
    * - 126
      - Full-size synthesis of the bus top missed the period by 21.1 ps from the last-entry flag of
        one gate engine copy, through its fetch request, the request vote and the store's arbiter,

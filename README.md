@@ -162,11 +162,6 @@ weakness found in review, or a feature not yet built.
   express frame's latency is dominated by the commit order: the preemptible reader commits its
   next frame as soon as the one before has been read, and an express frame that comes later waits
   for that frame to start and then up to B.
-- `egress_streams_change_fit` and its random start run fail. In the cycle in which a class moves
-  to its new stream, with the selection's hold at zero, its head can be chosen on a fit that was
-  checked under the old stream's rule. A class moving to the preemptible stream is then committed
-  with no check against the next hold time or T_P, and no frame should be committed in the nine
-  cycles after the change.
 - Frame preemption, tests: the verify FAILED state is checked at the top level only in `make soak`
   (its 3.2 ms wait), releaseAdvance is checked for continuations only, and the top-level tests do
   not run under Verilator, whose coverage run has not been repeated on this RTL.
