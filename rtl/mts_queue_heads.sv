@@ -60,12 +60,25 @@ module mts_queue_heads
   // misreports the decoder's table function once the decoder has more than a few instances.
   `include "mts_hsiao_table.svh"
 
+  // Syndromes that name one bit: a data bit by its column, a check bit by its own row
+  function automatic logic [2**CheckW-1:0] named_syndromes();
+    logic [2**CheckW-1:0] named = '0;
+    for (int index = 0; index < int'(DescriptorW); index++) begin
+      named[CheckW'(hsiao_column(CheckW, index))] = 1'b1;
+    end
+    for (int row = 0; row < int'(CheckW); row++) named[1<<row] = 1'b1;
+    return named;
+  endfunction
+
+  localparam logic [2**CheckW-1:0] Named = named_syndromes();
+
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : gen_head
     logic [DescriptorW-1:0] data;
     logic [     CheckW-1:0] expected;
     logic [     CheckW-1:0] syndrome;
     logic [DescriptorW-1:0] flip;
     logic                   check_bit_error;
+    logic                   odd;
 
     assign data = head_code[queue][DescriptorW-1:0];
 
@@ -86,7 +99,13 @@ module mts_queue_heads
     assign check_bit_error = $countones(syndrome) == 1;
     assign head_desc[queue] = descriptor_t'(data ^ flip);
     assign head_single[queue] = |flip || check_bit_error;
-    assign head_double[queue] = |syndrome && !head_single[queue];
+
+    // The uncorrectable flag gates the head's valid bit, so it is not built from the flips. Every
+    // column has odd weight, so the syndrome has the parity of the whole word, found beside the
+    // syndrome. A word is uncorrectable when that parity is even and the syndrome is not zero, or
+    // when the syndrome is odd and names no bit.
+    assign odd = ^head_code[queue];
+    assign head_double[queue] = (!odd && |syndrome) || (odd && !Named[syndrome]);
   end
 
 `ifndef SYNTHESIS
