@@ -492,7 +492,10 @@ and the syndrome. Each head word has its own decoder in ``mts_queue_heads``, and
 take only ever see the corrected output. One upset in a waiting head therefore changes no choice,
 no byte and no cell pointer. A head whose word is uncorrectable is hidden from selection in the same
 cycle, then withdrawn and counted (one a cycle, lowest queue first), and it starts a flush. Its queue stays stalled
-until the flush clears it. The valid and refill flags of the heads are held in three copies with a
+until the flush clears it. The uncorrectable flag gates the head's valid bit, the last input of the
+choice, so it is not built from the single-bit matches. Every Hsiao column has odd weight, so the
+syndrome has the parity of the whole word, which is found beside the syndrome, and the flag is a
+nonzero syndrome of even parity or an odd one that names no bit. The valid and refill flags of the heads are held in three copies with a
 vote, because one flag flipped on would show a stale ring word as a head, and its copy would then be
 sent and its cells released twice.
 
