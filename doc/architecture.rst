@@ -492,7 +492,10 @@ and the syndrome. Each head word has its own decoder in ``mts_queue_heads``, and
 take only ever see the corrected output. One upset in a waiting head therefore changes no choice,
 no byte and no cell pointer. A head whose word is uncorrectable is hidden from selection in the same
 cycle, then withdrawn and counted (one a cycle, lowest queue first), and it starts a flush. Its queue stays stalled
-until the flush clears it. The valid and refill flags of the heads are held in three copies with a
+until the flush clears it. The uncorrectable flag gates the head's valid bit, the last input of the
+choice, so it is not built from the single-bit matches. Every Hsiao column has odd weight, so the
+syndrome has the parity of the whole word, which is found beside the syndrome, and the flag is a
+nonzero syndrome of even parity or an odd one that names no bit. The valid and refill flags of the heads are held in three copies with a
 vote, because one flag flipped on would show a stale ring word as a head, and its copy would then be
 sent and its cells released twice.
 
@@ -612,7 +615,10 @@ preemption active uses the express start and E of two cycles before its choice, 
 up to seven cycles late, which only ever makes the projection later. With preemption active the
 selection therefore waits two more cycles after a commit (nine in all) before it commits again,
 and it waits nine cycles after a change of the setting in force or of a class's stream, after a
-hold that stops E, and after that hold's charge, so no check in flight uses stale times.
+hold that stops E, and after that hold's charge, so no check in flight uses stale times. The
+projection flags a change of the setting a cycle ahead, but a class's stream is seen only in the
+cycle in which it changes, while the fit stages still hold checks made under the old stream. The
+selection therefore makes no choice in that cycle either and counts the nine cycles from it.
 
 When the hold sets while E is later than now, or while a preemptible commit is still on its way
 to E, E and F stand still from that cycle on and take the cut's cost C once. E takes it as a grow
