@@ -1245,6 +1245,214 @@ task automatic test_mm_resets();
   check_cells_full();
 endtask
 
+// Start of a frame on the line from its SFD time as the monitors take it. The merge monitor of
+// the payload variant takes the SFD time at the /S/ word.
+function automatic realtime mm_line_start(realtime sfd);
+  return VARIANT == 0 ? sfd - 7 * ByteTime : sfd;
+endfunction
+
+function automatic longint mm_ptp_at(realtime at);
+  return longint'(at / 1ns) + scoreboard.ptp_offset;
+endfunction
+
+// Every whole frame of a class that was preemptible from its arrival to its start, on a port with
+// a hold in its list, starts while the hold is clear and ends by the next Set-And-Hold-MAC
+// boundary, whether or not preemption is active (Fit rule with preemption). A cut frame may run
+// on into a hold, and a frame whose class changed stream in that span is left out.
+function automatic int mm_check_hold_windows();
+  int checked = 0;
+  for (int port = 0; port < NumPorts; port++) begin
+    if (!scoreboard.hold_list[port]) continue;
+    foreach (scoreboard.out_sfd[port][i]) begin
+      realtime start = mm_line_start(scoreboard.out_sfd[port][i]);
+      longint start_ptp = mm_ptp_at(start);
+      longint end_ptp = mm_ptp_at(scoreboard.out_end[port][i]);
+      int traffic_class = scoreboard.out_class[port][i];
+      longint hold;
+      if (scoreboard.out_fragments[port][i] > 1) continue;
+      if (scoreboard.class_streams(port, traffic_class, scoreboard.out_ingress_end[port][i],
+                                   start) != 2)
+        continue;
+      checked++;
+      hold = mts_gate_hold_since(port, start_ptp, 100_000_000);
+      if (hold >= 0) begin
+        $error("port %0d class %0d: frame of a preemptible class starts at PTP %0d ns in the hold set at %0d ns",
+               port, traffic_class, start_ptp, hold);
+        scoreboard.errors++;
+        continue;
+      end
+      hold = mts_gate_next_hold(port, start_ptp, end_ptp - start_ptp);
+      if (hold >= 0) begin
+        $error("port %0d class %0d: frame of a preemptible class from PTP %0d to %0d ns ends %0d ns past the Set-And-Hold-MAC boundary at %0d ns",
+               port, traffic_class, start_ptp, end_ptp, end_ptp - hold, hold);
+        scoreboard.errors++;
+      end
+    end
+  end
+  return checked;
+endfunction
+
+function automatic bit mm_line_busy(int port);
+  return VARIANT == 0 ? gmii_tx_en[port] === 1'b1 :
+      xgmii_txc[port][0] === 1'b1 && xgmii_txd[port][7:0] === 8'hFB;
+endfunction
+
+// Index of the first copy of a class sent on a port from copy first on, -1 if none
+function automatic int mm_copy_of(int port, int traffic_class, int first);
+  for (int i = first; i < scoreboard.out_class[port].size(); i++)
+    if (scoreboard.out_class[port][i] == traffic_class) return i;
+  return -1;
+endfunction
+
+// Frame x_frame from ingress to port, sent to end about lead ns before the next hold boundary
+// (returned in hold), where delay is the time from a send to the end of such a frame on an idle
+// line. In the first core cycle that sees its first octet on the line, MM_CLASS_PREEMPT of the
+// port is written with mask and frame moving starts on the receive line of port mover.
+task automatic mm_change_behind(int port, int ingress, int mover, mts_frame_spec x_frame,
+                                mts_frame_spec moving, int mask, longint lead, realtime delay,
+                                output longint hold);
+  hold = mts_gate_next_hold(port, ptp_time() + lead + longint'(delay / 1ns) + 2_000, 1_000_000);
+  if (hold < 0) $fatal(1, "port %0d: no hold boundary ahead", port);
+  wait_until_ptp(hold - lead - longint'(delay / 1ns));
+  fork
+    send(ingress, x_frame);
+    begin
+      do @(posedge clk); while (!mm_line_busy(port));
+      fork
+        mm_classes(port, mask);
+        send(mover, moving);
+      join
+    end
+  join
+  drain();
+endtask
+
+// A class that changes stream next to a hold while preemption is not active. Forward: class 2
+// becomes preemptible while express frame X (class 3) is on the line, and its frame P arrives
+// and waits for the move at X's end. X ends so close to the hold that P cannot end before it from
+// X's end, so P must wait for the release. Reverse: class 2 becomes express again while
+// preemptible frame X2 (class 1) is on the line, and its frame Q arrives behind X2. Q is then
+// checked against its close time alone, so it leaves after X2 without waiting for the release
+// and may run into the hold.
+task automatic test_mm_stream_change_hold();
+  int port = 0;
+  longint cycle = VARIANT == 0 ? 90_000 : 10_000;
+  int gates[$] = '{8'hFF, 8'hFF, 8'hFF};
+  int ops[$] = '{0, 1, 2};
+  longint intervals[$] = '{40_000, 20_000, 30_000};
+  int p_length = VARIANT == 0 ? 1500 : 900;
+  int q_length = 1500;
+  longint lead = VARIANT == 0 ? 6_100 : 500;
+  longint reverse_lead = VARIANT == 0 ? 6_100 : 900;
+  realtime egress_latency_max = VARIANT == 0 ? 512ns : 256ns;
+  realtime pre_release_extra = VARIANT == 0 ? 511ns : 256ns;
+  bit [47:0] second_station = 48'h0A00_0000_0100 | 48'(port + 1);
+  realtime delay;
+  realtime called;
+  realtime allowance;
+  longint hold;
+  longint release_at;
+  longint x_end;
+  longint p_start;
+  longint p_end;
+  longint q_start;
+  longint q_end;
+  int seen;
+  int x_index;
+  int p_index;
+  int q_index;
+  int checked;
+  if (VARIANT != 0) intervals = '{5_000, 2_000, 3_000};
+  mm_start();
+  switch_config.fdb_insert(station(port), 0, 1 << port);
+  switch_config.fdb_insert(second_station, 0, 1 << port);
+
+  gate_list_ops(port, gates, ops, intervals, ptp_time() + 12_000, cycle);
+
+  // Send to line end of a 2,000-byte express frame, from a 64-byte one before the list runs.
+  // Both are stored before they are forwarded, so the longer one takes its extra octets twice.
+  seen = scoreboard.out_end[port].size();
+  called = $realtime;
+  send(port + 2, mm_frame(port, 64, 3, 1));
+  while (scoreboard.out_end[port].size() == seen) @(posedge clk);
+  delay = scoreboard.out_end[port][seen] - called + 2 * (2000 - 64) * ByteTime;
+
+  // Forward: class 2 to the preemptible stream behind X
+  seen = scoreboard.out_end[port].size();
+  mm_change_behind(port, port + 2, port + 1, mm_frame(port, 2000, 3, 2),
+                   make_frame(second_station, p_length, 2, 1, 8'd3), 8'h04, lead, delay, hold);
+  x_index = mm_copy_of(port, 3, seen);
+  p_index = mm_copy_of(port, 2, seen);
+  if (x_index < 0 || p_index < 0) $fatal(1, "port %0d: X or P not sent", port);
+  x_end = mm_ptp_at(scoreboard.out_end[port][x_index]);
+  p_start = mm_ptp_at(mm_line_start(scoreboard.out_sfd[port][p_index]) - PortPeriod);
+  p_end = mm_ptp_at(scoreboard.out_end[port][p_index]);
+  release_at = mts_gate_release_before(port, hold + cycle - 1, cycle);
+
+  // P commits no earlier than X's end, so from there it cannot end before the hold. Once the
+  // release reaches selection after GATE_LATENCY and the hold register, P fits against the next
+  // hold and leaves within EGRESS_LATENCY_MAX from T_P, which is PRE_RELEASE_EXTRA later, with a
+  // core cycle for the boundary, one for the late placement and nine quiet cycles. P's start is
+  // taken a transmit cycle ahead of the monitor's edge, the earliest its first octet can be seen.
+  if (hold - x_end <= 0 ||
+      hold - x_end >= ((p_length + 20) * ByteTime + pre_release_extra) / 1ns) begin
+    $error("X ended %0d ns before the hold at PTP %0d ns, so P could fit ahead of it",
+           hold - x_end, hold);
+    scoreboard.errors++;
+  end
+  if (scoreboard.out_ingress_end[port][p_index] >= scoreboard.out_end[port][x_index]) begin
+    $error("P arrived after X ended, so it never waited for its class to move");
+    scoreboard.errors++;
+  end
+  allowance = (GateLatency + 1 + 1 + 1 + 9) * CorePeriod + egress_latency_max + pre_release_extra;
+  $display("forward: X ends %0d ns before the hold at PTP %0d ns, P runs from %0d to %0d ns, release at %0d ns, expected start %0d to %0d ns",
+           hold - x_end, hold, p_start, p_end, release_at, release_at,
+           release_at + longint'(allowance / 1ns));
+  if (p_start < release_at || p_start > release_at + longint'(allowance / 1ns)) begin
+    $error("P started at PTP %0d ns, expected after the release at %0d ns and within %0.1f ns of it",
+           p_start, release_at, allowance / 1ns);
+    scoreboard.errors++;
+  end
+
+  // Reverse: class 2 back to the express stream behind preemptible X2 of class 1
+  mm_classes(port, 8'h06);
+  seen = scoreboard.out_end[port].size();
+  mm_change_behind(port, port + 2, port + 1, mm_frame(port, 2000, 1, 4),
+                   make_frame(second_station, q_length, 2, 1, 8'd5), 8'h02, reverse_lead, delay,
+                   hold);
+  x_index = mm_copy_of(port, 1, seen);
+  q_index = mm_copy_of(port, 2, seen);
+  if (x_index < 0 || q_index < 0) $fatal(1, "port %0d: X2 or Q not sent", port);
+  x_end = mm_ptp_at(scoreboard.out_end[port][x_index]);
+  q_start = mm_ptp_at(mm_line_start(scoreboard.out_sfd[port][q_index]));
+  q_end = mm_ptp_at(scoreboard.out_end[port][q_index]);
+  if (hold - x_end <= 0 || hold - x_end >= (q_length + 20) * ByteTime / 1ns) begin
+    $error("X2 ended %0d ns before the hold at PTP %0d ns, so Q could fit ahead of it",
+           hold - x_end, hold);
+    scoreboard.errors++;
+  end
+  if (scoreboard.out_ingress_end[port][q_index] >= scoreboard.out_end[port][x_index]) begin
+    $error("Q arrived after X2 ended, so it never waited for its class to move");
+    scoreboard.errors++;
+  end
+  $display("reverse: X2 ends %0d ns before the hold at PTP %0d ns, Q runs from %0d to %0d ns",
+           hold - x_end, hold, q_start, q_end);
+  if (q_start < x_end || q_start >= hold) begin
+    $error("Q started at PTP %0d ns, expected after X2 ended at %0d ns and before the hold at %0d ns",
+           q_start, x_end, hold);
+    scoreboard.errors++;
+  end
+
+  checked = mm_check_hold_windows();
+  $display("%0d frames of preemptible classes checked against the hold windows", checked);
+  if (checked < 2) begin
+    $error("only %0d frames of preemptible classes checked", checked);
+    scoreboard.errors++;
+  end
+  mm_finish();
+  check_cells_full();
+endtask
+
 task automatic run_mm_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1257,6 +1465,7 @@ task automatic run_mm_test(string name, output bit found);
     "mm_flip": test_mm_flip();
     "mm_smd": test_mm_smd();
     "mm_resets": test_mm_resets();
+    "mm_stream_change_hold": test_mm_stream_change_hold();
     default:   found = 0;
   endcase
 endtask

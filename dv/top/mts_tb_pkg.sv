@@ -1320,6 +1320,20 @@ package mts_tb_pkg;
       class_written_mask[port].push_back(mask);
     endfunction
 
+    // Streams that a class was in over a span, from MM_CLASS_PREEMPT as written: bit 0 express,
+    // bit 1 preemptible. A frame is committed between its arrival and its start, so a span with
+    // one bit gives the stream of its commit.
+    function int class_streams(int port, int traffic_class, realtime from, realtime to);
+      int streams = 0;
+      bit preemptible = 0;
+      foreach (class_written_at[port][i]) begin
+        if (class_written_at[port][i] > to) break;
+        if (class_written_at[port][i] > from) streams |= preemptible ? 2 : 1;
+        preemptible = class_written_mask[port][i] >> traffic_class & 1;
+      end
+      return streams | (preemptible ? 2 : 1);
+    endfunction
+
     // A class that was preemptible while the hold was set could not be selected then, so its
     // frame waits from its move to express at the latest. The move comes when every frame of the
     // old stream at the write has ended on the line, and the port then commits nothing for nine
@@ -1392,8 +1406,12 @@ package mts_tb_pkg;
           100_000_000
       );
       // With preemption active a frame also waits for every frame committed ahead of it, of either
-      // stream, and the preemption tests bound the express wait by B instead
-      if (frame.stream != 0 && hold_list[port] || mode[port] == ModeActive) earliest = -1;
+      // stream, and the preemption tests bound the express wait by B instead. A frame of a
+      // preemptible class waits for a release also while preemption is not active.
+      if ((frame.stream != 0 ||
+           class_streams(port, copy.traffic_class, copy.ingress_end, start) != 1) &&
+          hold_list[port] || mode[port] == ModeActive)
+        earliest = -1;
       if (earliest >= 0 && start_ptp > earliest + longint'(hold_tolerance / 1ns)) begin
         $error("port %0d class %0d: frame held back from PTP %0d ns to %0d ns while it fit", port,
                copy.traffic_class, earliest, start_ptp);
