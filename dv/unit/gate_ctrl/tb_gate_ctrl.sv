@@ -6,8 +6,8 @@ module tb_gate_ctrl
     // 1 runs a step during the acceptance of a change on a port with an oper list instead of the
     // usual run, 2 a step before the change time that shows in the first access cycle, 3 the edge
     // cases of the hold and the next hold time, 4 GATE_ENABLE set in mid-entry, 5 the edge cases
-    // of an extended last old cycle, and 6 close times and cut times at the edges of the 16-bit
-    // parts of the time
+    // of an extended last old cycle, 6 close times and cut times at the edges of the 16-bit parts
+    // of the time, and 7 the entry after the cut of an extended cycle with the change armed late
     parameter int SCENARIO = 0
 );
 
@@ -2087,6 +2087,158 @@ module tb_gate_ctrl
     repeat (5000) @(negedge clk);
   endtask
 
+  // Late arming of an extended last old cycle
+
+  // Cycles from the present one to the first whose time is at or past t
+  function automatic int cycles_until(input longint t);
+    logic [95:0] present;
+    logic [95:0] target;
+    logic [95:0] step;
+    present = {now_ns, now_frac};
+    target = {64'(t), 32'd0};
+    step = {32'd0, Increment};
+    if (present >= target) return 0;
+    return int'((target - present + step - 1) / step);
+  endfunction
+
+  // Time shown a given number of cycles from the present one
+  function automatic longint time_ahead(input int cycles);
+    return longint'(({now_ns, now_frac} + 96'(cycles) * {32'd0, Increment}) >> 32);
+  endfunction
+
+  // The list {0x8A for 300 ns, 0x7C for 262 + extra ns, 0x33 for 400 ns} runs in a 562 ns cycle,
+  // which cuts entry 1 extra ns before its end. For k from -1 to 10 we arm the same list again
+  // with its base at a coming cycle end S, so that the change time is S + 8,430 ns, and time the
+  // write so that PENDING is first set k cycles before the first cycle at or past S + extra. A
+  // PENDING set no later than the cycle after the first one at or past S extends the cycle that
+  // ends at S, and then entry 2 must show exactly max(0, 8 - k) cycles later than GATE_LATENCY
+  // gives. A later PENDING extends the next cycle instead, whose cut entry ends far more than 8
+  // cycles after it, so entry 0 starts at S on time and entry 2 follows a cycle later on time.
+  // With at_cycle_end set, S is picked so that the first cycle at or past S is also at or past
+  // S + extra, which lets every k down to -1 extend the cycle. The output checker follows every
+  // other boundary.
+  task automatic late_arm_sweep(input int port, input longint extra, input bit at_cycle_end);
+    list_t list;
+    int latency = 0;
+    list = hold_list(3, 300, 562, '{0, 0, 0}, '{8'h8A, 8'h7C, 8'h33});
+    list.interval[1] = 262 + extra;
+    list.interval[2] = 400;
+    list.extension = 9000;
+    write_list(port, list);
+    config_change(port, longint'(now_ns) + 20000, 1);
+    wait_swap(port);
+    repeat (100) @(negedge clk);
+
+    // Cycles from the call to the first cycle with PENDING set, on a change that is cancelled
+    // long before its cycle end
+    fork
+      config_change(port, base_in_cycle(port, 0, 2000), 1);
+      begin
+        do begin
+          @(negedge clk);
+          latency++;
+        end while (!status_pending[port]);
+      end
+    join
+    cancel_change(port);
+    repeat (100) @(negedge clk);
+
+    for (int k = -1; k <= 10; k++) begin
+      longint cycle_end;
+      longint cut_end;
+      longint change;
+      int call;
+      int first_at_end;
+      int first_at_cut;
+      int first_at_next;
+      int pending_at;
+      int boundary_at;
+      int expected;
+      int seen;
+      int window;
+      bit extended;
+      logic [7:0] shown[$];
+
+      shown.delete();
+      cycle_end = base_in_cycle(port, 0, 1000);
+      while (at_cycle_end && time_ahead(cycles_until(cycle_end)) < cycle_end + extra)
+        cycle_end += list.cycle;
+      cut_end = cycle_end + extra;
+      while (time_ahead(latency + k) < cut_end) @(negedge clk);
+      call = cycle_count;
+      first_at_end = call + cycles_until(cycle_end);
+      first_at_cut = call + cycles_until(cut_end);
+      first_at_next = call + cycles_until(cut_end + list.cycle);
+      window = first_at_next - call + GateLatency + 20;
+      pending_at = -1;
+      extended = 0;
+      expected = 0;
+      boundary_at = first_at_next;
+
+      fork
+        begin
+          config_change(port, cycle_end, 1);
+          wait (pending_at >= 0);
+          change = longint'(change_time[port]);
+          extended = pending_at <= first_at_end + 1;
+          model[port].armed_at = extended ? cycle_end - 1 : cycle_end;
+          if (extended) begin
+            boundary_at = first_at_cut;
+            expected = 8 - (first_at_cut - pending_at);
+            if (expected < 0) expected = 0;
+          end
+          if (!extended && first_at_next - pending_at < 8)
+            fail($sformatf("k %0d: next cycle's cut entry ends too soon after PENDING", k));
+
+          // The output checker stands aside while entry 2 is late
+          if (cycle_count > boundary_at + GateLatency)
+            fail($sformatf("k %0d: too late to stand the checker aside", k));
+          while (cycle_count < boundary_at + GateLatency) begin
+            @(posedge clk);
+            #1;
+          end
+          if (expected > 0) quiet[port] = expected + 1;
+        end
+        for (int n = 0; n < window; n++) begin
+          if (pending_at < 0 && status_pending[port]) pending_at = cycle_count;
+          shown.push_back(gate_state[port]);
+          @(negedge clk);
+        end
+      join
+
+      if (first_at_cut - pending_at != k) begin
+        fail($sformatf("extra %0d ns: PENDING set %0d cycles before the cut entry ends, not %0d",
+                       extra, first_at_cut - pending_at, k));
+      end
+      if (at_cycle_end && first_at_cut != first_at_end)
+        fail($sformatf("k %0d: cycle end and cut entry end in different cycles", k));
+      if (change - cycle_end < 8200 || change - cycle_end > 8700)
+        fail($sformatf("k %0d: change time %0d ns after the cycle end", k, change - cycle_end));
+
+      // Entry 1 up to the expected cycle, then entry 2
+      seen = -1;
+      for (int n = boundary_at - call + GateLatency - 1; n < shown.size(); n++) begin
+        if (shown[n] !== 8'h7C) begin
+          if (shown[n] === 8'h33) seen = n - (boundary_at - call) - GateLatency;
+          else fail($sformatf("k %0d: gates %h ahead of entry 2", k, shown[n]));
+          break;
+        end
+      end
+      if (seen != expected) begin
+        fail($sformatf("extra %0d ns, k %0d: entry 2 %0d cycles late, expected %0d", extra, k,
+                       seen, expected));
+      end
+      if (!extended && (shown[first_at_end-call+GateLatency-1] !== 8'h7C ||
+                        shown[first_at_end-call+GateLatency] !== 8'h8A))
+        fail($sformatf("k %0d: entry 0 not on time at the cycle end", k));
+      $display("extra %0d ns, k %0d: cycle ending at S %s, entry 2 %0d cycles late, expected %0d",
+               extra, k, extended ? "extended" : "not extended", seen, expected);
+
+      wait_swap(port);
+      repeat (200) @(negedge clk);
+    end
+  endtask
+
   initial begin
     list_t list;
     bit upsets_only;
@@ -2123,6 +2275,9 @@ module tb_gate_ctrl
       settle_count_upset();
     end else if (SCENARIO == 6) begin
       part_edges();
+    end else if (SCENARIO == 7) begin
+      late_arm_sweep(0, 10, 0);
+      late_arm_sweep(0, 1, 1);
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
