@@ -917,27 +917,63 @@ module mts_gate_engine
   end
 
 `ifndef SYNTHESIS
-  // Cut entry of an extended cycle, past the cycle end
+  // Boundary waits past the cycle end of an extended cycle
+  // The entry after the cut is fetched once the extension is known, which can be too late when the
+  // change is armed within the cut entry, so the engine may wait at the end of the cut entry until
+  // that entry has returned and its sums have settled. Each entry after it then starts late and
+  // fetches its own next entry late. At higher increments its interval need not cover that, so it
+  // may wait as well, but for fewer cycles than the entry before. The chain ends at the first
+  // boundary without a wait, and every other boundary must not wait at all.
+  logic boundary_due;
   logic cut_running;
+  logic [7:0] wait_cycles;
+  logic [7:0] previous_wait;
+
+  assign boundary_due = voted.mode == ModeRun && voted.show && !voted.hold && boundary_reached &&
+      !voted.last && !change_due && !time_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cut_running <= 1'b0;
-    else begin
+    if (!rst_n) begin
+      cut_running   <= 1'b0;
+      wait_cycles   <= '0;
+      previous_wait <= '0;
+    end else begin
       cut_running <= next_state.stretch && !gen_build[0].advance &&
           (gen_build[0].stretch_start || cut_running);
+
+      if (!boundary_due || gen_build[0].advance) wait_cycles <= '0;
+      else if (wait_cycles != '1) wait_cycles <= wait_cycles + 1'b1;
+
+      if (!next_state.stretch) previous_wait <= '0;
+      else if (gen_build[0].advance) previous_wait <= wait_cycles;
     end
   end
 
   // Entries of at least the minimum interval leave time to fetch the next one, so the engine
   // never waits at a boundary
-  // The entry after the cut of an extended cycle is fetched once the extension is known, which
-  // can be too late when the change is armed within the cut entry. At the end of the cut entry
-  // we therefore let the engine wait until that entry has returned and its sums have settled.
   assert property (@(posedge clk) disable iff (!rst_n)
-      voted.mode == ModeRun && voted.show && !voted.hold && boundary_reached && !voted.last &&
-      !change_due && !time_step &&
-      !(voted.stretch && cut_running && !(voted.next_valid && voted.age >= 3'd3)) |->
+      boundary_due && !(voted.stretch && (cut_running || wait_cycles < previous_wait)) |->
       gen_build[0].advance);
+
+  // A fetch request is held, with its bank and index, until the store grants it. A time step, a
+  // cancel in the cut entry or past the cycle end of an extended cycle, and a swap abandon the
+  // fetch, and the request may then drop or change in the next cycle.
+  logic fetch_abandoned;
+  logic fetch_bank_past;
+  logic [GclIdxW-1:0] fetch_index_past;
+
+  assign fetch_abandoned = time_step && (voted.oper_valid || voted.pending) ||
+      gen_build[0].swap ||
+      cancel_late && voted.pending && voted.mode_onehot[ModeRun] && (voted.last || voted.stretch);
+
+  always_ff @(posedge clk) begin
+    fetch_bank_past  <= fetch_bank;
+    fetch_index_past <= fetch_index;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_req && !fetch_grant && !fetch_abandoned |=>
+      fetch_req && fetch_bank === fetch_bank_past && fetch_index === fetch_index_past);
 
   // Decoded mode follows the mode. This reads the voted state, which an upset of one copy does
   // not reach.

@@ -702,21 +702,9 @@ module mts_gcl_store
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd
   ));
-  // Past values are kept at module level, because the simulator used for coverage takes the
-  // past of a signal in a generate loop from its first instance.
-  logic               fetch_bank_past [NUM_PORTS];
-  logic [GclIdxW-1:0] fetch_index_past[NUM_PORTS];
-
-  always_ff @(posedge clk) begin
-    fetch_bank_past  <= fetch_bank;
-    fetch_index_past <= fetch_index;
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fetch_req[p] && !fetch_grant[p] |=> fetch_req[p] && fetch_bank[p] === fetch_bank_past[p] &&
-        fetch_index[p] === fetch_index_past[p]);
-  end
+  // A gate engine drops or changes a waiting fetch request when a time step, a cancel or a swap
+  // abandons it. The arbiter keeps no state of a request it has not granted, so that is safe, and
+  // each engine checks its own requests.
   assert property (@(posedge clk) disable iff (!rst_n) inj_valid && !inj_done |=> inj_valid);
 
   // One source per cycle, and a write-back only of a word not written since its read
