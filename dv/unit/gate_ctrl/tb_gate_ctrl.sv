@@ -7,7 +7,9 @@ module tb_gate_ctrl
     // usual run, 2 a step before the change time that shows in the first access cycle, 3 the edge
     // cases of the hold and the next hold time, 4 GATE_ENABLE set in mid-entry, 5 the edge cases
     // of an extended last old cycle, 6 close times and cut times at the edges of the 16-bit parts
-    // of the time, and 7 the entry after the cut of an extended cycle with the change armed late
+    // of the time, 7 the entry after the cut of an extended cycle with the change armed late, 8
+    // the same at increments above the reset one with short entries after the cut, and 9 fetches
+    // that wait for the store's grant while a cancel, a time step or a swap takes them away
     parameter int SCENARIO = 0
 );
 
@@ -18,7 +20,7 @@ module tb_gate_ctrl
   localparam int ScrubPassMax = 4096;
   localparam int Watchdog = 3000000;
   localparam longint Forever = 64'h7FFF_FFFF_FFFF_FFFF;
-  localparam logic [63:0] Increment = 64'h1_E041_8937;
+  localparam logic [63:0] ResetIncrement = 64'h1_E041_8937;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -28,6 +30,7 @@ module tb_gate_ctrl
   // PTP time, ns and fraction, stepped by the testbench
   logic [63:0] now_ns = 0;
   logic [31:0] now_frac = 0;
+  logic [63:0] increment = ResetIncrement;
   logic time_step = 0;
   logic step_request = 0;
   logic [63:0] step_target;
@@ -41,7 +44,7 @@ module tb_gate_ctrl
       now_ns <= step_target;
       time_step <= 1;
     end else begin
-      {now_ns, now_frac} <= {now_ns, now_frac} + {32'd0, Increment};
+      {now_ns, now_frac} <= {now_ns, now_frac} + {32'd0, increment};
       time_step <= 0;
     end
   end
@@ -767,7 +770,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < change);
+    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < change);
     if (offset >= 0) begin
       repeat (offset + 1) @(posedge clk);
       #1;
@@ -1716,7 +1719,7 @@ module tb_gate_ctrl
       longint start;
       change = base_in_cycle(port, 10000, 40000);
       start = change - 10000;
-      while (longint'(({now_ns, now_frac} + 96'(latency - early) * {32'd0, Increment}) >> 32) <
+      while (longint'(({now_ns, now_frac} + 96'(latency - early) * {32'd0, increment}) >> 32) <
              start)
         @(negedge clk);
       config_change(port, change, 1);
@@ -1753,7 +1756,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < start + 2500);
+    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < start + 2500);
     repeat (offset + 1) @(posedge clk);
     #1 cancel_change(port);
     if (offset > 0) quiet[port] = 2 * GateLatency;
@@ -1844,7 +1847,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < change);
+    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < change);
     cancel_change(port);
     repeat (10) @(negedge clk);
     if (status_pending[port]) fail("cancel a cycle before the change time lost to the swap");
@@ -2096,14 +2099,14 @@ module tb_gate_ctrl
     logic [95:0] step;
     present = {now_ns, now_frac};
     target = {64'(t), 32'd0};
-    step = {32'd0, Increment};
+    step = {32'd0, increment};
     if (present >= target) return 0;
     return int'((target - present + step - 1) / step);
   endfunction
 
   // Time shown a given number of cycles from the present one
   function automatic longint time_ahead(input int cycles);
-    return longint'(({now_ns, now_frac} + 96'(cycles) * {32'd0, Increment}) >> 32);
+    return longint'(({now_ns, now_frac} + 96'(cycles) * {32'd0, increment}) >> 32);
   endfunction
 
   // The list {0x8A for 300 ns, 0x7C for 262 + extra ns, 0x33 for 400 ns} runs in a 562 ns cycle,
@@ -2117,12 +2120,25 @@ module tb_gate_ctrl
   // With at_cycle_end set, S is picked so that the first cycle at or past S is also at or past
   // S + extra, which lets every k down to -1 extend the cycle. The output checker follows every
   // other boundary.
-  task automatic late_arm_sweep(input int port, input longint extra, input bit at_cycle_end);
+  //
+  // With short entries, entry 2 and the ones after it up to that number last 64 ns each, and
+  // 0x21 for 400 ns follows them. Above the reset increment these can show late as well, each
+  // less late than the one before, and every boundary after the first one on time is on time.
+  localparam int CutFetchDelay = 17;
+
+  task automatic late_arm_sweep(input int port, input longint extra, input bit at_cycle_end,
+                                input int short_entries = 0);
+    logic [7:0] after_cut[4] = '{8'h33, 8'h55, 8'h66, 8'h21};
     list_t list;
     int latency = 0;
-    list = hold_list(3, 300, 562, '{0, 0, 0}, '{8'h8A, 8'h7C, 8'h33});
+    int last = 2 + short_entries;
+    int latest_after = 0;
+    list = hold_list(last + 1, 300, 562, '{0, 0, 0, 0, 0, 0}, '{8'h8A, 8'h7C, 0, 0, 0, 0});
     list.interval[1] = 262 + extra;
-    list.interval[2] = 400;
+    for (int i = 2; i <= last; i++) begin
+      list.gates[i] = i == last && short_entries > 0 ? 8'h21 : after_cut[i-2];
+      list.interval[i] = i == last ? 400 : 64;
+    end
     list.extension = 9000;
     write_list(port, list);
     config_change(port, longint'(now_ns) + 20000, 1);
@@ -2146,16 +2162,21 @@ module tb_gate_ctrl
     for (int k = -1; k <= 10; k++) begin
       longint cycle_end;
       longint cut_end;
+      longint after_start;
       longint change;
       int call;
       int first_at_end;
       int first_at_cut;
       int first_at_next;
+      int first_at_last;
       int pending_at;
       int boundary_at;
       int expected;
-      int seen;
       int window;
+      int entry;
+      int due[GclDepth];
+      int due_next[GclDepth];
+      int late[GclDepth];
       bit extended;
       logic [7:0] shown[$];
 
@@ -2169,7 +2190,12 @@ module tb_gate_ctrl
       first_at_end = call + cycles_until(cycle_end);
       first_at_cut = call + cycles_until(cut_end);
       first_at_next = call + cycles_until(cut_end + list.cycle);
-      window = first_at_next - call + GateLatency + 20;
+      first_at_last = call + cycles_until(cut_end + list.cycle + 64 * short_entries);
+      window = first_at_last - call + GateLatency + CutFetchDelay + 20;
+      for (int i = 2; i <= last; i++) begin
+        due[i] = cycles_until(cut_end + 64 * (i - 2)) + GateLatency;
+        due_next[i] = cycles_until(cut_end + list.cycle + 64 * (i - 2)) + GateLatency;
+      end
       pending_at = -1;
       extended = 0;
       expected = 0;
@@ -2190,14 +2216,19 @@ module tb_gate_ctrl
           if (!extended && first_at_next - pending_at < 8)
             fail($sformatf("k %0d: next cycle's cut entry ends too soon after PENDING", k));
 
-          // The output checker stands aside while entry 2 is late
+          // The output checker stands aside while the entries after the cut are late. Their
+          // boundaries are checked below.
           if (cycle_count > boundary_at + GateLatency)
             fail($sformatf("k %0d: too late to stand the checker aside", k));
           while (cycle_count < boundary_at + GateLatency) begin
             @(posedge clk);
             #1;
           end
-          if (expected > 0) quiet[port] = expected + 1;
+          if (expected > 0) begin
+            after_start = (extended ? cut_end : cut_end + list.cycle) + 64 * short_entries;
+            quiet[port] = expected + 1;
+            if (short_entries > 0) quiet[port] += cycles_until(after_start) + GateLatency;
+          end
         end
         for (int n = 0; n < window; n++) begin
           if (pending_at < 0 && status_pending[port]) pending_at = cycle_count;
@@ -2215,28 +2246,50 @@ module tb_gate_ctrl
       if (change - cycle_end < 8200 || change - cycle_end > 8700)
         fail($sformatf("k %0d: change time %0d ns after the cycle end", k, change - cycle_end));
 
-      // Entry 1 up to the expected cycle, then entry 2
-      seen = -1;
-      for (int n = boundary_at - call + GateLatency - 1; n < shown.size(); n++) begin
-        if (shown[n] !== 8'h7C) begin
-          if (shown[n] === 8'h33) seen = n - (boundary_at - call) - GateLatency;
-          else fail($sformatf("k %0d: gates %h ahead of entry 2", k, shown[n]));
+      // Entry 1 up to the expected cycle, then each entry after the cut in order, none early
+      for (int i = 2; i <= last; i++) begin
+        due[i] = extended ? due[i] : due_next[i];
+        late[i] = -1;
+      end
+      entry = 1;
+      for (int n = due[2] - 1; n < shown.size() && entry < last; n++) begin
+        if (shown[n] === list.gates[entry]) continue;
+        if (shown[n] === list.gates[entry+1] && n >= due[entry+1]) begin
+          entry++;
+          late[entry] = n - due[entry];
+        end else begin
+          fail($sformatf("extra %0d ns, k %0d: gates %h %0d cycles after entry %0d was due", extra,
+                         k, shown[n], n - due[entry+1], entry + 1));
           break;
         end
       end
-      if (seen != expected) begin
+      if (late[2] != expected) begin
         fail($sformatf("extra %0d ns, k %0d: entry 2 %0d cycles late, expected %0d", extra, k,
-                       seen, expected));
+                       late[2], expected));
+      end
+      if (late[2] > CutFetchDelay)
+        fail($sformatf("k %0d: entry 2 %0d cycles late, past CUT_FETCH_DELAY", k, late[2]));
+      for (int i = 3; i <= last; i++) begin
+        if (late[i] < 0) fail($sformatf("k %0d: entry %0d never shown", k, i));
+        else if (late[i-1] > 0 ? late[i] >= late[i-1] : late[i] != 0) begin
+          fail($sformatf("extra %0d ns, k %0d: entry %0d %0d cycles late after entry %0d %0d",
+                         extra, k, i, late[i], i - 1, late[i-1]));
+        end
+        if (late[i] > latest_after) latest_after = late[i];
       end
       if (!extended && (shown[first_at_end-call+GateLatency-1] !== 8'h7C ||
                         shown[first_at_end-call+GateLatency] !== 8'h8A))
         fail($sformatf("k %0d: entry 0 not on time at the cycle end", k));
-      $display("extra %0d ns, k %0d: cycle ending at S %s, entry 2 %0d cycles late, expected %0d",
-               extra, k, extended ? "extended" : "not extended", seen, expected);
+      $write("extra %0d ns, k %0d: cycle ending at S %s, entries late", extra, k,
+             extended ? "extended" : "not extended");
+      for (int i = 2; i <= last; i++) $write(" %0d", late[i]);
+      $display(", entry 2 expected %0d", expected);
 
       wait_swap(port);
       repeat (200) @(negedge clk);
     end
+    if (short_entries > 0)
+      $display("extra %0d ns: latest entry after entry 2 %0d cycles late", extra, latest_after);
   endtask
 
   initial begin
@@ -2278,6 +2331,13 @@ module tb_gate_ctrl
     end else if (SCENARIO == 7) begin
       late_arm_sweep(0, 10, 0);
       late_arm_sweep(0, 1, 1);
+    end else if (SCENARIO == 8) begin
+      // 3.2 ns, the largest increment that CUT_FETCH_DELAY covers, and 2.5 ns
+      increment = 64'h3_3333_3333;
+      late_arm_sweep(0, 10, 0, 3);
+      late_arm_sweep(0, 1, 1, 3);
+      increment = 64'h2_8000_0000;
+      late_arm_sweep(0, 10, 0, 3);
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
