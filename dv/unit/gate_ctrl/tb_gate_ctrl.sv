@@ -642,8 +642,9 @@ module tb_gate_ctrl
     end
   end
 
-  // Register access to the admin lists
+  // Register access to the admin lists, with the cycles that the last one waited for its grant
   semaphore register_lock = new(1);
+  int grant_wait;
 
   task automatic register_access(input logic write, input int port, input int index,
                                  input logic [7:0] gates, input logic [31:0] interval,
@@ -656,7 +657,11 @@ module tb_gate_ctrl
     cmd.op = op;
     cmd.gates = gates;
     cmd.interval = interval;
-    do @(negedge clk); while (!cmd_ready);
+    grant_wait = -1;
+    do begin
+      @(negedge clk);
+      grant_wait++;
+    end while (!cmd_ready);
     @(posedge clk);
     #1 cmd_valid = 0;
     while (!rsp_valid) @(negedge clk);
@@ -2292,6 +2297,170 @@ module tb_gate_ctrl
       $display("extra %0d ns: latest entry after entry 2 %0d cycles late", extra, latest_after);
   endtask
 
+  // Fetches taken away while they wait for the store's grant
+
+  // Every port runs entries of 70 ns on one grid, and port 0 is 2 ns (about a cycle) behind the
+  // others, so its fetch comes while the round robin still serves the other ports' fetches of the
+  // same boundary. In the cycles that the fetch waits, a cancel past the end of an extended
+  // cycle, a time step or a swap takes it away. The output checker follows the gates, hold and
+  // close times, and register reads of port 1 meanwhile check the grant against GCL_GRANT_MAX.
+  localparam int GclGrantMax = 83;
+
+  bit probing = 0;
+  bit resyncing = 0;
+  int longest_probe = 0;
+
+  task automatic grant_probes();
+    gcl_rsp_t answer;
+    while (probing) begin
+      register_access(0, 1, 0, 0, 0, answer);
+      if (grant_wait > longest_probe) longest_probe = grant_wait;
+      if (grant_wait > (resyncing ? ResyncCycles + GclGrantMax : GclGrantMax))
+        fail($sformatf("admin read of port 1 waited %0d cycles for its grant", grant_wait));
+      repeat (3) @(negedge clk);
+    end
+  endtask
+
+  function automatic bit fetch_waits();
+    return fetch_req[0] && !fetch_grant[0];
+  endfunction
+
+  function automatic list_t grid_list(input int length, input longint cycle,
+                                      input logic [7:0] first);
+    list_t list;
+    list = hold_list(length, 70, cycle, '{0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0});
+    for (int i = 0; i < length; i++) list.gates[i] = first << i | first >> (8 - i);
+    return list;
+  endfunction
+
+  // A cancel in the given wait cycle of a fetch after the end of an extended cycle. The list
+  // {70, 140, 70, 70, 70, 70 ns} runs in 140 ns cycles, so the extended cycle cuts nothing at its
+  // end S + 140 ns and its entries 2 to 5 start on the grid at S + 210 ns and after.
+  task automatic cancel_while_fetching(input int wait_cycle, inout int hits);
+    longint change;
+    longint cycle_start;
+    int waits = 0;
+    int resync_cycles = 0;
+    bit hit = 0;
+    change = base_in_cycle(0, 1130, 9000);
+    cycle_start = change - 1130;
+    config_change(0, change, 1);
+    while (longint'(now_ns) < cycle_start + 200) @(negedge clk);
+    while (longint'(now_ns) < change - 300) begin
+      if (fetch_waits() && waits++ == wait_cycle) begin
+        hit = 1;
+        break;
+      end
+      @(negedge clk);
+    end
+    hits += hit;
+    resyncing = 1;
+    cancel_change(0);
+    quiet[0] = 2 * GateLatency;
+    repeat (GateLatency) @(negedge clk);
+    if (gate_state[0] !== 8'h00)
+      fail($sformatf("cancel past an extended cycle end: gates %h, not closed", gate_state[0]));
+    for (int n = 0; n < 2 * ResyncCycles && (n < 10 || status_resync[0]); n++) begin
+      if (status_resync[0]) resync_cycles++;
+      @(negedge clk);
+    end
+    if (resync_cycles == 0 || resync_cycles > ResyncCycles)
+      fail($sformatf("cancel past an extended cycle end: RESYNC for %0d cycles", resync_cycles));
+    $display("cancel in wait cycle %0d of a fetch: %s, RESYNC for %0d cycles", wait_cycle,
+             hit ? "met the wait" : "no wait met", resync_cycles);
+    repeat (500) @(negedge clk);
+    resyncing = 0;
+  endtask
+
+  task automatic step_while_fetching(input int wait_cycle, input longint target, inout int hits);
+    int waits = 0;
+    bit hit = 0;
+    for (int n = 0; n < 2000; n++) begin
+      @(negedge clk);
+      if (fetch_waits() && waits++ == wait_cycle) break;
+    end
+    resyncing = 1;
+    fork
+      time_step_to(target);
+      begin
+        @(negedge clk);
+        hit = time_step && fetch_waits();
+      end
+    join
+    hits += hit;
+    $display("time step in wait cycle %0d of a fetch: %s", wait_cycle,
+             hit ? "met the wait" : "no wait met");
+    repeat (500) @(negedge clk);
+    resyncing = 0;
+  endtask
+
+  // A swap whose change time cuts the entry that has just fetched, offset ns after its start.
+  // The next change puts port 0 back on its grid.
+  task automatic swap_while_fetching(input longint offset, inout int hits);
+    longint change;
+    bit hit;
+    write_list(0, grid_list(4, 280, 8'h11));
+    change = base_in_cycle(0, offset, 9000);
+    config_change(0, change, 1);
+    while (longint'(now_ns) < change) @(negedge clk);
+    hit = fetch_waits();
+    hits += hit;
+    wait_swap(0);
+    if (oper_start[0] !== 64'(change)) fail($sformatf("swap at %0d ns missed", change));
+    $display("swap %0d ns into an entry: %s", offset, hit ? "met the wait" : "no wait met");
+    repeat (200) @(negedge clk);
+    write_list(0, grid_list(4, 280, 8'h81));
+    config_change(0, base_in_cycle(0, 280 - offset, 9000), 1);
+    wait_swap(0);
+    repeat (200) @(negedge clk);
+  endtask
+
+  task automatic withdrawn_fetches();
+    list_t list;
+    longint base;
+    int cancel_hits = 0;
+    int step_hits = 0;
+    int swap_hits = 0;
+
+    // Lists on one grid, port 0 behind by 2 ns
+    base = longint'(now_ns) + 20000;
+    base -= base % 280;
+    list = grid_list(6, 140, 8'h01);
+    list.interval[1] = 140;
+    list.extension = 1000;
+    write_list(0, list);
+    config_change(0, base + 2, 1);
+    for (int p = 1; p < NumPorts; p++) begin
+      write_list(p, grid_list(4, 280, 8'h03));
+      config_change(p, base, 1);
+    end
+    for (int p = 0; p < NumPorts; p++) wait_swap(p);
+    repeat (200) @(negedge clk);
+    write_list(0, grid_list(4, 280, 8'h81));
+
+    probing = 1;
+    fork
+      grant_probes();
+    join_none
+    for (int n = 0; n < 4; n++) cancel_while_fetching(n, cancel_hits);
+    for (int n = 0; n < 4; n++)
+      step_while_fetching(n, longint'(now_ns) + 30000 + 37 * n, step_hits);
+    write_list(0, grid_list(4, 280, 8'h81));
+    config_change(0, base_in_cycle(0, 0, 9000), 1);
+    wait_swap(0);
+    repeat (200) @(negedge clk);
+    for (int offset = 6; offset <= 16; offset += 2) swap_while_fetching(offset, swap_hits);
+    probing = 0;
+    register_lock.get();
+    register_lock.put();
+
+    $display("fetches taken away while waiting: %0d by a cancel, %0d by a step, %0d by a swap",
+             cancel_hits, step_hits, swap_hits);
+    $display("longest admin read wait for the grant: %0d cycles", longest_probe);
+    if (cancel_hits == 0 || step_hits == 0 || swap_hits == 0)
+      fail("a case never met a fetch that waits for the grant");
+  endtask
+
   initial begin
     list_t list;
     bit upsets_only;
@@ -2338,6 +2507,8 @@ module tb_gate_ctrl
       late_arm_sweep(0, 1, 1, 3);
       increment = 64'h2_8000_0000;
       late_arm_sweep(0, 10, 0, 3);
+    end else if (SCENARIO == 9) begin
+      withdrawn_fetches();
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
