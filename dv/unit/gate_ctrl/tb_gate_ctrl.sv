@@ -7,7 +7,9 @@ module tb_gate_ctrl
     // usual run, 2 a step before the change time that shows in the first access cycle, 3 the edge
     // cases of the hold and the next hold time, 4 GATE_ENABLE set in mid-entry, 5 the edge cases
     // of an extended last old cycle, 6 close times and cut times at the edges of the 16-bit parts
-    // of the time, and 7 the entry after the cut of an extended cycle with the change armed late
+    // of the time, 7 the entry after the cut of an extended cycle with the change armed late, 8
+    // the same at increments above the reset one with short entries after the cut, and 9 fetches
+    // that wait for the store's grant while a cancel, a time step or a swap takes them away
     parameter int SCENARIO = 0
 );
 
@@ -18,7 +20,7 @@ module tb_gate_ctrl
   localparam int ScrubPassMax = 4096;
   localparam int Watchdog = 3000000;
   localparam longint Forever = 64'h7FFF_FFFF_FFFF_FFFF;
-  localparam logic [63:0] Increment = 64'h1_E041_8937;
+  localparam logic [63:0] ResetIncrement = 64'h1_E041_8937;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -28,6 +30,7 @@ module tb_gate_ctrl
   // PTP time, ns and fraction, stepped by the testbench
   logic [63:0] now_ns = 0;
   logic [31:0] now_frac = 0;
+  logic [63:0] increment = ResetIncrement;
   logic time_step = 0;
   logic step_request = 0;
   logic [63:0] step_target;
@@ -41,7 +44,7 @@ module tb_gate_ctrl
       now_ns <= step_target;
       time_step <= 1;
     end else begin
-      {now_ns, now_frac} <= {now_ns, now_frac} + {32'd0, Increment};
+      {now_ns, now_frac} <= {now_ns, now_frac} + {32'd0, increment};
       time_step <= 0;
     end
   end
@@ -639,8 +642,9 @@ module tb_gate_ctrl
     end
   end
 
-  // Register access to the admin lists
+  // Register access to the admin lists, with the cycles that the last one waited for its grant
   semaphore register_lock = new(1);
+  int grant_wait;
 
   task automatic register_access(input logic write, input int port, input int index,
                                  input logic [7:0] gates, input logic [31:0] interval,
@@ -653,7 +657,11 @@ module tb_gate_ctrl
     cmd.op = op;
     cmd.gates = gates;
     cmd.interval = interval;
-    do @(negedge clk); while (!cmd_ready);
+    grant_wait = -1;
+    do begin
+      @(negedge clk);
+      grant_wait++;
+    end while (!cmd_ready);
     @(posedge clk);
     #1 cmd_valid = 0;
     while (!rsp_valid) @(negedge clk);
@@ -767,7 +775,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < change);
+    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < change);
     if (offset >= 0) begin
       repeat (offset + 1) @(posedge clk);
       #1;
@@ -1716,7 +1724,7 @@ module tb_gate_ctrl
       longint start;
       change = base_in_cycle(port, 10000, 40000);
       start = change - 10000;
-      while (longint'(({now_ns, now_frac} + 96'(latency - early) * {32'd0, Increment}) >> 32) <
+      while (longint'(({now_ns, now_frac} + 96'(latency - early) * {32'd0, increment}) >> 32) <
              start)
         @(negedge clk);
       config_change(port, change, 1);
@@ -1753,7 +1761,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < start + 2500);
+    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < start + 2500);
     repeat (offset + 1) @(posedge clk);
     #1 cancel_change(port);
     if (offset > 0) quiet[port] = 2 * GateLatency;
@@ -1844,7 +1852,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, Increment}) >> 32) < change);
+    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < change);
     cancel_change(port);
     repeat (10) @(negedge clk);
     if (status_pending[port]) fail("cancel a cycle before the change time lost to the swap");
@@ -2096,14 +2104,14 @@ module tb_gate_ctrl
     logic [95:0] step;
     present = {now_ns, now_frac};
     target = {64'(t), 32'd0};
-    step = {32'd0, Increment};
+    step = {32'd0, increment};
     if (present >= target) return 0;
     return int'((target - present + step - 1) / step);
   endfunction
 
   // Time shown a given number of cycles from the present one
   function automatic longint time_ahead(input int cycles);
-    return longint'(({now_ns, now_frac} + 96'(cycles) * {32'd0, Increment}) >> 32);
+    return longint'(({now_ns, now_frac} + 96'(cycles) * {32'd0, increment}) >> 32);
   endfunction
 
   // The list {0x8A for 300 ns, 0x7C for 262 + extra ns, 0x33 for 400 ns} runs in a 562 ns cycle,
@@ -2117,12 +2125,25 @@ module tb_gate_ctrl
   // With at_cycle_end set, S is picked so that the first cycle at or past S is also at or past
   // S + extra, which lets every k down to -1 extend the cycle. The output checker follows every
   // other boundary.
-  task automatic late_arm_sweep(input int port, input longint extra, input bit at_cycle_end);
+  //
+  // With short entries, entry 2 and the ones after it up to that number last 64 ns each, and
+  // 0x21 for 400 ns follows them. Above the reset increment these can show late as well, each
+  // less late than the one before, and every boundary after the first one on time is on time.
+  localparam int CutFetchDelay = 17;
+
+  task automatic late_arm_sweep(input int port, input longint extra, input bit at_cycle_end,
+                                input int short_entries = 0);
+    logic [7:0] after_cut[4] = '{8'h33, 8'h55, 8'h66, 8'h21};
     list_t list;
     int latency = 0;
-    list = hold_list(3, 300, 562, '{0, 0, 0}, '{8'h8A, 8'h7C, 8'h33});
+    int last = 2 + short_entries;
+    int latest_after = 0;
+    list = hold_list(last + 1, 300, 562, '{0, 0, 0, 0, 0, 0}, '{8'h8A, 8'h7C, 0, 0, 0, 0});
     list.interval[1] = 262 + extra;
-    list.interval[2] = 400;
+    for (int i = 2; i <= last; i++) begin
+      list.gates[i] = i == last && short_entries > 0 ? 8'h21 : after_cut[i-2];
+      list.interval[i] = i == last ? 400 : 64;
+    end
     list.extension = 9000;
     write_list(port, list);
     config_change(port, longint'(now_ns) + 20000, 1);
@@ -2146,16 +2167,21 @@ module tb_gate_ctrl
     for (int k = -1; k <= 10; k++) begin
       longint cycle_end;
       longint cut_end;
+      longint after_start;
       longint change;
       int call;
       int first_at_end;
       int first_at_cut;
       int first_at_next;
+      int first_at_last;
       int pending_at;
       int boundary_at;
       int expected;
-      int seen;
       int window;
+      int entry;
+      int due[GclDepth];
+      int due_next[GclDepth];
+      int late[GclDepth];
       bit extended;
       logic [7:0] shown[$];
 
@@ -2169,7 +2195,12 @@ module tb_gate_ctrl
       first_at_end = call + cycles_until(cycle_end);
       first_at_cut = call + cycles_until(cut_end);
       first_at_next = call + cycles_until(cut_end + list.cycle);
-      window = first_at_next - call + GateLatency + 20;
+      first_at_last = call + cycles_until(cut_end + list.cycle + 64 * short_entries);
+      window = first_at_last - call + GateLatency + CutFetchDelay + 20;
+      for (int i = 2; i <= last; i++) begin
+        due[i] = cycles_until(cut_end + 64 * (i - 2)) + GateLatency;
+        due_next[i] = cycles_until(cut_end + list.cycle + 64 * (i - 2)) + GateLatency;
+      end
       pending_at = -1;
       extended = 0;
       expected = 0;
@@ -2190,14 +2221,19 @@ module tb_gate_ctrl
           if (!extended && first_at_next - pending_at < 8)
             fail($sformatf("k %0d: next cycle's cut entry ends too soon after PENDING", k));
 
-          // The output checker stands aside while entry 2 is late
+          // The output checker stands aside while the entries after the cut are late. Their
+          // boundaries are checked below.
           if (cycle_count > boundary_at + GateLatency)
             fail($sformatf("k %0d: too late to stand the checker aside", k));
           while (cycle_count < boundary_at + GateLatency) begin
             @(posedge clk);
             #1;
           end
-          if (expected > 0) quiet[port] = expected + 1;
+          if (expected > 0) begin
+            after_start = (extended ? cut_end : cut_end + list.cycle) + 64 * short_entries;
+            quiet[port] = expected + 1;
+            if (short_entries > 0) quiet[port] += cycles_until(after_start) + GateLatency;
+          end
         end
         for (int n = 0; n < window; n++) begin
           if (pending_at < 0 && status_pending[port]) pending_at = cycle_count;
@@ -2215,28 +2251,214 @@ module tb_gate_ctrl
       if (change - cycle_end < 8200 || change - cycle_end > 8700)
         fail($sformatf("k %0d: change time %0d ns after the cycle end", k, change - cycle_end));
 
-      // Entry 1 up to the expected cycle, then entry 2
-      seen = -1;
-      for (int n = boundary_at - call + GateLatency - 1; n < shown.size(); n++) begin
-        if (shown[n] !== 8'h7C) begin
-          if (shown[n] === 8'h33) seen = n - (boundary_at - call) - GateLatency;
-          else fail($sformatf("k %0d: gates %h ahead of entry 2", k, shown[n]));
+      // Entry 1 up to the expected cycle, then each entry after the cut in order, none early
+      for (int i = 2; i <= last; i++) begin
+        due[i] = extended ? due[i] : due_next[i];
+        late[i] = -1;
+      end
+      entry = 1;
+      for (int n = due[2] - 1; n < shown.size() && entry < last; n++) begin
+        if (shown[n] === list.gates[entry]) continue;
+        if (shown[n] === list.gates[entry+1] && n >= due[entry+1]) begin
+          entry++;
+          late[entry] = n - due[entry];
+        end else begin
+          fail($sformatf("extra %0d ns, k %0d: gates %h %0d cycles after entry %0d was due", extra,
+                         k, shown[n], n - due[entry+1], entry + 1));
           break;
         end
       end
-      if (seen != expected) begin
+      if (late[2] != expected) begin
         fail($sformatf("extra %0d ns, k %0d: entry 2 %0d cycles late, expected %0d", extra, k,
-                       seen, expected));
+                       late[2], expected));
+      end
+      if (late[2] > CutFetchDelay)
+        fail($sformatf("k %0d: entry 2 %0d cycles late, past CUT_FETCH_DELAY", k, late[2]));
+      for (int i = 3; i <= last; i++) begin
+        if (late[i] < 0) fail($sformatf("k %0d: entry %0d never shown", k, i));
+        else if (late[i-1] > 0 ? late[i] >= late[i-1] : late[i] != 0) begin
+          fail($sformatf("extra %0d ns, k %0d: entry %0d %0d cycles late after entry %0d %0d",
+                         extra, k, i, late[i], i - 1, late[i-1]));
+        end
+        if (late[i] > latest_after) latest_after = late[i];
       end
       if (!extended && (shown[first_at_end-call+GateLatency-1] !== 8'h7C ||
                         shown[first_at_end-call+GateLatency] !== 8'h8A))
         fail($sformatf("k %0d: entry 0 not on time at the cycle end", k));
-      $display("extra %0d ns, k %0d: cycle ending at S %s, entry 2 %0d cycles late, expected %0d",
-               extra, k, extended ? "extended" : "not extended", seen, expected);
+      $write("extra %0d ns, k %0d: cycle ending at S %s, entries late", extra, k,
+             extended ? "extended" : "not extended");
+      for (int i = 2; i <= last; i++) $write(" %0d", late[i]);
+      $display(", entry 2 expected %0d", expected);
 
       wait_swap(port);
       repeat (200) @(negedge clk);
     end
+    if (short_entries > 0)
+      $display("extra %0d ns: latest entry after entry 2 %0d cycles late", extra, latest_after);
+  endtask
+
+  // Fetches taken away while they wait for the store's grant
+
+  // Every port runs entries of 70 ns on one grid, and port 0 is 2 ns (about a cycle) behind the
+  // others, so its fetch comes while the round robin still serves the other ports' fetches of the
+  // same boundary. In the cycles that the fetch waits, a cancel past the end of an extended
+  // cycle, a time step or a swap takes it away. The output checker follows the gates, hold and
+  // close times, and register reads of port 1 meanwhile check the grant against GCL_GRANT_MAX.
+  localparam int GclGrantMax = 83;
+
+  bit probing = 0;
+  bit resyncing = 0;
+  int longest_probe = 0;
+
+  task automatic grant_probes();
+    gcl_rsp_t answer;
+    while (probing) begin
+      register_access(0, 1, 0, 0, 0, answer);
+      if (grant_wait > longest_probe) longest_probe = grant_wait;
+      if (grant_wait > (resyncing ? ResyncCycles + GclGrantMax : GclGrantMax))
+        fail($sformatf("admin read of port 1 waited %0d cycles for its grant", grant_wait));
+      repeat (3) @(negedge clk);
+    end
+  endtask
+
+  function automatic bit fetch_waits();
+    return fetch_req[0] && !fetch_grant[0];
+  endfunction
+
+  function automatic list_t grid_list(input int length, input longint cycle,
+                                      input logic [7:0] first);
+    list_t list;
+    list = hold_list(length, 70, cycle, '{0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0});
+    for (int i = 0; i < length; i++) list.gates[i] = first << i | first >> (8 - i);
+    return list;
+  endfunction
+
+  // A cancel in the given wait cycle of a fetch after the end of an extended cycle. The list
+  // {70, 140, 70, 70, 70, 70 ns} runs in 140 ns cycles, so the extended cycle cuts nothing at its
+  // end S + 140 ns and its entries 2 to 5 start on the grid at S + 210 ns and after.
+  task automatic cancel_while_fetching(input int wait_cycle, inout int hits);
+    longint change;
+    longint cycle_start;
+    int waits = 0;
+    int resync_cycles = 0;
+    bit hit = 0;
+    change = base_in_cycle(0, 1130, 9000);
+    cycle_start = change - 1130;
+    config_change(0, change, 1);
+    while (longint'(now_ns) < cycle_start + 200) @(negedge clk);
+    while (longint'(now_ns) < change - 300) begin
+      if (fetch_waits() && waits++ == wait_cycle) begin
+        hit = 1;
+        break;
+      end
+      @(negedge clk);
+    end
+    hits += hit;
+    resyncing = 1;
+    cancel_change(0);
+    quiet[0] = 2 * GateLatency;
+    repeat (GateLatency) @(negedge clk);
+    if (gate_state[0] !== 8'h00)
+      fail($sformatf("cancel past an extended cycle end: gates %h, not closed", gate_state[0]));
+    for (int n = 0; n < 2 * ResyncCycles && (n < 10 || status_resync[0]); n++) begin
+      if (status_resync[0]) resync_cycles++;
+      @(negedge clk);
+    end
+    if (resync_cycles == 0 || resync_cycles > ResyncCycles)
+      fail($sformatf("cancel past an extended cycle end: RESYNC for %0d cycles", resync_cycles));
+    $display("cancel in wait cycle %0d of a fetch: %s, RESYNC for %0d cycles", wait_cycle,
+             hit ? "met the wait" : "no wait met", resync_cycles);
+    repeat (500) @(negedge clk);
+    resyncing = 0;
+  endtask
+
+  task automatic step_while_fetching(input int wait_cycle, input longint target, inout int hits);
+    int waits = 0;
+    bit hit = 0;
+    for (int n = 0; n < 2000; n++) begin
+      @(negedge clk);
+      if (fetch_waits() && waits++ == wait_cycle) break;
+    end
+    resyncing = 1;
+    fork
+      time_step_to(target);
+      begin
+        @(negedge clk);
+        hit = time_step && fetch_waits();
+      end
+    join
+    hits += hit;
+    $display("time step in wait cycle %0d of a fetch: %s", wait_cycle,
+             hit ? "met the wait" : "no wait met");
+    repeat (500) @(negedge clk);
+    resyncing = 0;
+  endtask
+
+  // A swap whose change time cuts the entry that has just fetched, offset ns after its start.
+  // The next change puts port 0 back on its grid.
+  task automatic swap_while_fetching(input longint offset, inout int hits);
+    longint change;
+    bit hit;
+    write_list(0, grid_list(4, 280, 8'h11));
+    change = base_in_cycle(0, offset, 9000);
+    config_change(0, change, 1);
+    while (longint'(now_ns) < change) @(negedge clk);
+    hit = fetch_waits();
+    hits += hit;
+    wait_swap(0);
+    if (oper_start[0] !== 64'(change)) fail($sformatf("swap at %0d ns missed", change));
+    $display("swap %0d ns into an entry: %s", offset, hit ? "met the wait" : "no wait met");
+    repeat (200) @(negedge clk);
+    write_list(0, grid_list(4, 280, 8'h81));
+    config_change(0, base_in_cycle(0, 280 - offset, 9000), 1);
+    wait_swap(0);
+    repeat (200) @(negedge clk);
+  endtask
+
+  task automatic withdrawn_fetches();
+    list_t list;
+    longint base;
+    int cancel_hits = 0;
+    int step_hits = 0;
+    int swap_hits = 0;
+
+    // Lists on one grid, port 0 behind by 2 ns
+    base = longint'(now_ns) + 20000;
+    base -= base % 280;
+    list = grid_list(6, 140, 8'h01);
+    list.interval[1] = 140;
+    list.extension = 1000;
+    write_list(0, list);
+    config_change(0, base + 2, 1);
+    for (int p = 1; p < NumPorts; p++) begin
+      write_list(p, grid_list(4, 280, 8'h03));
+      config_change(p, base, 1);
+    end
+    for (int p = 0; p < NumPorts; p++) wait_swap(p);
+    repeat (200) @(negedge clk);
+    write_list(0, grid_list(4, 280, 8'h81));
+
+    probing = 1;
+    fork
+      grant_probes();
+    join_none
+    for (int n = 0; n < 4; n++) cancel_while_fetching(n, cancel_hits);
+    for (int n = 0; n < 4; n++)
+      step_while_fetching(n, longint'(now_ns) + 30000 + 37 * n, step_hits);
+    write_list(0, grid_list(4, 280, 8'h81));
+    config_change(0, base_in_cycle(0, 0, 9000), 1);
+    wait_swap(0);
+    repeat (200) @(negedge clk);
+    for (int offset = 6; offset <= 16; offset += 2) swap_while_fetching(offset, swap_hits);
+    probing = 0;
+    register_lock.get();
+    register_lock.put();
+
+    $display("fetches taken away while waiting: %0d by a cancel, %0d by a step, %0d by a swap",
+             cancel_hits, step_hits, swap_hits);
+    $display("longest admin read wait for the grant: %0d cycles", longest_probe);
+    if (cancel_hits == 0 || step_hits == 0 || swap_hits == 0)
+      fail("a case never met a fetch that waits for the grant");
   endtask
 
   initial begin
@@ -2278,6 +2500,15 @@ module tb_gate_ctrl
     end else if (SCENARIO == 7) begin
       late_arm_sweep(0, 10, 0);
       late_arm_sweep(0, 1, 1);
+    end else if (SCENARIO == 8) begin
+      // 3.2 ns, the largest increment that CUT_FETCH_DELAY covers, and 2.5 ns
+      increment = 64'h3_3333_3333;
+      late_arm_sweep(0, 10, 0, 3);
+      late_arm_sweep(0, 1, 1, 3);
+      increment = 64'h2_8000_0000;
+      late_arm_sweep(0, 10, 0, 3);
+    end else if (SCENARIO == 9) begin
+      withdrawn_fetches();
     end else if (upsets_only) begin
       // The gate-level run takes the engine upsets alone, on short lists that every port arms
       // at once from a past base
