@@ -929,8 +929,13 @@ module mts_gate_engine
   logic [7:0] wait_cycles;
   logic [7:0] previous_wait;
 
+  logic cut_end_at_cycle_end;
+
   assign boundary_due = voted.mode == ModeRun && voted.show && !voted.hold && boundary_reached &&
       !voted.last && !change_due && !time_step;
+
+  // A cut entry that ends at the cycle end starts its wait in the cycle of the stretch start
+  assign cut_end_at_cycle_end = gen_build[0].stretch_start && !voted.list_last && full_reached;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -941,7 +946,7 @@ module mts_gate_engine
       cut_running <= next_state.stretch && !gen_build[0].advance &&
           (gen_build[0].stretch_start || cut_running);
 
-      if (!boundary_due || gen_build[0].advance) wait_cycles <= '0;
+      if (!(boundary_due || cut_end_at_cycle_end) || gen_build[0].advance) wait_cycles <= '0;
       else if (wait_cycles != '1) wait_cycles <= wait_cycles + 1'b1;
 
       if (!next_state.stretch) previous_wait <= '0;
@@ -952,27 +957,32 @@ module mts_gate_engine
   // Entries of at least the minimum interval leave time to fetch the next one, so the engine
   // never waits at a boundary
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary_due && !(voted.stretch && (cut_running || wait_cycles < previous_wait)) |->
+      boundary_due && !(voted.stretch && (cut_running || wait_cycles + 8'd1 < previous_wait)) |->
       gen_build[0].advance);
 
-  // A fetch request is held, with its bank and index, until the store grants it. A time step, a
-  // cancel in the cut entry or past the cycle end of an extended cycle, and a swap abandon the
-  // fetch, and the request may then drop or change in the next cycle.
-  logic fetch_abandoned;
+  // A fetch request is held, with its bank and index, until the store grants it. A time step or a
+  // cancel past the cycle end of an extended cycle abandons the fetch, and the request may then
+  // drop. A swap or a cancel in the cut entry moves it to another entry.
+  logic fetch_dropped;
+  logic fetch_moved;
+  logic fetch_dropped_past;
   logic fetch_bank_past;
   logic [GclIdxW-1:0] fetch_index_past;
 
-  assign fetch_abandoned = time_step && (voted.oper_valid || voted.pending) ||
-      gen_build[0].swap ||
-      cancel_late && voted.pending && voted.mode_onehot[ModeRun] && (voted.last || voted.stretch);
+  assign fetch_dropped = time_step && (voted.oper_valid || voted.pending) ||
+      cancel_late && voted.pending && voted.mode_onehot[ModeRun] && voted.stretch;
+  assign fetch_moved = gen_build[0].swap ||
+      cancel_late && voted.pending && voted.mode_onehot[ModeRun] && voted.last && !voted.stretch;
 
   always_ff @(posedge clk) begin
-    fetch_bank_past  <= fetch_bank;
-    fetch_index_past <= fetch_index;
+    fetch_dropped_past <= fetch_dropped;
+    fetch_bank_past    <= fetch_bank;
+    fetch_index_past   <= fetch_index;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_req && !fetch_grant && !fetch_abandoned |=>
+      fetch_req && !fetch_grant && !fetch_moved |=>
+      !fetch_req && fetch_dropped_past ||
       fetch_req && fetch_bank === fetch_bank_past && fetch_index === fetch_index_past);
 
   // Decoded mode follows the mode. This reads the voted state, which an upset of one copy does

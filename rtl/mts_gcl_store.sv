@@ -697,14 +697,15 @@ module mts_gcl_store
   end
 
 `ifndef SYNTHESIS
-  // Requests are held until taken
+  // Register commands are held until taken. Fetch requests are checked in each gate engine
+  // instead, because a time step, a cancel or a swap can drop or move a waiting one there, which
+  // is safe as the arbiter keeps no state of a request it has not granted.
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd_ready |=> cmd_valid && $stable(
       cmd
   ));
-  // A gate engine drops or changes a waiting fetch request when a time step, a cancel or a swap
-  // abandons it. The arbiter keeps no state of a request it has not granted, so that is safe, and
-  // each engine checks its own requests.
+
+  // Injection armed until done
   assert property (@(posedge clk) disable iff (!rst_n) inj_valid && !inj_done |=> inj_valid);
 
   // One source per cycle, and a write-back only of a word not written since its read
