@@ -17,7 +17,9 @@ by reading the register block after release 1.0. Rows 80 to 84 come from the rev
 preemption plan before its RTL was written. Rows 96 to 101, 105, 106 and 109 to 112 come from a
 reading of the RTL and the constraints against the specification after frame preemption landed, and
 the other rows from 102 on from independent readings of their mends and of the specification, except
-row 125, which the full-size synthesis of the bus top found. The last column names the tests and runs that exist and says whether they pass. A top-level test passes
+row 126, which the full-size synthesis of the bus top found, and rows 127 to 130, which came from
+top-level and unit cases of the gate engine's checks and the list store's bounds and from the
+readings of their mends. The last column names the tests and runs that exist and says whether they pass. A top-level test passes
 unless it is on the known-failures list (dv/known_failures.txt), and the unit tests, make model and
 make formal were run on the committed design. A test marked planned does not exist yet.
 
@@ -1247,8 +1249,10 @@ make formal were run on the committed design. A test marked planned does not exi
        directions. An assertion in the selection checks that every copy sent was checked under the
        stream and the active state of its commit.
      - egress_streams_change_fit, egress_streams_change_back (the move back to the express stream)
-       and their random start runs (pass). The first fails on the RTL before the mend, and the
-       second fails there on the new assertion.
+       and their random start runs, and top_mm_stream_change_hold and
+       top_payload_mm_stream_change_hold, which check every frame of a preemptible class against the
+       hold windows of its port with preemption not active (pass). The unit tests and both top-level
+       tests fail on the RTL before the mend, egress_streams_change_back on the new assertion.
    * - 126
      - Full-size synthesis of the bus top missed the period by 21.1 ps from the last-entry flag of
        one gate engine copy, through its fetch request, the request vote and the store's arbiter,
@@ -1267,3 +1271,51 @@ make formal were run on the committed design. A test marked planned does not exi
        gcl, gate, upset and repair_gates top-level tests of both variants, and the bus store's
        layout, proof and routed TMR check (pass). ``make synth TOP=mts_switch_bus`` at
        commit 2e159f5 shows no failing path in the store.
+   * - 127
+     - List {0x8A for 300 ns, 0x7C for 272 ns, 0x33 for 400 ns}, OperCycleTime 562 ns, extension
+       9,000 ns, and a new list whose change time extends the cycle that ends at S, with PENDING set
+       k = 4 cycles before the first cycle whose time reaches the end of the cut entry. The engine
+       waits 8 - k cycles for the entry after the cut, as ``CUT_FETCH_DELAY`` allows, and the gate
+       engine's check that it never waits at a boundary stopped the simulation in all three copies.
+     - medium
+     - The check leaves out the wait at the end of the cut entry of an extended cycle and keeps
+       every other boundary. Only simulation code changed.
+     - gate_ctrl_late_arm and its random start run, k from -1 to 10 at d = 10 ns and d = 1 ns, the
+       delay checked against 8 - k (pass; both fail before the mend).
+   * - 128
+     - Read from the mend of row 127: increment 4.0 ns, list {0x8A for 300 ns, 0x7C for 263 ns, 0x33
+       for 64 ns, 0x55 for 400 ns}, k = -1. Config change lets the entries after the entry after the
+       cut show late too at such an increment, each less late than the one before, and the check
+       fired on 0x55. Its first mend then let a later entry wait as long as the one before, and did
+       not count the first cycle of the wait of a cut entry that ends at the cycle end.
+     - medium
+     - Each later boundary of the extended cycle may wait one cycle less than the boundary before
+       it, so the chain ends at the first boundary without a wait, and the wait of the cut entry
+       counts from the cycle of the stretch start.
+     - gate_ctrl_late_arm_increment and its random start run at 3.2 ns and 2.5 ns (pass). With a free
+       store no entry after the entry after the cut is late at those increments, so only the end of
+       the chain is checked there. The chain itself was run outside the suite at 6 ns a cycle.
+   * - 129
+     - Port 0 fetches about a cycle after the other seven ports, so its fetch waits for the store's
+       grant, and in a cycle of that wait a time step, a cancel past the cycle end of an extended
+       cycle or a swap abandons the fetch. The engine drops or moves the request, which is safe
+       because the arbiter keeps nothing of a request it has not granted, but the store's check that
+       requests are held until taken stopped the simulation.
+     - medium
+     - Each gate engine checks its own fetch requests. A time step or a cancel past the cycle end may
+       drop a waiting request, a swap or a cancel in the cut entry may move it, and in every other
+       cycle it is held with its bank and index. Only simulation code changed.
+     - gate_ctrl_withdrawn_fetch and its random start run (pass; both fail before the mend). The test
+       meets a waiting fetch with a cancel past the cycle end, a time step and a swap, not with a
+       cancel in the cut entry.
+   * - 130
+     - ``COPY_BUSY_MAX`` counted a fetch for every swap in its window, but not the fetch that a change
+       armed late in the cut entry of an extended cycle adds, so the bound could be passed. Its
+       formula also gave 15,400 and 6,060 cycles, not the 15,408 and 6,064 of the table.
+     - low
+     - Gate control list registers counts at most N + 2 such fetches, one for each precompute and one
+       for the change armed last before the window, and the bound is the first time that reaches the
+       sum, 15,418 cycles (bus) and 6,070 (payload). A second derivation, which counts late starts
+       per engine, gives 15,416 and 6,068, so the table holds.
+     - Worked out twice by reading. No test reaches the bound (longest 4,007 cycles in
+       gcl_store).
