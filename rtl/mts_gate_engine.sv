@@ -957,12 +957,14 @@ module mts_gate_engine
   // Entries of at least the minimum interval leave time to fetch the next one, so the engine
   // never waits at a boundary
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary_due && !(voted.stretch && (cut_running || wait_cycles + 8'd1 < previous_wait)) |->
+      boundary_due &&
+      !(voted.stretch && (cut_running || 9'(wait_cycles) + 9'd1 < 9'(previous_wait))) |->
       gen_build[0].advance);
 
   // A fetch request is held, with its bank and index, until the store grants it. A time step or a
   // cancel past the cycle end of an extended cycle abandons the fetch, and the request may then
-  // drop. A swap or a cancel in the cut entry moves it to another entry.
+  // drop. A swap can move it to another entry, and a cancel in the cut entry can drop it or, at
+  // the cycle end, move it to the second entry of the next cycle.
   logic fetch_dropped;
   logic fetch_moved;
   logic fetch_dropped_past;
