@@ -115,7 +115,7 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       635 + 30   0d0020c  unit targets
 ``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
 ``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       281 + 18   c6b98ae  unit targets
-``mts_gate_ctrl``     68,073   9,376       190 / 0   46 / 0   558 / 0   15 / 0   0    all     proved       1828 + 73  8e826f1  unit targets
+``mts_gate_ctrl``     69,955   9,644       105 / 0   40 / 0   555 / 0   15 / 0   0    all     proved       321 + 23   b9fbf38  unit targets
 ``mts_ingress``       13,055   1,850       443 / 0   31 / 0   602 / 0   28 / 0   0    all     proved       226 + 10   fa98461  unit targets
 ``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       420 + 32   c6b98ae  unit targets
 ``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       170 + 9    dacd06f  unit targets
@@ -170,31 +170,31 @@ The units whose parameters differ run at the payload sizes of ``pnr/units.mk``: 
 64-bit buffer lanes of 4,096 words, cells of four words, 64 descriptors per queue and the XGMII byte
 time.
 
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
-Unit                  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)    RTL      Target
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
-``mts_buffer``        11,874  55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       121 + 3     0d0020c  unit targets
-``mts_cell_mgr``      13,962  11,339      142 / 0   48 / 0   457 / 0   14 / 0   2    all     proved       247 + 4     0d0020c  unit targets
-``mts_queue_mgr``     18,551  5,766       209 / 0   55 / 0   543 / 0   18 / 0   0    all     proved       194 + 8     01c7aab  unit targets
-``mts_egress``        30,813  4,247       429 / 0   42 / 0   898 / 0   17 / 0   0    all     proved       220 + 14    a7aa69a  unit targets
-``mts_ptp_clock``     64,712  8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
-``mts_lookup``        47,396  9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
-``mts_ingress``       17,573  2,480       447 / 0   30 / 0   604 / 0   26 / 0   0    all     proved       277 + 16    fa98461  unit targets
-``mts_csr``           47,104  6,460       356 / 0   54 / 0   559 / 0   28 / 0   0    all     proved       238 + 15    c6b98ae  unit targets
-``mts_admission``     16,471  2,288       522 / 0   45 / 0   640 / 0   23 / 0   0    all     proved       144 + 7     dacd06f  unit targets
-``mts_gcl_store``     44,524  23,198      194 / 0   78 / 0   520 / 0   36 / 0   0    all     proved       582 + 31    earlier  earlier
-``mts_port``          76,020  10,779      388 / 0   35 / 0   846 / 0   22 / 0   0    all     proved       480 + 23    0b15098  unit targets
-``mts_gate_divider``  3,686   486         694 / 0   37 / 0   1003 / 0  38 / 0   0    all     proved       71 + 3      0d0020c  unit targets
-====================  ======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
+Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)    RTL      Target
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
+``mts_buffer``        11,874   55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       121 + 3     0d0020c  unit targets
+``mts_cell_mgr``      13,962   11,339      142 / 0   48 / 0   457 / 0   14 / 0   2    all     proved       247 + 4     0d0020c  unit targets
+``mts_queue_mgr``     18,551   5,766       209 / 0   55 / 0   543 / 0   18 / 0   0    all     proved       194 + 8     01c7aab  unit targets
+``mts_egress``        30,813   4,247       429 / 0   42 / 0   898 / 0   17 / 0   0    all     proved       220 + 14    a7aa69a  unit targets
+``mts_ptp_clock``     64,712   8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
+``mts_lookup``        47,396   9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
+``mts_ingress``       17,573   2,480       447 / 0   30 / 0   604 / 0   26 / 0   0    all     proved       277 + 16    fa98461  unit targets
+``mts_csr``           47,104   6,460       356 / 0   54 / 0   559 / 0   28 / 0   0    all     proved       238 + 15    c6b98ae  unit targets
+``mts_admission``     16,471   2,288       522 / 0   45 / 0   640 / 0   23 / 0   0    all     proved       144 + 7     dacd06f  unit targets
+``mts_gcl_store``     192,178  42,295      -7 / -7   91 / 0   395 / 0   31 / 0   0    all     proved       475 + 59    0fd9eca  unit targets
+``mts_port``          76,020   10,779      388 / 0   35 / 0   846 / 0   22 / 0   0    all     proved       480 + 23    0b15098  unit targets
+``mts_gate_divider``  3,686    486         694 / 0   37 / 0   1003 / 0  38 / 0   0    all     proved       71 + 3      0d0020c  unit targets
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
 
 The rows with a commit were laid out as in the bus variant, and the port side is timed at 6,400 ps
-on its port clocks. The gate list store row was laid out under the earlier constraints and predates
-its triplicated writer. With the writer, init sequence and response in TMR the payload store
-synthesizes alone to 138,809 cells with 167.7 ps of setup slack. Its layout at commit 9d7d5b4
-(``make build/pnr/mts_gcl_store.payload/equiv.txt``) had passed synthesis and reached detailed
-placement after 11 minutes when that round closed, and the bus store's layout was not started. The
-port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
-macros at four ports, against twelve at eight.
+on its port clocks. The port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list
+store holds six RAM macros at four ports, against twelve at eight. It was laid out with
+``PNR_CORES=3``, together with ``build/pnr/mts_gcl_store.payload/tmr.txt``, which passed. It misses
+setup at WC by 6.7 ps at one endpoint, the output ``evt_tmr_correct``, on the path from a writer
+copy's state through the writer vote's mismatch test, against the 30% of the period that the SDC
+leaves a unit's outputs. In the full top that output reaches flops of the register block through at
+most one OR, and ``make synth TOP=mts_switch_payload`` shows no failing path from the store.
 
 The payload variant's cell manager does not close. With its macro pin edges on the M5 grid it ended
 with 38 violations instead of 918, all at the pin edges of six of its register files. They are M5
