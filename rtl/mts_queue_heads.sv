@@ -72,6 +72,24 @@ module mts_queue_heads
 
   localparam logic [2**CheckW-1:0] Named = named_syndromes();
 
+  // The odd syndromes that name no bit are the unused weight-five columns (3b, 3d and 3e at 23
+  // data bits). Among odd syndromes they are exactly those with the top three bits set and a
+  // low bit set, which is far less logic than the table.
+  function automatic logic spare_test_holds();
+    logic [CheckW-1:0] syndrome;
+    for (int value = 0; value < 2 ** CheckW; value++) begin
+      syndrome = CheckW'(value);
+      if (^syndrome && Named[value] == (&syndrome[CheckW-1-:3] && |syndrome[CheckW-4:0])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (!spare_test_holds()) begin : gen_spare_check
+    $error("mts_queue_heads: the spare syndrome test does not fit this descriptor width");
+  end
+
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : gen_head
     logic [DescriptorW-1:0] data;
     logic [     CheckW-1:0] expected;
@@ -105,7 +123,7 @@ module mts_queue_heads
     // syndrome. A word is uncorrectable when that parity is even and the syndrome is not zero, or
     // when the syndrome is odd and names no bit.
     assign odd = ^head_code[queue];
-    assign head_double[queue] = (!odd && |syndrome) || (odd && !Named[syndrome]);
+    assign head_double[queue] = odd ? &syndrome[CheckW-1-:3] && |syndrome[CheckW-4:0] : |syndrome;
   end
 
 `ifndef SYNTHESIS
