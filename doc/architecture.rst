@@ -495,7 +495,10 @@ cycle, then withdrawn and counted (one a cycle, lowest queue first), and it star
 until the flush clears it. The uncorrectable flag gates the head's valid bit, the last input of the
 choice, so it is not built from the single-bit matches. Every Hsiao column has odd weight, so the
 syndrome has the parity of the whole word, which is found beside the syndrome, and the flag is a
-nonzero syndrome of even parity or an odd one that names no bit. The valid and refill flags of the heads are held in three copies with a
+nonzero syndrome of even parity or an odd one that names no bit. At 23 data bits the odd syndromes
+that name no bit are the three unused columns of weight five (3b, 3d and 3e), and among odd
+syndromes those are exactly the ones with the top three bits set and a low bit set, so the flag
+needs no table. The valid and refill flags of the heads are held in three copies with a
 vote, because one flag flipped on would show a stale ring word as a head, and its copy would then be
 sent and its cells released twice.
 

@@ -344,8 +344,13 @@ decisions each load part of the next-state selects. In ``make synth TOP=mts_gate
 slack into the engines' state rose from 270.1 ps to 352.5 ps and the largest load of a voted engine
 net fell from 100 to 18. The unit's worst slack is now 253.8 ps, at the gate control's own
 close-time compare. ``make synth TOP=mts_gate_engine``, with the copies' state due at 30 % of the
-period, gives -32.7 ps (TNS -42.6 ps) against -54.8 ps (TNS -110.0 ps) before. Neither full top
-has been synthesized with this change.
+period, gives -32.7 ps (TNS -42.6 ps) against -54.8 ps (TNS -110.0 ps) before.
+
+On the RTL with that change and the queue heads' uncorrectable flag found without its table
+(commit 898f4eb), the payload top
+meets the period with 10.0 ps against -60.2 ps (TNS -1,070.5 ps at 37 endpoints) before, where
+the worst paths ran from a head word through the flag and the egress pick into the backlog
+countdown, and the bus top meets it with 23.7 ps against 14.3 ps.
 
 The third row is from commit 0d0020c, the first RTL with the extended last old cycle run on through
 its list. There the worst paths ran from the gate control's registered cut time to its close time
