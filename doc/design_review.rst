@@ -17,7 +17,7 @@ by reading the register block after release 1.0. Rows 80 to 84 come from the rev
 preemption plan before its RTL was written. Rows 96 to 101, 105, 106 and 109 to 112 come from a
 reading of the RTL and the constraints against the specification after frame preemption landed, and
 the other rows from 102 on from independent readings of their mends and of the specification, except
-row 126, which the full-size synthesis of the bus top found, and rows 127 to 130, which came from
+row 126, which the full-size synthesis of the bus top found, and rows 127 to 131, which came from
 top-level and unit cases of the gate engine's checks and the list store's bounds and from the
 readings of their mends. The last column names the tests and runs that exist and says whether they pass. A top-level test passes
 unless it is on the known-failures list (dv/known_failures.txt), and the unit tests, make model and
@@ -1319,3 +1319,15 @@ make formal were run on the committed design. A test marked planned does not exi
        per engine, gives 15,416 and 6,068, so the table holds.
      - Worked out twice by reading. No test reaches the bound (longest 4,007 cycles in
        gcl_store).
+   * - 131
+     - Read from the mend of row 125: preemption active, and in the cycle in which a class's stream
+       changes the port's flush starts or the core stops being ready (``hold_off``). The change of
+       stream takes priority and loads the eight further quiet cycles of a change of stream, not
+       the nine of ``hold_off`` with preemption active, so the selection can choose one cycle early
+       on a projection that has not settled.
+     - low
+     - Not mended. Loading the longer of the two counts mends it, and was read and passed the egress
+       tests, but with it the full-size synthesis of the bus top missed the period by 46.3 ps in a
+       gate engine copy's boundary decision, a path the mend does not touch, so it waits for more
+       margin there.
+     - None. No test sends a flush in the cycle of a change of stream.

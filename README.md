@@ -26,10 +26,10 @@ explains the design.
 
 This is release 1.0 with frame preemption added. Release 1.0 holds every feature listed here but
 the last, and no data corruption or hang is known in it. Frame preemption is built in both variants
-and tested at the top level, but its sign-off (full-size synthesis, layout, coverage, proofs and
-planted faults of its units) is still to come, so it is not part of a release yet. The known issues
-below give the sign-off figures that are missed, the tests that fail and the parts that the
-specification leaves unhardened.
+and tested at the top level, synthesized at full size and laid out unit by unit, but the rest of
+its sign-off (gate-level runs of the full tops, coverage, proofs and planted faults of its units) is
+still to come, so it is not part of a release yet. The known issues below give the sign-off figures
+that are missed, the checks not yet run and the parts that the specification leaves unhardened.
 
 - Store-and-forward switching through a shared buffer of 1,024 cells with Hsiao SECDED on every
   64-bit lane, a fixed slot wheel, per-port quotas and reference-counted multicast. The cell
@@ -145,11 +145,10 @@ weakness found in review, or a feature not yet built.
 
 - Not built: 802.1CB latent error detection, cyclic queuing, asynchronous shaping and the 25 Gb/s
   trunk variant.
-- Frame preemption is not signed off. Every unit is laid out on its RTL (the gate list store in
-  the bus variant only), but both full tops miss the clock (below), gate-level runs of the full
-  tops and coverage were not run on it, there is no proof of `mts_mm_tx` or `mts_mm_rx`,
-  and the planted-fault table holds no row in its units, because the table's 30 rows were all drawn
-  before they landed.
+- Frame preemption is not signed off. Every unit is laid out on its RTL and both full tops meet
+  the clock in synthesis, but gate-level runs of the full tops and coverage were not run on it,
+  there is no proof of `mts_mm_tx` or `mts_mm_rx`, and the planted-fault table holds no row in
+  its units, because the table's 30 rows were all drawn before they landed.
 - Frame preemption, by specification: the payload variant's `PRE_RELEASE_EXTRA` (256 ns) is set
   from a top-level measurement with 34 ns of margin, not from a worst case worked out from the
   design. A class changes stream only when every frame of its old
@@ -165,28 +164,20 @@ weakness found in review, or a feature not yet built.
 - Frame preemption, tests: the verify FAILED state is checked at the top level only in `make soak`
   (its 3.2 ms wait), releaseAdvance is checked for continuations only, and the top-level tests do
   not run under Verilator, whose coverage run has not been repeated on this RTL.
-- Both full-size tops miss the 533 MHz clock at the slow corner (`make synth`, commit 2e159f5).
-  The bus top misses by 77.2 ps (TNS -1,911.8 ps at 35 endpoints). 34 of them lie in one gate
-  engine copy of port 6, from a state bit of another copy through its voter into the next state,
-  on nets of up to 215 loads, and one in the register read data (-5.0 ps). The other seven gate
-  controls, of the same RTL, meet it, and the gate control alone meets it with 270.1 ps
-  (`make synth TOP=mts_gate_ctrl`) and with 190 ps after layout. The payload top misses by 28.3 ps
-  (TNS -96.8 ps at 8 endpoints) at the egress selections' committed descriptor (`commit_desc`),
-  from a queue head word through its SECDED correction. These figures follow two rounds of RTL
-  repair of the worst paths. The first, without the last egress and queue manager changes, gave
-  -9.9 ps (bus) and +5.1 ps (payload) in one run outside any commit of main, so both paths sit near
-  the period and move with changes elsewhere. The bus top is worse than the -29.1 ps listed before
-  the extended-cycle repair, and better than the -134.1 ps (TNS -11,191 ps) after it. The release
-  RTL met the period with 9.7 ps (bus) and missed by 2.1 ps (payload).
+- Both full-size tops meet the 533 MHz clock at the slow corner with little margin (`make synth`,
+  bus 23.7 ps, payload 10.0 ps). Their worst paths have moved by tens of ps with changes
+  elsewhere in the design, so any RTL change needs both runs again.
 - `make pnr` lays the design out unit by unit, so paths between units are timed only by
   `make synth`. The payload variant's cell manager ends with 2 router DRC violations (M5
   end-of-line keep-out between two nets) at the pin edges of its count RAM register files, after
   earlier attempts ended at 29 (macro pins on the track grid, a tie cell for every write mask pin,
   and the router run again while the count falls). The bus variant closes.
-- The payload variant's gate list store has not been laid out since its writer was triplicated,
-  nor under the repaired constraints. The gate-level runs of the full tops use earlier netlists
-  and were not repeated, and of the routed gate control only the upset cases of its unit test were
-  run on the present RTL, not the upset sweep.
+- The payload variant's gate list store misses setup at WC by 6.7 ps after layout, at its output
+  `evt_tmr_correct` against the 30% of the period that the SDC leaves a unit's outputs. In the
+  full top that output reaches register block flops through one OR, and the full-top synthesis
+  meets the period. The gate-level runs of the full tops use earlier netlists and were not
+  repeated, and the routed gate control of the present RTL has had no gate-level run, neither the
+  upset cases of its unit test nor the upset sweep.
 - The constraints bound the paths from FIFO storage toward every port clock, its own write clock
   included, so the loop from a storage word back to itself through its load mux is checked against
   the port period rather than the write clock's period. That loop is one mux deep, far inside
@@ -262,6 +253,26 @@ weakness found in review, or a feature not yet built.
   port side by its MAC cells' names and bound FIFO storage by the name `storage`. Synthesis warns
   that the reset of the CDC FIFO's `rd_ack`, the AND of two synchronized resets, can pulse; the
   pulse can only release the flop between clock edges, when its input is 0, so we left it.
+- Weaknesses of the gate engine's checks, found in their readings and not mended. The boundary
+  check cannot tell the increment, so at the reset increment it allows the later late entries
+  that the specification rules out there, which only the testbench checks, and it sets no upper
+  limit on the wait at the end of the cut entry. In the suite no entry after the entry after the
+  cut is ever late, so the chain rule of Config change is checked only at its end, and
+  gate_ctrl_withdrawn_fetch meets a waiting fetch with no cancel in the cut entry. After a swap
+  the engine may raise its next fetch request up to about 6 cycles late, which at 3.2 ns a cycle
+  with a busy store might show a boundary about 2 cycles late, which the specification does not
+  allow. That was found by reading and not confirmed by a run. A cancel after the cycle end of an extended cycle starts a resync with
+  search fetches, but the texts of `GCL_GRANT_MAX` and `COPY_BUSY_MAX` name only time steps as
+  adding resync time.
+- Weaknesses of the egress selection, found in the readings of its last mends. When a flush of the
+  port starts, or the core stops being ready, in the cycle in which a class's stream changes with
+  preemption active, the selection waits eight cycles instead of nine and can choose on a projection
+  that has not settled (doc/design_review.rst, row 131, not mended). A restart followed in the next
+  cycle by a flush or a core not ready, with preemption not active, reloads the count with seven, so
+  a choice can come one cycle before the nine quiet cycles of the restart end. Its fit assertion
+  reads the live PORT_GUARD, so a guard write during traffic could set it off falsely. Writes of
+  PORT_GUARD and changes of the next hold time in the cycle of a change of stream were not worked
+  through, and no test sends a flush in that cycle.
 - Tests of the repairs: the flush tests sweep a window of flush offsets, not every offset, and
   top_repair_flush checks its counts per case, not against the model. tshark reads every L2 PTP
   header as version 2, so only the model comparison checks versionPTP there. A zero-delay
@@ -285,7 +296,9 @@ weakness found in review, or a feature not yet built.
   frame preemption and every mend that their readings caused were read in the same way (rows 96 to
   124), and every fault found there has its test but rows 108, 120 and 124, which the specification
   now states and no test sends, and the delay of row 122's close times by a fetch return, which
-  rests on reading.
+  rests on reading. Rows 125 to 131 come from the latest repairs and their readings. Every fault
+  there has its test but row 130, a bound that no test reaches, and row 131, which is not
+  mended, and the chain of late entries of row 128 is reached only by a run outside the suite.
 - Coverage counts the cover points of dv/top/mts_tb_cover.sv from the counter block's event
   inputs, not from the top's pins and registers, and the FRER outcome points from the stream
   counters, so they show that each outcome happened, not each event. The coverage figures come
