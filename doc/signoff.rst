@@ -325,32 +325,32 @@ Top                       Cells      Area (um2)  Setup (WNS / TNS)  TMR copy che
 ``mts_switch_bus``        1,653,840  not read    -134.1 / -11,191   passed, every group three copies       ``make synth TOP=mts_switch_bus``
 ``mts_switch_bus``        1,654,243  330,832     -77.2 / -1,911.8   passed, every group three copies       ``make synth TOP=mts_switch_bus``
 ``mts_switch_payload``    1,058,624  249,138     -28.3 / -96.8      passed, every group three copies       ``make synth TOP=mts_switch_payload``
+``mts_switch_bus``        1,683,138  334,473     23.7 / 0           passed, every group three copies       ``make synth TOP=mts_switch_bus``
+``mts_switch_payload``    1,065,996  250,634     10.0 / 0           passed, every group three copies       ``make synth TOP=mts_switch_payload``
 ========================  =========  ==========  =================  =====================================  ======================================
 
-The last two rows are from the present RTL (commit 2e159f5). The bus top misses the period at 35
-endpoints. 34 lie in the gate engine copy 2 of port 6, from a state bit of copy 1 through the voter
-into the next state, on nets of 145 and 215 loads. The other seven gate controls meet the period,
-and ``make synth TOP=mts_gate_ctrl`` meets it with 270.1 ps. The last endpoint is a bit of the
-register read data (-5.0 ps). The payload top misses at 8 bits of two egress selections' committed
-descriptors (``commit_desc``), on the path from a queue head word through its SECDED correction.
-A run of the same RTL without the zero check of the preemptible end in the egress and without the
-refill choice of the queue manager, both on paths that then missed, gave -9.9 ps (bus) and +5.1 ps
-(payload). Both tops therefore sit near the period, and their worst paths move with changes
-elsewhere in the design.
+The last two rows are from the present RTL (commit f823df1), and both tops meet the period. The bus
+top's worst path runs from an egress selection's TMR head fields into its wire byte count
+(``s2_wire_bytes``), and the payload top's from ``s2_wire_bytes`` through the multiply by the byte
+time into ``s3_wire``. The two rows before them are from commit 2e159f5, where the bus top missed
+in one gate engine copy, from a state bit of another copy through its voter into the next state on
+nets of up to 215 loads, and the payload top missed from a queue head word through its SECDED
+correction into the egress selections' committed descriptors (``commit_desc``).
 
-Since those runs each gate engine copy builds its next state twice from two voters (see Triple
-modular redundancy in the architecture document), so that the voted state and the boundary
-decisions each load part of the next-state selects. In ``make synth TOP=mts_gate_ctrl`` the worst
-slack into the engines' state rose from 270.1 ps to 352.5 ps and the largest load of a voted engine
-net fell from 100 to 18. The unit's worst slack is now 253.8 ps, at the gate control's own
-close-time compare. ``make synth TOP=mts_gate_engine``, with the copies' state due at 30 % of the
-period, gives -32.7 ps (TNS -42.6 ps) against -54.8 ps (TNS -110.0 ps) before.
+Two changes made the difference. Each gate engine copy now builds its next state twice from two
+voters (see Triple modular redundancy in the architecture document), so that the voted state and
+the boundary decisions each load part of the next-state selects. In ``make synth TOP=mts_gate_ctrl``
+the worst slack into the engines' state rose from 270.1 ps to 352.5 ps and the largest load of a
+voted engine net fell from 100 to 18. The unit's worst slack is 253.8 ps, at the gate control's own
+close-time compare. The queue heads find an uncorrectable word from the parity of the word beside
+its syndrome, and for an odd syndrome from its top three bits, with no table of the named columns
+(see Queues in the architecture document), which takes the head word off the critical path into the
+egress pick and its backlog.
 
-On the RTL with that change and the queue heads' uncorrectable flag found without its table
-(commit 898f4eb), the payload top
-meets the period with 10.0 ps against -60.2 ps (TNS -1,070.5 ps at 37 endpoints) before, where
-the worst paths ran from a head word through the flag and the egress pick into the backlog
-countdown, and the bus top meets it with 23.7 ps against 14.3 ps.
+These slacks are small and move by tens of ps with changes elsewhere. A run of the present RTL with
+one more change to the egress selection's quiet count missed the period by 46.3 ps in the bus top,
+in a gate engine copy's boundary decision, which fans out to 118 loads and then to 168 behind a
+buffer, so that change was not kept.
 
 The third row is from commit 0d0020c, the first RTL with the extended last old cycle run on through
 its list. There the worst paths ran from the gate control's registered cut time to its close time
@@ -632,19 +632,14 @@ fails at its first upset, as the RTL run does.
 Misses and limits
 -----------------
 
-- At commit 0d0020c the bus top missed the 533 MHz clock at full size by 134.1 ps (TNS
-  -11,191 ps), worst in the gate control's close time lanes, whose compares have since moved
-  (above). Neither full top has been synthesized on the present RTL, and on the release RTL the
-  payload top missed by 2.1 ps at an egress select's committed descriptor.
+- Both full tops meet the period in synthesis with 23.7 ps (bus) and 10.0 ps (payload), which
+  small changes elsewhere have been seen to undo.
 - The payload variant's cell manager ends with 2 router DRC violations, both M5 end-of-line
   keep-out between two nets, in its latest layout (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - The gate control's upset sweep ran on the netlist of commit 9d7d5b4, whose engine state held
-  1,194 bits. On the present netlist, with 1,367 bits, only the sample run of 32 bits a copy has
-  run.
+  1,194 bits. The routed gate control of the present RTL has had no gate-level run.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
-- The gate list store rows of both variants were laid out under the earlier constraints, with no
-  recovery and removal checks at the unit's reset pins, and on older RTL.
+- The payload gate list store misses setup at WC by 6.7 ps at its output ``evt_tmr_correct``
+  (above).
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.
-- Neither variant's gate list store has been laid out with its triplicated writer, or with a tie
-  cell for every load, so its copies have not been checked for shared drivers.
