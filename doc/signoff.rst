@@ -110,8 +110,8 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
 ``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       77 + 3     0d0020c  unit targets
 ``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       212 + 6    0d0020c  unit targets
-``mts_queue_mgr``     35,132   7,886       189 / 0   58 / 0   471 / 0   15 / 0   0    all     proved       290 + 13   01c7aab  unit targets
-``mts_egress``        24,770   3,479       430 / 0   36 / 0   897 / 0   16 / 0   0    all     proved       203 + 9    a7aa69a  unit targets
+``mts_queue_mgr``     37,690   8,044       260 / 0   58 / 0   513 / 0   9 / 0    0    all     proved       186 + 10   898f4eb  unit targets
+``mts_egress``        24,862   3,488       459 / 0   42 / 0   911 / 0   20 / 0   0    all     proved       220 + 44   10d421c  unit targets
 ``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       635 + 30   0d0020c  unit targets
 ``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
 ``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       281 + 18   c6b98ae  unit targets
@@ -125,10 +125,10 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
 
 Rows with a commit in the RTL column were laid out under the present constraints (see Constraints
-above) by the unit targets, ``make PNR_CORES=4 build/pnr/UNIT/equiv.txt`` (``PNR_CORES=2`` for
-the egress), and also ``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL
-of that commit. The RTL of each such unit has not changed since that commit apart from comments, so
-every such row holds for the present RTL. Recovery and removal are timed at every reset pin of these
+above) by the unit targets, ``make PNR_CORES=4 build/pnr/UNIT/equiv.txt`` (``PNR_CORES=2`` or 3
+for some), and also ``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL
+of that commit. The RTL of each such unit has not changed since that commit apart from comments and
+checks that synthesis does not read, so every such row holds for the present RTL. Recovery and removal are timed at every reset pin of these
 units. In the routed bus egress, for example, ``rst_n`` meets its worst recovery check with 1,103 ps
 to spare at WC and its worst removal check with 62 ps at BC.
 
@@ -175,8 +175,8 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
 ``mts_buffer``        11,874   55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       121 + 3     0d0020c  unit targets
 ``mts_cell_mgr``      13,962   11,339      142 / 0   48 / 0   457 / 0   14 / 0   2    all     proved       247 + 4     0d0020c  unit targets
-``mts_queue_mgr``     18,551   5,766       209 / 0   55 / 0   543 / 0   18 / 0   0    all     proved       194 + 8     01c7aab  unit targets
-``mts_egress``        30,813   4,247       429 / 0   42 / 0   898 / 0   17 / 0   0    all     proved       220 + 14    a7aa69a  unit targets
+``mts_queue_mgr``     19,093   5,821       253 / 0   62 / 0   528 / 0   19 / 0   0    all     proved       117 + 7     898f4eb  unit targets
+``mts_egress``        30,308   4,197       431 / 0   39 / 0   899 / 0   18 / 0   0    all     proved       743 + 7     10d421c  unit targets
 ``mts_ptp_clock``     64,712   8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
 ``mts_lookup``        47,396   9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
 ``mts_ingress``       17,573   2,480       447 / 0   30 / 0   604 / 0   26 / 0   0    all     proved       277 + 16    fa98461  unit targets

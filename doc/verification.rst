@@ -1135,11 +1135,13 @@ holds only on a machine that CI has to itself. The CDC FIFO proof now also prove
 FIFO's mark flag, which took it from about 95 seconds to between 330 and 470 seconds of wall time
 under load.
 
-A clean clone of commit d0c83f9, which adds four test runs, run the same way with nothing else on the
-machine, passed every step with 296 tests passed, none failed and two on the known-failures list.
-It took 27 minutes of wall time and 218.4 CPU minutes (formal 36.4, lint 5.1, test 171.7, mutants
-5.0), over the budget. The slowest top-level tests took far more than their earlier share, and the
-cause has not been found.
+A clean clone of commit 99c8da0, run the same way while one unit layout shared the machine, passed
+every step with 308 tests passed, none failed and none on the known-failures list. It took 14
+minutes of wall time and 108.7 CPU minutes (formal 16.6, lint 2.8, test 86.1, mutants 3.1). An
+earlier run of commit d0c83f9, with nearly the same tests, took 218.4 CPU minutes, although its
+slowest tests, its proofs and its lint cost about the same as on commit 0d0020c when measured alone
+on two cores, and its mutant step, which does the same work on every commit, took 52% more CPU.
+We take that run for a machine effect, which has not been explained.
 
 Mutants
 -------

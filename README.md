@@ -96,18 +96,18 @@ Tests that are known to fail are listed with their reason in
 ## Results
 
 Each figure below names the make target that measured it. The tests, proofs, mutants and CI times
-come from a run of `.ci/run` on a clean clone of commit d0c83f9 with an empty HOME, and the full-size
-synthesis from commit 2e159f5, of the same RTL. The layout figures come from the RTL of the commit
+come from a run of `.ci/run` on a clean clone of commit 99c8da0 with an empty HOME, and the full-size
+synthesis from commit f823df1, of the same RTL. The layout figures come from the RTL of the commit
 that each row of doc/signoff.rst names. The coverage figures come from commit 39f7b2c. The
 throughput, latency and bound figures come from earlier runs of the named tests, which still pass on
-commit d0c83f9 but whose figures were not read again, and those of frame preemption from runs during
+commit 99c8da0 but whose figures were not read again, and those of frame preemption from runs during
 its integration (commits b07854c to c3bf222). Detail is in
 [doc/verification.rst](doc/verification.rst) and [doc/signoff.rst](doc/signoff.rst), which also say
 which layout rows come from earlier RTL.
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 296 passed, 0 failed, 2 on the known-failures list (commit d0c83f9) | `make test` |
+| unit and top-level tests, both variants | 308 passed, 0 failed, none on the known-failures list (commit 99c8da0) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -122,7 +122,7 @@ which layout rows come from earlier RTL.
 | line and branch coverage of rtl/, and cover points | 95.9% of lines, 98.1% of branches; all 288 cover point bins hit, none waived (commit 39f7b2c, with the list store testbench fix) | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason; no row lies in the frame preemption units yet | `make mutants` |
-| CI on the 8-core machine, clean clone of commit d0c83f9, empty HOME, nothing else running | every step passed; 218.4 CPU minutes (install 0.1, formal 36.4, lint 5.1, elab 0.1, test 171.7, mutants 5.0) and 27 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
+| CI on the 8-core machine, clean clone of commit 99c8da0, empty HOME, one unit layout sharing the machine | every step passed; 108.7 CPU minutes (install 0.0, formal 16.6, lint 2.8, elab 0.1, test 86.1, mutants 3.1) and 14 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
 | CI on the same machine, clean clone of commit 0d0020c, a full-top synthesis sharing the machine in its first minutes | every step passed; 130.4 CPU minutes (test 94.4) and 18 min wall | `.ci/run` |
 | the same CI while layouts and coverage builds loaded the machine (load average 20 to 25) | every step passed, 154.5 CPU minutes and 30 min wall, over the budget | `.ci/run` |
 | CI on two cores of the same machine (`taskset -c 0,1`), clean clone of commit d288f01, before frame preemption's tests | 44 min wall and 84.6 CPU minutes; with the 130.4 CPU minutes above, two cores need at least 65 min | `.ci/run` |
@@ -132,11 +132,11 @@ which layout rows come from earlier RTL.
 | longest express wait behind a preemptible remainder, a = 0 / 1 / 2 / 3 | payload 70 / 122 / 173 / 224 ns against B of 115 / 166 / 218 / 269 ns | `make test-top_payload_mm_block` |
 | latest preemptible octet after a Set-And-Hold-MAC boundary | 91 ns bus, 87 ns payload, against MM_HOLD_ADVANCE (1,210 ns and 240 ns at a = 0) | `make test-top_mm_hold`, `make test-top_payload_mm_hold` |
 | 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
-| full-size synthesis, slow corner, 1,876 ps | present RTL (commit 2e159f5): bus -77.2 ps (TNS -1,911.8 ps, 35 endpoints), 1,654,243 cells; payload -28.3 ps (TNS -96.8 ps, 8 endpoints), 1,058,624 cells; every TMR copy kept apart in both. Release RTL: bus +9.7 ps, payload -2.1 ps | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
+| full-size synthesis, slow corner, 1,876 ps | present RTL (commit f823df1): bus 23.7 ps, 1,683,138 cells; payload 10.0 ps, 1,065,996 cells; no failing endpoint, every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
 | synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
-| routed gate control, upset sweep | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
+| routed gate control, upset sweep (netlist of commit 9d7d5b4, not repeated on the present one) | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
 | routed PTP clock, upset sweep | all 606 count bits of the six copies flipped over 6 runs, time, stamps and corrections exact | `make gatesim` |
-| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants but the payload gate list store laid out again on the present RTL: every net routed, no negative setup or hold slack; no router DRC violation but 2 in the payload cell manager; every routed netlist proved equal to its RTL; routed TMR copies share no tie cell or driver | `make pnr` (the units' own targets, doc/signoff.rst) |
+| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants laid out on the present RTL: every net routed, no negative setup or hold slack but -6.7 ps of setup at one output of the payload gate list store; no router DRC violation but 2 in the payload cell manager; every routed netlist proved equal to its RTL; routed TMR copies share no tie cell or driver | `make pnr` (the units' own targets, doc/signoff.rst) |
 
 ## Known issues
 
@@ -182,12 +182,12 @@ weakness found in review, or a feature not yet built.
   included, so the loop from a storage word back to itself through its load mux is checked against
   the port period rather than the write clock's period. That loop is one mux deep, far inside
   either bound, but the bound is wider than its reason.
-- CI misses its budget of 150 CPU minutes: commit d0c83f9 took 218.4 (test 171.7, 27 min wall),
-  where commit 0d0020c took 130.4 (test 94.4) and 154.5 beside layouts and coverage builds. The
-  tests of this RTL add only four runs, and the slowest top-level tests alone (top_cover_resets
-  304 s, top_drop_reasons 228 s, top_flush 222 s) took far longer than their share of the earlier
-  total. The cause has not been found.
-  Two cores would need at least 109 minutes, close to CI's stop at two hours.
+- CI's CPU time varies between runs on the same machine. Commit 99c8da0 took 108.7 CPU minutes,
+  but commit d0c83f9, of nearly the same tests, took 218.4, over the budget of 150, although its
+  slowest tests and every other step cost about the same as on earlier commits when measured
+  alone. Its mutant step, which does the same work on every commit, also took 52% more CPU in that
+  run, so we take it for a machine effect, which has not been explained. Two cores need at least
+  54 minutes at the lower figure.
 - Coverage (`make coverage`) no longer runs in CI, which cannot afford it: it took 227 of the 362
   CPU minutes of the release's CI run, and CI has 150. It has to be run by hand, so a change can
   lower coverage or miss a cover point unseen until the next such run; the figures above come
