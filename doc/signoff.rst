@@ -127,11 +127,12 @@ Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 Rows with a commit in the RTL column were laid out under the present constraints (see Constraints
 above) by the unit targets, ``make PNR_CORES=4 build/pnr/UNIT/equiv.txt`` (``PNR_CORES=2`` or 3 for
 some), and also ``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL of
-that commit. The RTL of each such unit has not changed since that commit apart from comments and
-checks that synthesis does not read, so every such row holds for the present RTL. Recovery and
-removal are timed at every reset pin of these units. In the routed bus egress, for example,
-``rst_n`` meets its worst recovery check with 1,103 ps to spare at WC and its worst removal check
-with 62 ps at BC.
+that commit. The routed TMR copies of the queue manager and the egress rows of both variants were
+counted by the same check, which ``make pnr`` now also runs for those units, and share no driver.
+The RTL of each such unit has not changed since that commit apart from comments and checks that
+synthesis does not read, so every such row holds for the present RTL. Recovery and removal are timed
+at every reset pin of these units. In the routed bus egress, for example, ``rst_n`` meets its worst
+recovery check with 1,089 ps to spare at WC and its worst removal check with 59 ps at BC.
 
 The gate list store was laid out the same way with ``PNR_CORES=3``, together with its
 ``build/pnr/mts_gcl_store/tmr.txt``, on the RTL of commit b6e5319, which has the triplicated writer,
