@@ -762,6 +762,40 @@ module tb_gate_ctrl
     join_none
   endtask
 
+  // Cycles from the present one to the first whose time is at or past t
+  function automatic int cycles_until(input longint t);
+    logic [95:0] present;
+    logic [95:0] target;
+    logic [95:0] step;
+    present = {now_ns, now_frac};
+    target = {64'(t), 32'd0};
+    step = {32'd0, increment};
+    if (present >= target) return 0;
+    return int'((target - present + step - 1) / step);
+  endfunction
+
+  // Time shown a given number of cycles from the present one
+  function automatic longint time_ahead(input int cycles);
+    return longint'(({now_ns, now_frac} + 96'(cycles) * {32'd0, increment}) >> 32);
+  endfunction
+
+  // Cycles from a CONFIG_CHANGE call to the first cycle with PENDING set. The change is cancelled
+  // long before its change time.
+  task automatic pending_latency(input int port, input longint change, output int latency);
+    latency = 0;
+    fork
+      config_change(port, change, 1);
+      begin
+        do begin
+          @(negedge clk);
+          latency++;
+        end while (!status_pending[port]);
+      end
+    join
+    cancel_change(port);
+    repeat (100) @(negedge clk);
+  endtask
+
   // CONFIG_CANCEL with its access cycle at the given offset from the first cycle whose time is
   // at or past the change time. The change time is an old cycle start, so the cancel never meets
   // an old cycle that the change cuts or extends.
@@ -775,7 +809,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < change);
+    end while (time_ahead(1) < change);
     if (offset >= 0) begin
       repeat (offset + 1) @(posedge clk);
       #1;
@@ -1706,27 +1740,14 @@ module tb_gate_ctrl
     repeat (100) @(negedge clk);
     write_list(port, hold_list(1, 1000, 1000, '{0}, '{8'h02}));
 
-    // Cycles from the call to the first cycle with PENDING set
-    fork
-      config_change(port, base_in_cycle(port, 10000, 20000), 1);
-      begin
-        do begin
-          @(negedge clk);
-          latency++;
-        end while (!status_pending[port]);
-      end
-    join
-    cancel_change(port);
-    repeat (100) @(negedge clk);
+    pending_latency(port, base_in_cycle(port, 10000, 20000), latency);
 
     for (int early = 3; early >= 1; early--) begin
       longint change;
       longint start;
       change = base_in_cycle(port, 10000, 40000);
       start = change - 10000;
-      while (longint'(({now_ns, now_frac} + 96'(latency - early) * {32'd0, increment}) >> 32) <
-             start)
-        @(negedge clk);
+      while (time_ahead(latency - early) < start) @(negedge clk);
       config_change(port, change, 1);
       while (longint'(now_ns) < start + 5000) @(negedge clk);
       if (longint'(close_ns[port][0]) > change) begin
@@ -1761,7 +1782,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < start + 2500);
+    end while (time_ahead(1) < start + 2500);
     repeat (offset + 1) @(posedge clk);
     #1 cancel_change(port);
     if (offset > 0) quiet[port] = 2 * GateLatency;
@@ -1852,7 +1873,7 @@ module tb_gate_ctrl
     do begin
       @(posedge clk);
       #1;
-    end while (longint'(({now_ns, now_frac} + {32'd0, increment}) >> 32) < change);
+    end while (time_ahead(1) < change);
     cancel_change(port);
     repeat (10) @(negedge clk);
     if (status_pending[port]) fail("cancel a cycle before the change time lost to the swap");
@@ -2097,23 +2118,6 @@ module tb_gate_ctrl
 
   // Late arming of an extended last old cycle
 
-  // Cycles from the present one to the first whose time is at or past t
-  function automatic int cycles_until(input longint t);
-    logic [95:0] present;
-    logic [95:0] target;
-    logic [95:0] step;
-    present = {now_ns, now_frac};
-    target = {64'(t), 32'd0};
-    step = {32'd0, increment};
-    if (present >= target) return 0;
-    return int'((target - present + step - 1) / step);
-  endfunction
-
-  // Time shown a given number of cycles from the present one
-  function automatic longint time_ahead(input int cycles);
-    return longint'(({now_ns, now_frac} + 96'(cycles) * {32'd0, increment}) >> 32);
-  endfunction
-
   // The list {0x8A for 300 ns, 0x7C for 262 + extra ns, 0x33 for 400 ns} runs in a 562 ns cycle,
   // which cuts entry 1 extra ns before its end. For k from -1 to 10 we arm the same list again
   // with its base at a coming cycle end S, so that the change time is S + 8,430 ns, and time the
@@ -2150,19 +2154,7 @@ module tb_gate_ctrl
     wait_swap(port);
     repeat (100) @(negedge clk);
 
-    // Cycles from the call to the first cycle with PENDING set, on a change that is cancelled
-    // long before its cycle end
-    fork
-      config_change(port, base_in_cycle(port, 0, 2000), 1);
-      begin
-        do begin
-          @(negedge clk);
-          latency++;
-        end while (!status_pending[port]);
-      end
-    join
-    cancel_change(port);
-    repeat (100) @(negedge clk);
+    pending_latency(port, base_in_cycle(port, 0, 2000), latency);
 
     for (int k = -1; k <= 10; k++) begin
       longint cycle_end;
