@@ -751,6 +751,12 @@ task automatic drops_uncorrectable();
   check_error_state("uncorrectable at every port");
 endtask
 
+// A frame starts on the transmit line of a port: TX_EN up, or /S/ in lane 0
+function automatic bit tx_line_starts(int port);
+  return VARIANT == 0 ? gmii_tx_en[port] === 1'b1 :
+      xgmii_txc[port][0] === 1'b1 && xgmii_txd[port][7:0] === 8'hFB;
+endfunction
+
 // Wait until a frame has started on every transmit line. One process watches every line,
 // because an event control on a task argument misbehaves under Verilator when several processes
 // call the task at once.
@@ -759,9 +765,7 @@ task automatic wait_every_line_start();
   while (started != MaxPorts'((1 << NumPorts) - 1)) begin
     @(posedge clk);
     for (int port = 0; port < NumPorts; port++)
-    if (VARIANT == 0 ? gmii_tx_en[port] === 1'b1 :
-        xgmii_txc[port][0] === 1'b1 && xgmii_txd[port][7:0] == 8'hFB)
-      started[port] = 1'b1;
+    if (tx_line_starts(port)) started[port] = 1'b1;
   end
 endtask
 

@@ -1292,11 +1292,6 @@ function automatic int mm_check_hold_windows();
   return checked;
 endfunction
 
-function automatic bit mm_line_busy(int port);
-  return VARIANT == 0 ? gmii_tx_en[port] === 1'b1 :
-      xgmii_txc[port][0] === 1'b1 && xgmii_txd[port][7:0] === 8'hFB;
-endfunction
-
 // Index of the first copy of a class sent on a port from copy first on, -1 if none
 function automatic int mm_copy_of(int port, int traffic_class, int first);
   for (int i = first; i < scoreboard.out_class[port].size(); i++)
@@ -1317,7 +1312,7 @@ task automatic mm_change_behind(int port, int ingress, int mover, mts_frame_spec
   fork
     send(ingress, x_frame);
     begin
-      do @(posedge clk); while (!mm_line_busy(port));
+      do @(posedge clk); while (!tx_line_starts(port));
       fork
         mm_classes(port, mask);
         send(mover, moving);
