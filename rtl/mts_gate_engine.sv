@@ -420,7 +420,7 @@ module mts_gate_engine
   // Next state, built twice
   // Each build reads its own vote of the three copies and drives its own fields of the state
   // register, so a voted bit or a boundary decision loads only part of the next-state selects.
-  // With one build these nets reached 145 and 215 loads in the full switch and missed the
+  // With one build these nets reach 145 and 215 loads in the full switch, too many for the
   // clock. The second build's voter keeps its hierarchy, so synthesis does not merge it with
   // the first and the builds stay apart.
   function automatic logic [GateStateW-1:0] first_build_fields();
