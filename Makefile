@@ -308,7 +308,7 @@ synth:
 include pnr/units.mk
 
 PNR_BUS_UNITS := mts_buffer mts_cell_mgr mts_queue_mgr mts_egress mts_ptp_clock mts_frer \
-  mts_lookup mts_gate_ctrl mts_ingress mts_csr mts_admission mts_port mts_gcl_store mts_gate_divider
+  mts_lookup mts_gate_ctrl mts_ingress_port mts_csr mts_admission mts_port mts_gcl_store mts_gate_divider
 PNR_UNITS ?= $(PNR_BUS_UNITS) $(PNR_PAYLOAD_UNITS)
 PNR_TMR_UNITS := mts_gate_ctrl mts_ptp_clock mts_gcl_store mts_queue_mgr mts_egress
 PNR_DIR = $(BUILD)/pnr

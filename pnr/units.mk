@@ -6,7 +6,7 @@
 # XGMII byte time.
 
 PNR_PAYLOAD_UNITS := mts_buffer.payload mts_cell_mgr.payload mts_queue_mgr.payload \
-  mts_egress.payload mts_ingress.payload mts_port.payload mts_ptp_clock.payload \
+  mts_egress.payload mts_ingress_port.payload mts_port.payload mts_ptp_clock.payload \
   mts_lookup.payload mts_admission.payload mts_csr.payload mts_gcl_store.payload \
   mts_gate_divider.payload
 
@@ -14,7 +14,7 @@ PNR_PARAMETERS.mts_buffer.payload := NUM_PORTS=4 BUF_LANES=4 BUF_DEPTH=4096 CELL
 PNR_PARAMETERS.mts_cell_mgr.payload := NUM_PORTS=4 BUF_LANES=4 CELL_WORDS=4
 PNR_PARAMETERS.mts_queue_mgr.payload := NUM_PORTS=4 QUEUE_DEPTH=64
 PNR_PARAMETERS.mts_egress.payload := BYTE_TIME_Q16=52429 BUF_LANES=4 CELL_WORDS=4
-PNR_PARAMETERS.mts_ingress.payload := BUF_LANES=4 CELL_WORDS=4
+PNR_PARAMETERS.mts_ingress_port.payload := BUF_LANES=4 CELL_WORDS=4
 PNR_PARAMETERS.mts_port.payload := XGMII=1
 PNR_PARAMETERS.mts_ptp_clock.payload := NUM_PORTS=4
 PNR_PARAMETERS.mts_lookup.payload := NUM_PORTS=4
