@@ -19,7 +19,7 @@ include tools/tools.mk
 .DELETE_ON_ERROR:
 
 help:
-	@echo "make test | test-NAME | lint | elab | formal | mutants | coverage | soak | mutants-prove | model | synth TOP=MODULE | pnr | gatesim | clean"
+	@echo "make test | test-NAME | lint | elab | formal | mutants | coverage | soak | mutants-prove | model | synth [TOP=MODULE] | pnr | gatesim | clean"
 	@echo "units: $(UNITS)"
 	@echo "top-level tests: $(TOP_TESTS)"
 
@@ -256,19 +256,25 @@ $(FORMAL_DIR)/%.ok: $(FORMAL_DIR)/tree.ok FORCE
 
 # Synthesis
 #
-# make synth TOP=MODULE synthesizes a shipped top (from rtl/TOP.f) or one
-# RTL module at the slow corner with the constraints in syn/. Results go
-# to BUILD/synth/TOP/ (netlist, cells, paths, summary.txt). Modules marked
-# keep_hierarchy are the TMR copies: they stay apart, and the run fails if
-# any group of copies is not three of equal size.
+# make synth synthesizes both shipped tops (from rtl/TOP.f), one after the
+# other, and make synth TOP=MODULE one top or one RTL module, at the slow
+# corner with the constraints in syn/. Results go to BUILD/synth/TOP/
+# (netlist, cells, paths, summary.txt). A run fails on negative setup slack.
+# Modules marked keep_hierarchy are the TMR copies: they stay apart, and the
+# run fails if any group of copies is not three of equal size.
 SDC := syn/mts_core.sdc
 TMR_MODULES := $(sort $(basename $(notdir $(shell grep -l 'keep_hierarchy' rtl/*.sv 2> /dev/null))))
 SYNTH_MACROS = $(sort $(shell grep -ohE '\bfake(ram7?|regfile)_[0-9]+x[0-9]+\b' rtl/*.sv 2> /dev/null))
 synth_sources = $(if $(wildcard rtl/$(1).f),-F rtl/$(1).f,$(PACKAGES) rtl/$(1).sv) +incdir+rtl -y rtl +libext+.sv
 SYNTH_DIR = $(BUILD)/synth/$(TOP)
 
+ifeq ($(TOP),)
 synth:
-	@test -n "$(TOP)" || { echo "make synth TOP=MODULE"; exit 1; }
+	@status=0; for top in $(BUILT_TOPS); do \
+	  $(MAKE) --no-print-directory synth TOP=$$top || status=1; \
+	done; exit $$status
+else
+synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
 	@$(call synth_run,$(SYNTH_DIR),$(TOP),$(call synth_sources,$(TOP)),$(SYNTH_MACROS),$(SDC)) > $(SYNTH_DIR)/synth.log 2>&1; \
@@ -277,9 +283,12 @@ synth:
 	  tail -n 30 $(SYNTH_DIR)/synth.log; echo "FAIL synth $(TOP) (exit $$status)"; exit 1; \
 	fi
 	@cat $(SYNTH_DIR)/summary.txt
+	@awk '/^worst setup slack/ { found = 1; if ($$NF + 0 < 0) missed = 1 } END { exit !(found && !missed) }' \
+	  $(SYNTH_DIR)/summary.txt || { echo "FAIL synth $(TOP), negative or missing setup slack"; exit 1; }
 	@scripts/tmr_copies.py $(SYNTH_DIR)/$(TOP).v $(TOP) $(if $(filter $(TOP),$(TOPS)),required,optional) $(TMR_MODULES) \
 	  > $(SYNTH_DIR)/tmr_copies.txt; \
 	status=$$?; cat $(SYNTH_DIR)/tmr_copies.txt; exit $$status
+endif
 
 # Layout
 #
@@ -299,12 +308,13 @@ synth:
 # when every part passes. A unit can also be proved with the RTL's unknown
 # values open to any netlist value (PNR_EQUIV_UNKNOWNS).
 #
-# make gatesim runs the routed cell manager in its unit testbench, from
-# unknown register values with the ASAP7 cell models, and checks that every
-# control output is known from the first edge after each reset. It also runs
-# the upset cases of the routed gate control, the upset sweeps of the routed
-# gate control and PTP clock, and the synthesized netlist of each full top
-# (see below).
+# make pnr also runs the routed cell manager in its unit testbench and the
+# synthesized netlist of each full top in its smoke test, from unknown
+# register values with the ASAP7 cell models, and checks that every control
+# output is known from the first edge after each reset (see below). The full
+# tops' netlists are those of make synth, which runs first where one is
+# missing. make gatesim runs these too, and the upset cases of the routed
+# gate control and the upset sweeps of the routed gate control and PTP clock.
 include pnr/units.mk
 
 PNR_BUS_UNITS := mts_buffer mts_cell_mgr mts_queue_mgr mts_egress mts_ptp_clock mts_frer \
@@ -312,6 +322,7 @@ PNR_BUS_UNITS := mts_buffer mts_cell_mgr mts_queue_mgr mts_egress mts_ptp_clock 
 PNR_UNITS ?= $(PNR_BUS_UNITS) $(PNR_PAYLOAD_UNITS)
 PNR_TMR_UNITS := mts_gate_ctrl mts_ptp_clock mts_gcl_store mts_queue_mgr mts_egress
 PNR_DIR = $(BUILD)/pnr
+GATE_DIR = $(BUILD)/gatesim
 GATE_UNIT := mts_cell_mgr
 pnr_module = $(basename $(1))
 pnr_parameters = $(foreach parameter,$(PNR_PARAMETERS.$(1)),-G $(parameter))
@@ -323,19 +334,23 @@ pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(call pnr_module,$(1))/base
 pnr_equiv_parts = $(or $(PNR_EQUIV_PARTS.$(call pnr_module,$(1))),whole)
 pnr_macros = $(sort $(shell grep -ohE '\bfake(ram7?|regfile)_[0-9]+x[0-9]+\b' $(call pnr_netlist,$(1)) 2> /dev/null))
 
-pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.txt) $(PNR_DIR)/gatesim.result \
-  $(foreach unit,$(filter $(addsuffix %,$(PNR_TMR_UNITS)),$(PNR_UNITS)),$(PNR_DIR)/$(unit)/tmr.txt)
-	@scripts/pnr_summary.py $(PNR_DIR) $(PNR_UNITS)
+PNR_TMR_RUNS = $(filter $(addsuffix %,$(PNR_TMR_UNITS)),$(PNR_UNITS))
+PNR_GATE_RESULTS = $(PNR_DIR)/gatesim.result $(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result)
+
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.txt) $(foreach unit,$(PNR_TMR_RUNS),$(PNR_DIR)/$(unit)/tmr.txt) \
+  $(PNR_GATE_RESULTS)
+	@scripts/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) --tmr $(PNR_TMR_RUNS) --gate $(PNR_GATE_RESULTS)
 
 # The TMR copies of the units that hold them (PNR_TMR_UNITS) are counted again
 # in the routed netlist, where the flow could have merged what synthesis kept
-# apart.
+# apart. The verdict goes to the table, so a miss stops no other unit.
 $(PNR_DIR)/%/tmr.txt: $(PNR_DIR)/%/layout.txt
 	@scripts/tmr_copies.py $(call pnr_netlist,$*) $(call pnr_module,$*) required $(TMR_MODULES) \
 	  --routed $(call pnr_results,$*)/6_final.v > $@.part 2>&1; \
 	status=$$?; cat $@.part; \
-	if [ $$status -eq 0 ] && grep -q '^routed ' $@.part; then mv $@.part $@; \
-	else echo "FAIL routed TMR copies of $*"; rm -f $@.part; exit 1; fi
+	if [ $$status -eq 0 ] && grep -q '^routed ' $@.part; then echo "tmr pass" >> $@.part; \
+	else echo "FAIL routed TMR copies of $*"; echo "tmr fail" >> $@.part; fi; \
+	mv $@.part $@
 
 # The figures of each step stay for the table
 .PRECIOUS: $(PNR_DIR)/%/layout.txt $(PNR_DIR)/%/equiv.txt $(PNR_DIR)/%/tmr.txt
@@ -487,7 +502,6 @@ gatesim-slice: $(call sweep_dir,$(UPSET_SWEEP))/slice$(UPSET_SLICE).result
 # unknown register values, with the checks of the RTL run and the control
 # outputs checked known after every reset. make synth TOP=MODULE runs first
 # when its netlist is missing.
-GATE_DIR = $(BUILD)/gatesim
 gate_top_test = $(if $(filter mts_switch_payload,$(1)),top_payload_smoke,top_smoke)
 
 $(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result): $(GATE_DIR)/%.result: $(TOP_LIB) FORCE

@@ -63,6 +63,12 @@ if {[file exists $drc_report]} {
   set violations unknown
 }
 
+# Constraint checks
+# A register pin without a clock or an endpoint without a constraint would
+# show no slack at all, so the layout passes only when there is none.
+set constrained [check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock \
+  -loops -generated_clocks]
+
 # Slack at each corner, in ps
 set summary [open $::env(REPORTS_DIR)/signoff.txt w]
 puts $summary "cells $cells"
@@ -70,6 +76,7 @@ puts $summary "macros $macros"
 puts $summary "area_um2 [format %.1f $area]"
 puts $summary "unrouted_nets $unrouted"
 puts $summary "drc_violations $violations"
+puts $summary "constraints [expr {$constrained ? "pass" : "fail"}]"
 foreach corner $::env(CORNERS) {
   foreach {check kind} {setup max hold min} {
     set wns [worst_slack -corner $corner -$kind]

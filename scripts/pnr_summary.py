@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Table of the layout sign-off figures of every unit, and the verdict."""
+import argparse
 import sys
 from pathlib import Path
 
@@ -22,6 +23,8 @@ def misses(figures):
         return ["no layout"]
     if figures.get("unrouted_nets") != "0":
         found.append(f"unrouted nets {figures.get('unrouted_nets')}")
+    if figures.get("constraints") != "pass":
+        found.append("constraints " + figures.get("constraints", "not checked"))
     if figures.get("drc_violations") != "0":
         found.append(f"DRC {figures.get('drc_violations')}")
     for corner in CORNERS:
@@ -31,21 +34,32 @@ def misses(figures):
                 found.append(f"{check} {corner} {wns}")
     if figures.get("equivalence") != "pass":
         found.append("equivalence " + figures.get("equivalence", "not run"))
+    if figures.get("tmr", "pass") != "pass":
+        found.append("TMR " + figures["tmr"])
     return found
 
 
 def main():
-    folder = Path(sys.argv[1])
-    units = sys.argv[2:]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder", type=Path)
+    parser.add_argument("units", nargs="+")
+    parser.add_argument("--tmr", nargs="*", default=[], help="units whose routed TMR copies are counted")
+    parser.add_argument("--gate", nargs="*", default=[], help="result files of the gate-level runs")
+    args = parser.parse_args()
+    folder = args.folder
+    units = args.units
     header = ["unit", "cells", "area um2"]
     for corner in CORNERS:
         header += [f"setup {corner}", f"hold {corner}"]
-    header += ["DRC", "unrouted", "equivalence", "layout s", "equiv s", "verdict"]
+    header += ["DRC", "unrouted", "equivalence", "TMR", "layout s", "equiv s", "verdict"]
     rows = [header]
     failed = False
     for unit in units:
         figures = read_figures(folder / unit / "layout.txt")
         figures.update(read_figures(folder / unit / "equiv.txt"))
+        if unit in args.tmr:
+            figures.update(read_figures(folder / unit / "tmr.txt"))
+            figures.setdefault("tmr", "not run")
         row = [unit, figures.get("cells", "-"), figures.get("area_um2", "-")]
         for corner in CORNERS:
             for check in ("setup", "hold"):
@@ -53,7 +67,7 @@ def main():
                 tns = figures.get(f"{check}_tns_{corner}", "-")
                 row.append(f"{wns}/{tns}")
         row += [figures.get("drc_violations", "-"), figures.get("unrouted_nets", "-"),
-                figures.get("equivalence", "-"), figures.get("layout_seconds", "-"),
+                figures.get("equivalence", "-"), figures.get("tmr", "-"), figures.get("layout_seconds", "-"),
                 figures.get("equivalence_seconds", "-")]
         found = misses(figures)
         row.append("pass" if not found else "FAIL " + ", ".join(found))
@@ -64,10 +78,14 @@ def main():
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in rows]
     lines.append("slack as WNS/TNS in ps")
 
-    gate = folder / "gatesim.result"
-    verdict = gate.read_text().strip() if gate.exists() else "not run"
-    lines.append(f"gate-level run: {verdict}")
-    failed |= verdict != "pass"
+    for result in args.gate:
+        path = Path(result)
+        verdict = path.read_text().strip().splitlines()[0] if path.exists() and path.read_text().strip() else "not run"
+        lines.append(f"gate-level run {path.parent.name}/{path.stem}: {verdict}")
+        failed |= verdict != "pass"
+    if not args.gate:
+        lines.append("gate-level run: none given")
+        failed = True
 
     text = "\n".join(lines) + "\n"
     (folder / "summary.txt").write_text(text)
