@@ -270,7 +270,7 @@ SYNTH_DIR = $(BUILD)/synth/$(TOP)
 
 ifeq ($(TOP),)
 synth:
-	@status=0; for top in $(BUILT_TOPS); do \
+	@status=0; for top in $(TOPS); do \
 	  $(MAKE) --no-print-directory synth TOP=$$top || status=1; \
 	done; exit $$status
 else
@@ -288,6 +288,7 @@ synth:
 	@scripts/tmr_copies.py $(SYNTH_DIR)/$(TOP).v $(TOP) $(if $(filter $(TOP),$(TOPS)),required,optional) $(TMR_MODULES) \
 	  > $(SYNTH_DIR)/tmr_copies.txt; \
 	status=$$?; cat $(SYNTH_DIR)/tmr_copies.txt; exit $$status
+	@touch $(SYNTH_DIR)/passed
 endif
 
 # Layout
@@ -320,7 +321,7 @@ include pnr/units.mk
 PNR_BUS_UNITS := mts_buffer mts_cell_mgr mts_queue_mgr mts_egress mts_ptp_clock mts_frer \
   mts_lookup mts_gate_ctrl mts_ingress_port mts_csr mts_admission mts_port mts_gcl_store mts_gate_divider
 PNR_UNITS ?= $(PNR_BUS_UNITS) $(PNR_PAYLOAD_UNITS)
-PNR_TMR_UNITS := mts_gate_ctrl mts_ptp_clock mts_gcl_store mts_queue_mgr mts_egress
+PNR_TMR_UNITS := mts_gate_ctrl mts_ptp_clock mts_gcl_store mts_queue_mgr mts_egress mts_cell_mgr
 PNR_DIR = $(BUILD)/pnr
 GATE_DIR = $(BUILD)/gatesim
 GATE_UNIT := mts_cell_mgr
@@ -335,22 +336,25 @@ pnr_equiv_parts = $(or $(PNR_EQUIV_PARTS.$(call pnr_module,$(1))),whole)
 pnr_macros = $(sort $(shell grep -ohE '\bfake(ram7?|regfile)_[0-9]+x[0-9]+\b' $(call pnr_netlist,$(1)) 2> /dev/null))
 
 PNR_TMR_RUNS = $(filter $(addsuffix %,$(PNR_TMR_UNITS)),$(PNR_UNITS))
-PNR_GATE_RESULTS = $(PNR_DIR)/gatesim.result $(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result)
+PNR_GATE_RESULTS = $(PNR_DIR)/gatesim.result $(foreach top,$(TOPS),$(GATE_DIR)/$(top).result)
+PNR_STEPS = $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.txt) \
+  $(foreach unit,$(PNR_TMR_RUNS),$(PNR_DIR)/$(unit)/tmr.txt) $(PNR_GATE_RESULTS)
 
-pnr: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/equiv.txt) $(foreach unit,$(PNR_TMR_RUNS),$(PNR_DIR)/$(unit)/tmr.txt) \
-  $(PNR_GATE_RESULTS)
+# The steps run under make -k, so that a miss stops no other unit, and the
+# table then judges them all, a step that left no figures included.
+pnr:
+	@$(MAKE) --no-print-directory -k $(PNR_STEPS) || echo "a layout step failed, see the table"
 	@scripts/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) --tmr $(PNR_TMR_RUNS) --gate $(PNR_GATE_RESULTS)
 
 # The TMR copies of the units that hold them (PNR_TMR_UNITS) are counted again
 # in the routed netlist, where the flow could have merged what synthesis kept
-# apart. The verdict goes to the table, so a miss stops no other unit.
+# apart. A miss leaves its verdict for the table and fails the target.
 $(PNR_DIR)/%/tmr.txt: $(PNR_DIR)/%/layout.txt
 	@scripts/tmr_copies.py $(call pnr_netlist,$*) $(call pnr_module,$*) required $(TMR_MODULES) \
 	  --routed $(call pnr_results,$*)/6_final.v > $@.part 2>&1; \
 	status=$$?; cat $@.part; \
-	if [ $$status -eq 0 ] && grep -q '^routed ' $@.part; then echo "tmr pass" >> $@.part; \
-	else echo "FAIL routed TMR copies of $*"; echo "tmr fail" >> $@.part; fi; \
-	mv $@.part $@
+	if [ $$status -eq 0 ] && grep -q '^routed ' $@.part; then echo "tmr pass" >> $@.part; mv $@.part $@; \
+	else echo "FAIL routed TMR copies of $*"; echo "tmr fail" >> $@.part; mv $@.part $@; exit 1; fi
 
 # The figures of each step stay for the table
 .PRECIOUS: $(PNR_DIR)/%/layout.txt $(PNR_DIR)/%/equiv.txt $(PNR_DIR)/%/tmr.txt
@@ -392,7 +396,7 @@ $(PNR_DIR)/%/equiv.txt: $(PNR_DIR)/%/layout.txt
 	printf 'equivalence %s\nequivalence_seconds %s\n' $$result $$(( $$(date +%s) - start )) > $@
 
 gatesim: $(PNR_DIR)/gatesim.result $(PNR_DIR)/gatesim_upset.result \
-  $(foreach unit,$(UPSET_SWEEPS),$(call sweep_dir,$(unit))/sweep.result) $(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result)
+  $(foreach unit,$(UPSET_SWEEPS),$(call sweep_dir,$(unit))/sweep.result) $(foreach top,$(TOPS),$(GATE_DIR)/$(top).result)
 	@for result in $^; do \
 	  grep -qx pass $$result || { echo "FAIL gatesim $$result: $$(cat $$result)"; failed=1; }; \
 	done; test -z "$$failed"
@@ -501,13 +505,16 @@ gatesim-slice: $(call sweep_dir,$(UPSET_SWEEP))/slice$(UPSET_SLICE).result
 # The synthesized netlist of each full top runs the top's smoke test from
 # unknown register values, with the checks of the RTL run and the control
 # outputs checked known after every reset. make synth TOP=MODULE runs first
-# when its netlist is missing.
+# when the top has no netlist that passed synthesis, or rtl/ has changed since.
 gate_top_test = $(if $(filter mts_switch_payload,$(1)),top_payload_smoke,top_smoke)
 
-$(foreach top,$(BUILT_TOPS),$(GATE_DIR)/$(top).result): $(GATE_DIR)/%.result: $(TOP_LIB) FORCE
+$(foreach top,$(TOPS),$(GATE_DIR)/$(top).result): $(GATE_DIR)/%.result: $(TOP_LIB) FORCE
 	@mkdir -p $(@D)
-	@test -f $(BUILD)/synth/$*/$*.v || $(MAKE) --no-print-directory synth TOP=$* > $(@D)/$*.synth.log 2>&1 \
-	  || { echo "fail (synthesis)" > $@; echo "FAIL gatesim $*, synthesis failed, see $(@D)/$*.synth.log"; }
+	@rm -f $@
+	@if [ ! -f $(BUILD)/synth/$*/passed ] || [ -n "$$(find rtl -newer $(BUILD)/synth/$*/passed -print -quit)" ]; then \
+	  $(MAKE) --no-print-directory synth TOP=$* > $(@D)/$*.synth.log 2>&1 \
+	  || { echo "fail (synthesis)" > $@; echo "FAIL gatesim $*, synthesis failed, see $(@D)/$*.synth.log"; }; \
+	fi
 	@test -f $@ || scripts/run_test.sh $* $(@D) $(call gate_sim_run,dv/gate/top.f,$(BUILD)/synth/$*/$*.v,tb_top,$(SEED),+out_dir=$(@D)/$* $(call top_args,$(call gate_top_test,$*)),$(TOP_LIB))
 	@if grep -qx pass $@ && ! grep -qE '^control outputs known for [1-9]' $(@D)/$*.log; then \
 	  echo "fail (no reset check)" > $@; echo "FAIL gatesim $*, control outputs not checked"; \

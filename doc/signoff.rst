@@ -12,15 +12,22 @@ port side also at its port clocks, 8,000 ps for GMII (125 MHz) and 6,400 ps for 
 checked at the ports as well as between registers. Finally the routed netlist is proved equal to
 the unit's RTL.
 
-The units are the ones the core instantiates, plus the port side and three parts of the gate
-scheduler (one port's gate control, the gate list store and the shared divider), because the whole
-scheduler holds eight gate controls of about 49,000 cells each. Together they hold every RAM macro
-of the bus variant: the buffer's eight 2048x39 macros, the queue ring, the cell manager's link, frame
-information and reference count RAMs, the FDB, the gate lists and the FRER stream table.
+The units are the ones the core instantiates, with two of them taken apart: a port's core side
+(``mts_core_port``) is laid out as its egress and its ingress (``mts_ingress_port``, with both
+ingress contexts), and the gate scheduler as one port's gate control, the gate list store and the
+shared divider, because the whole scheduler holds eight gate controls of about 70,000 cells each.
+The port side (``mts_port``) is a unit of its own. Every gate control is the same module with the
+same parameters, so one layout stands for all of them, and the units whose parameters differ
+between the variants are laid out in both. Together the units hold every register and RAM macro of
+the design except the core's flush-end flop and the top's core reset synchronizer, which are timed
+by ``make synth`` only, as are the core's ready AND and the scheduler's OR of each port's copy-back
+flags. The RAM macros include the buffer's 2048x39 macros, the queue ring, the
+cell manager's link, frame information and reference count RAMs, the FDB, the gate lists and the
+FRER stream table.
 
 Paths between units are timed only against the port delays of the SDC, which give each side 30% of
-the period. The full-size top is synthesized and timed by ``make synth TOP=mts_switch_bus``, which
-is where paths that cross units are found and fixed.
+the period. Both full-size tops are synthesized and timed by ``make synth``, which is where paths
+that cross units are found and fixed. It fails on negative setup slack.
 
 Constraints
 -----------
@@ -75,19 +82,25 @@ port clock          ``clk``             all                                   1,
 Running it
 ----------
 
-``make pnr`` runs the units listed in ``PNR_UNITS`` and prints the table below to
-``build/pnr/summary.txt``. A single unit runs with ``make pnr PNR_UNITS=mts_lookup``, for example,
-or by its own targets, ``make build/pnr/mts_lookup/equiv.txt`` (and ``build/pnr/UNIT/tmr.txt`` for a
-unit with TMR copies). ``make gatesim`` runs the gate-level check described further down. Both run
-outside CI. With ``PNR_CORES=4`` on a loaded 8-core machine, synthesis and layout of a unit took 1
-to 11 minutes in the last round, and a proof under a minute.
+``make pnr`` runs the units listed in ``PNR_UNITS``, after ``make synth``, and prints the table
+below to ``build/pnr/summary.txt``. ``make pnr PNR_UNITS=mts_lookup`` runs one unit, for example,
+together with the gate-level checks, and a unit alone runs by its own targets,
+``make build/pnr/mts_lookup/equiv.txt`` (and ``build/pnr/UNIT/tmr.txt`` for a unit with TMR
+copies). ``make pnr`` also runs the gate-level checks
+of the routed cell manager and of both synthesized full tops (see Gate-level runs below), and reads
+the full tops' netlists from ``make synth``, which it starts for a top whose netlist is missing.
+``make gatesim`` runs the gate-level checks alone, with the upset runs. Both run outside CI.
 
 A unit passes when all of these hold:
 
 - every signal net with two or more pins is routed,
 - the router's final DRC report is empty,
+- every register has a clock and every endpoint a constraint, so that no path goes untimed,
 - setup and hold slack are zero or more at both corners, on the extracted wires,
-- the equivalence checker proves the routed netlist equal to the RTL, starting both from reset.
+- the equivalence checker proves the routed netlist equal to the RTL, starting both from reset,
+- for a unit with TMR copies, the routed netlist keeps every copy apart (``tmr.txt``).
+
+``make pnr`` fails when any unit or gate-level check misses, and every unit still runs.
 
 Nothing is relaxed to get there. The config adds a 10 ps hold margin during repair, and the core is
 square at 45% utilization unless a tall macro or the pin count needs a larger one
