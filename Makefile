@@ -326,6 +326,7 @@ PNR_DIR = $(BUILD)/pnr
 GATE_DIR = $(BUILD)/gatesim
 GATE_UNIT := mts_cell_mgr
 pnr_module = $(basename $(1))
+pnr_variant = $(or $(patsubst .%,%,$(suffix $(1))),bus)
 pnr_parameters = $(foreach parameter,$(PNR_PARAMETERS.$(1)),-G $(parameter))
 pnr_netlist = $(PNR_DIR)/$(1)/synth/$(call pnr_module,$(1)).v
 pnr_sources = $(PACKAGES:rtl/%=$(PNR_DIR)/$(1)/rtl/%) $(PNR_DIR)/$(1)/rtl/$(call pnr_module,$(1)).sv \
@@ -370,7 +371,7 @@ $(PNR_DIR)/%/layout.txt: FORCE
 	if { SYNTH_STAGES=$(abspath $(PNR_DIR)/$*/stages) \
 	    $(call synth_run,$(PNR_DIR)/$*/synth,$(call pnr_module,$*),$(call pnr_sources,$*),$(SYNTH_MACROS),$(SDC)) > $(PNR_DIR)/$*/synth.log 2>&1; \
 	    $(call record_passed,$(PNR_DIR)/$*/synth/run.json,$$?) 2> /dev/null; } \
-	  && $(call pnr_flow,$(PNR_DIR)/$*/flow,$(call pnr_module,$*),$(call pnr_netlist,$*),finish) > $(PNR_DIR)/$*/flow.log 2>&1 \
+	  && $(call pnr_flow,$(PNR_DIR)/$*/flow,$(call pnr_module,$*),$(call pnr_netlist,$*),finish PNR_VARIANT=$(call pnr_variant,$*)) > $(PNR_DIR)/$*/flow.log 2>&1 \
 	  && $(call pnr_flow,$(PNR_DIR)/$*/flow,$(call pnr_module,$*),$(call pnr_netlist,$*),run RUN_SCRIPT=$(abspath pnr/report.tcl) \
 	    RUN_LOG_NAME_STEM=signoff) > $(PNR_DIR)/$*/report.log 2>&1; then \
 	  cp $(call pnr_reports,$*)/signoff.txt $@.part; \

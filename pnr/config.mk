@@ -1,7 +1,8 @@
 # Layout of one unit of the mts switch on ASAP7
 #
-# The caller gives the unit (PNR_UNIT) and its synthesized netlist
-# (PNR_NETLIST). Every unit shares this file and the core constraints.
+# The caller gives the unit (PNR_UNIT), its variant (PNR_VARIANT, bus or
+# payload) and its synthesized netlist (PNR_NETLIST). Every unit shares this
+# file and the core constraints.
 
 PNR_HOME := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
