@@ -62,5 +62,8 @@ EQUIV_LIBS = $(SYNTH_CELL_LIBS) $(foreach macro,$(1),$(ASAP7_LIB_DIR)/$(macro).l
 # The cell models' specify blocks are left out, so the run is zero delay.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-gate_sim_run = poppy sim $(SIM_OPTIONS) -F $(1) $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify $(call sim_c_code,$(6)) \
+# The top testbench waits on clock edges with iff, which keeps a netlist run of a full top on the
+# simulator's slower forms: over 900 s for the smoke test against about 2 minutes without them
+# (POPPY_OFF=late-iff-bar), with the same checks passing.
+gate_sim_run = env POPPY_OFF=late-iff-bar poppy sim $(SIM_OPTIONS) -F $(1) $(2) $(addprefix -v ,$(ASAP7_CELL_MODELS)) -nospecify $(call sim_c_code,$(6)) \
   --top $(3) --seed $(4) $(5)
