@@ -1331,3 +1331,25 @@ make formal were run on the committed design. A test marked planned does not exi
        gate engine copy's boundary decision, a path the mend does not touch, so it waits for more
        margin there.
      - None. No test sends a flush in the cycle of a change of stream.
+   * - 132
+     - Read from the sign-off targets: ``make gatesim`` listed the full tops' gate-level results
+       before their folder was set, so it asked for files at the root, and a full-top result once
+       written was never run again, on whatever netlist lay in the synthesis folder.
+     - medium
+     - ``make pnr`` and ``make gatesim`` run both full tops every time, on a netlist that passed
+       synthesis after the last change to rtl/, and synthesize again where there is none.
+     - ``make pnr``, whose table names both full-top runs.
+   * - 133
+     - Read from the sign-off targets: the cell manager's flush control is held in TMR copies, but
+       its routed netlist was never checked for copies that the layout had merged.
+     - low
+     - The cell manager is counted with the other units that hold TMR copies, in both variants.
+     - ``make pnr`` (``tmr.txt`` of both cell manager runs).
+   * - 134
+     - Read from the sign-off targets: a unit's layout passed with a register that had no clock or an
+       endpoint without a constraint, because it then showed no slack at all, and ``make synth``
+       passed with negative setup slack.
+     - medium
+     - The layout report runs the constraint checks and a unit fails on any finding, and synthesis
+       fails on negative setup slack.
+     - ``make pnr`` (every unit's ``constraints`` figure), ``make synth``.

@@ -112,55 +112,42 @@ Results
 
 All slacks are in ps, as WNS/TNS. The cell count is taken after layout, so it includes clock tree,
 repair and hold buffers but no fill or tap cells. The area counts standard cells and macros. The run
-time is wall time in seconds for synthesis and layout, then for the equivalence proof, and was
-measured while other jobs kept the machine loaded.
+time is wall time in seconds for synthesis and layout, then for the equivalence proof, with two
+units laid out at once on four cores each.
 
 Bus variant
 ~~~~~~~~~~~
 
-====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
-Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)   RTL      Target
-====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
-``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       77 + 3     0d0020c  unit targets
-``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       212 + 6    0d0020c  unit targets
-``mts_queue_mgr``     37,690   8,044       260 / 0   58 / 0   513 / 0   9 / 0    0    all     proved       186 + 10   898f4eb  unit targets
-``mts_egress``        24,862   3,488       459 / 0   42 / 0   911 / 0   20 / 0   0    all     proved       220 + 44   10d421c  unit targets
-``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       635 + 30   0d0020c  unit targets
-``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       346 + 25   c6b98ae  unit targets
-``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       281 + 18   c6b98ae  unit targets
-``mts_gate_ctrl``     69,955   9,644       105 / 0   40 / 0   555 / 0   15 / 0   0    all     proved       321 + 23   b9fbf38  unit targets
-``mts_ingress``       13,055   1,850       443 / 0   31 / 0   602 / 0   28 / 0   0    all     proved       226 + 10   fa98461  unit targets
-``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       420 + 32   c6b98ae  unit targets
-``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       170 + 9    dacd06f  unit targets
-``mts_port``          64,602   9,034       408 / 0   53 / 0   859 / 0   26 / 0   0    all     proved       404 + 32   72c9f5c  unit targets
-``mts_gcl_store``     195,869  59,365      33 / 0    89 / 0   428 / 0   38 / 0   0    all     proved       2575+657   b6e5319  unit targets
-``mts_gate_divider``  4,718    582         739 / 0   52 / 0   1034 / 0  38 / 0   0    all     proved       66 + 2     8ce339e  unit targets
-====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  =========  =======  ============
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
+Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  TMR     Time (s)
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
+``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       -       120 + 3
+``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       passed  212 + 5
+``mts_queue_mgr``     37,690   8,044       260 / 0   58 / 0   513 / 0   9 / 0    0    all     proved       passed  249 + 20
+``mts_egress``        24,862   3,488       459 / 0   42 / 0   911 / 0   20 / 0   0    all     proved       passed  167 + 6
+``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       passed  615 + 25
+``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       -       339 + 17
+``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       -       337 + 18
+``mts_gate_ctrl``     69,955   9,644       105 / 0   40 / 0   555 / 0   14 / 0   0    all     proved       passed  407 + 17
+``mts_ingress_port``  25,150   3,752       463 / 0   43 / 0   632 / 0   20 / 0   0    all     proved       -       195 + 9
+``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       -       478 + 26
+``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       -       191 + 8
+``mts_port``          64,602   9,034       408 / 0   53 / 0   859 / 0   26 / 0   0    all     proved       -       546 + 29
+``mts_gcl_store``     195,869  59,365      33 / 0    89 / 0   428 / 0   38 / 0   0    all     proved       passed  958 + 230
+``mts_gate_divider``  4,718    582         739 / 0   52 / 0   1034 / 0  38 / 0   0    all     proved       -       86 + 2
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
 
-Rows with a commit in the RTL column were laid out under the present constraints (see Constraints
-above) by the unit targets, ``make PNR_CORES=4 build/pnr/UNIT/equiv.txt`` (``PNR_CORES=2`` or 3 for
-some), and also ``build/pnr/UNIT/tmr.txt`` for the gate control and the PTP clock, on the RTL of
-that commit. The routed TMR copies of the queue manager and the egress rows of both variants were
-counted by the same check, which ``make pnr`` now also runs for those units, and share no driver.
-The RTL of each such unit has not changed since that commit apart from comments and checks that
-synthesis does not read, so every such row holds for the present RTL. Recovery and removal are timed
-at every reset pin of these units. In the routed bus egress, for example, ``rst_n`` meets its worst
-recovery check with 1,089 ps to spare at WC and its worst removal check with 59 ps at BC.
-
-The gate list store was laid out the same way with ``PNR_CORES=3``, together with its
-``build/pnr/mts_gcl_store/tmr.txt``, on the RTL of commit b6e5319, which has the triplicated writer,
-init sequence and register response. Its worst check at WC is the recovery of ``rst_n`` at a
-writer flop, at the end of a long buffer chain, with 33.1 ps to spare.
-
-A row marked earlier was laid out by ``make pnr`` under the earlier constraints, which timed no
-recovery or removal at the reset pins of a unit laid out alone, and has not been repeated under the
-present ones.
+Every row of both tables comes from one run of ``make synth`` and then ``make -j2 PNR_CORES=4 pnr``
+on a clean clone of commit ab362cc, which also counted the routed TMR copies of every unit that
+holds them (TMR column). Recovery and removal are timed at every reset pin. In the bus gate list
+store the worst check at WC is the recovery of ``rst_n`` at a writer flop, at the end of a long
+buffer chain.
 
 The ingress reads its stamp queue (``stamp_queue``), which has 12 entries (``RxStampDepth``)
 behind a 4-bit index, through a view padded with zeros to 16 entries (``stamp_view``), as the port
 side does (see Port side equivalence below). A read past the last entry would give x in the
 reference, and under the strict rule for unknown values the proof would then have to show that the
-index never passes 11. The ingress rows were laid out with ``PNR_CORES=2``.
+index never passes 11.
 
 Since its release path became a pipeline, the cell manager's count RAM is eight 128x64 register
 files. Each register file has a signal pin on every third M4 track along one edge, and its own M4
@@ -176,7 +163,7 @@ config includes for this unit in both variants. They run ``pnr/macro_grid.tcl`` 
 placement, which moves every macro by less than one track pitch (48 nm) so that its pin edge lies
 on an M5 track and its pins on M4 tracks, and ``pnr/route_again.tcl`` calls the router again
 after the detailed route while the violation count falls. The bus variant routes with no violation,
-so the second step does nothing there. The payload variant's result is in its own table below.
+so the second step does nothing there. The payload variant needs a third step, described below.
 
 Payload variant
 ~~~~~~~~~~~~~~~
@@ -185,56 +172,52 @@ The units whose parameters differ run at the payload sizes of ``pnr/units.mk``: 
 64-bit buffer lanes of 4,096 words, cells of four words, 64 descriptors per queue and the XGMII byte
 time.
 
-====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
-Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  Time (s)    RTL      Target
-====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
-``mts_buffer``        11,874   55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       121 + 3     0d0020c  unit targets
-``mts_cell_mgr``      13,962   11,339      142 / 0   48 / 0   457 / 0   14 / 0   2    all     proved       247 + 4     0d0020c  unit targets
-``mts_queue_mgr``     19,093   5,821       253 / 0   62 / 0   528 / 0   19 / 0   0    all     proved       117 + 7     898f4eb  unit targets
-``mts_egress``        30,308   4,197       431 / 0   39 / 0   899 / 0   18 / 0   0    all     proved       743 + 7     10d421c  unit targets
-``mts_ptp_clock``     64,712   8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       352 + 15    af3a3e8  unit targets
-``mts_lookup``        47,396   9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       378 + 17    c6b98ae  unit targets
-``mts_ingress``       17,573   2,480       447 / 0   30 / 0   604 / 0   26 / 0   0    all     proved       277 + 16    fa98461  unit targets
-``mts_csr``           47,104   6,460       356 / 0   54 / 0   559 / 0   28 / 0   0    all     proved       238 + 15    c6b98ae  unit targets
-``mts_admission``     16,471   2,288       522 / 0   45 / 0   640 / 0   23 / 0   0    all     proved       144 + 7     dacd06f  unit targets
-``mts_gcl_store``     192,178  42,295      -7 / -7   91 / 0   395 / 0   31 / 0   0    all     proved       475 + 59    0fd9eca  unit targets
-``mts_port``          76,020   10,779      388 / 0   35 / 0   846 / 0   22 / 0   0    all     proved       480 + 23    0b15098  unit targets
-``mts_gate_divider``  3,686    486         694 / 0   37 / 0   1003 / 0  38 / 0   0    all     proved       71 + 3      0d0020c  unit targets
-====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ==========  =======  ============
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
+Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  TMR     Time (s)
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
+``mts_buffer``        11,874   55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       -       120 + 2
+``mts_cell_mgr``      13,962   11,339      142 / 0   48 / 0   457 / 0   14 / 0   0    all     proved       passed  144 + 3
+``mts_queue_mgr``     19,093   5,821       253 / 0   62 / 0   528 / 0   18 / 0   0    all     proved       passed  176 + 14
+``mts_egress``        30,308   4,197       431 / 0   39 / 0   899 / 0   18 / 0   0    all     proved       passed  233 + 14
+``mts_ptp_clock``     64,712   8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       passed  567 + 21
+``mts_lookup``        47,396   9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       -       415 + 19
+``mts_ingress_port``  33,692   5,049       501 / 0   36 / 0   632 / 0   19 / 0   0    all     proved       -       298 + 11
+``mts_csr``           47,104   6,460       356 / 0   54 / 0   559 / 0   28 / 0   0    all     proved       -       277 + 16
+``mts_admission``     16,471   2,288       522 / 0   45 / 0   640 / 0   23 / 0   0    all     proved       -       199 + 6
+``mts_gcl_store``     192,178  42,295      -7 / -7   91 / 0   395 / 0   31 / 0   0    all     proved       passed  749 + 185
+``mts_port``          76,020   10,779      388 / 0   35 / 0   846 / 0   22 / 0   0    all     proved       -       741 + 35
+``mts_gate_divider``  3,686    486         694 / 0   37 / 0   1003 / 0  38 / 0   0    all     proved       -       72 + 2
+====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
 
-The rows with a commit were laid out as in the bus variant, and the port side is timed at 6,400 ps
-on its port clocks. The port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list
-store holds six RAM macros at four ports, against twelve at eight. It was laid out with
-``PNR_CORES=3``, together with ``build/pnr/mts_gcl_store.payload/tmr.txt``, which passed. It misses
-setup at WC by 6.7 ps at one endpoint, the output ``evt_tmr_correct``, on the path from a writer
-copy's state through the writer vote's mismatch test, against the 30% of the period that the SDC
-leaves a unit's outputs. In the full top that output reaches flops of the register block through at
-most one OR, and ``make synth TOP=mts_switch_payload`` shows no failing path from the store.
+The payload rows come from the same run, and the port side is timed at 6,400 ps on its port clocks.
+The port side runs with ``XGMII=1``, so it holds the XGMII MACs. The gate list store holds six RAM
+macros at four ports, against twelve at eight. It misses setup at WC by 6.7 ps at one endpoint, the
+output ``evt_tmr_correct``, against the 30% of the period that the SDC leaves a unit's outputs. The
+path leaves a writer copy's state flop 316 ps after the clock edge, at the end of the clock tree,
+and runs through the copy's voter and its compare of state and vote, about ten levels of gates over
+6,721 bits. In the full top that output reaches flops of the register block through at most one OR,
+and ``make synth`` shows no failing path from the store.
 
-The payload variant's cell manager does not close. With its macro pin edges on the M5 grid it ended
-with 38 violations instead of 918, all at the pin edges of six of its register files. They are M5
+With its macro pin edges on the M5 grid alone, the payload variant's cell manager ended with 38
+violations instead of 918, all at the pin edges of six of its register files. They were M5
 end-of-line and V4 cut spacing between the pin vias of neighbouring nets on the track at the pin
-edge, and 30 of the 38 involved the tie nets that held the write mask pins high. The router stops
-after four rounds, because the count at the pins no longer falls. A wider channel in front of the
-pins (``MACRO_PLACE_HALO = 5 2`` instead of ``2 2``) left 46 violations, two of them shorts that
-stopped the extraction, so it was not kept, although the bus variant routed clean with it too. In a
-trial outside the flow, more calls of the detailed router on the final wires brought the count down
-to 2 after eight calls, and three calls more left those 2, between the write mask ties of two
-pins 0.29 um apart on one register file.
+edge. A wider channel in front of the pins (``MACRO_PLACE_HALO = 5 2``) left 46, a tie cell for
+every write mask pin and further router calls left 29, and at commit 0d0020c two remained, both M5
+end-of-line keep-out between the pin vias of two neighbouring nets.
 
-The third attempt gave every write mask pin a tie cell of its own, as every tie load now has, and
-runs ``pnr/route_again.tcl`` after the detailed route, which calls the router again on the finished
-wires while its count falls. The flow's own route ended with 48 violations, and the further calls
-left 40 and then 29, where the count stayed for five more calls. The 29 (24 M5 end-of-line keep-out,
-4 M5 end-of-line spacing and one V4 cut spacing) are again on the M5 tracks at the register files'
-pin edges, now between the pin vias of neighbouring data and address nets. Two more passes by hand
-on that routed design, the router's repair of the remaining markers and a detailed route that may
-leave the tracks, also ended at 29. That run was made under the earlier constraints and before the
-flush sequence state was triplicated. Laid out again by its unit targets at commit 0d0020c (the row
-above), the payload cell manager ends with 2 violations, both M5 end-of-line keep-out between the
-same two nets (``_02365_`` and ``_02366_``), which the further router calls leave in place. A count
-RAM that needs no register file, for example eight banks of 128 words in flops, would add about
-25,600 flops to the unit and was not tried.
+The register files' signal pins are 144 nm apart, so a via dropped on each pin puts every pin via
+on the one M5 track at the pin edge, and where two neighbouring pins climb towards each other their
+M5 line ends fall inside the keep-out (42 nm apart against 48 nm in the last case). In the payload
+variant ``pnr/mts_cell_mgr.mk`` therefore also runs ``pnr/pin_vias.tcl`` after the power grid,
+which obstructs V4 (but not the supply) over every macro with pins that close. Each pin then
+leaves the macro on M4 and takes its via in the channel, where the router spreads the vias over the
+M5 tracks, and the payload cell manager routes with no violation. In the bus variant the macro
+placer lines up three register files, each with its pin edge 2.2 um from the back of the next, and
+there the same obstruction left 190 violations, among them shorts that the extraction refused,
+because the narrow channels could not take the vias. The bus variant routes clean without it, so
+the config passes the variant to the flow (``PNR_VARIANT``) and only the payload variant takes it.
+Placing the register files by hand in back-to-back pairs with 12 um channels routed the bus variant
+clean with the obstruction but left 263 violations in the payload variant, so it was not kept.
 
 Port side equivalence
 ~~~~~~~~~~~~~~~~~~~~~
@@ -549,11 +532,12 @@ writer's worst path (from the follower's duration into entry 0) keeps 135.8 ps.
 Gate-level runs
 ---------------
 
-``make gatesim`` takes the routed netlists of the cell manager, the gate control and the PTP clock
-and runs each unit's own testbench on it, with the ASAP7 cell models and timing checks off. A thin
-wrapper (``dv/gate/mts_cell_mgr.sv``, ``dv/gate/mts_gate_ctrl.sv``, ``dv/gate/mts_ptp_clock.sv``)
-gives each netlist the RTL's port list. It also runs the synthesized netlist of each full top, from ``make synth``, in the top-level
-testbench (``dv/gate/top.f``) with the C model and the tshark check. Every register starts
+``make pnr`` runs the routed cell manager in its own testbench and the synthesized netlist of each
+full top, from ``make synth``, in the top-level testbench (``dv/gate/top.f``) with the C model and
+the tshark check, with the ASAP7 cell models and timing checks off. ``make gatesim`` runs these and
+also the routed gate control and PTP clock in their own testbenches. A thin wrapper
+(``dv/gate/mts_cell_mgr.sv``, ``dv/gate/mts_gate_ctrl.sv``, ``dv/gate/mts_ptp_clock.sv``) gives each
+routed netlist the RTL's port list. Every register starts
 unknown. A run passes when its test passes and every control output is known at every clock edge
 after each reset is released: handshakes, counters, events and ``init_done`` of the cell manager,
 handshakes, status, gate states and events of the gate control, and ``pready``, ``pslverr``,
@@ -562,17 +546,22 @@ handshakes, status, gate states and events of the gate control, and ``pready``, 
 ========================  ====================================  ======  ==============================  ========  =================
 Netlist                   Test                                  Result  Edges checked                   Time (s)  Target
 ========================  ====================================  ======  ==============================  ========  =================
-``mts_cell_mgr`` routed   ``tb_cell_mgr``, seed 1, two resets   passed  110,060 cycles                  30        ``make gatesim``
+``mts_cell_mgr`` routed   ``tb_cell_mgr``, seed 1, two resets   passed  109,195 cycles                  3         ``make pnr``
 ``mts_gate_ctrl`` routed  ``tb_gate_ctrl`` upsets, seed 1       passed  9,693 cycles in 8 instances     107       ``make gatesim``
-``mts_switch_bus``        top_smoke, seed 1                     passed  9,381 core and 17,592 port      107       ``make gatesim``
-``mts_switch_payload``    top_payload_smoke, seed 1             passed  10,549 core and 12,365 port     175       ``make gatesim``
+``mts_switch_bus``        top_smoke, seed 1                     passed  9,384 core and 17,605 port      79        ``make pnr``
+``mts_switch_payload``    top_payload_smoke, seed 1             passed  10,450 core and 12,252 port     78        ``make pnr``
 ========================  ====================================  ======  ==============================  ========  =================
 
-The two top rows are the synthesized netlists of an earlier RTL (936,450 and 597,665 cells), each
-with its eight frames matched by the C model and its pcap files passed by tshark.
+The cell manager row comes from the run of ``make pnr`` on commit ab362cc. In that run both top
+rows failed, first because the gate-level file list lacked two testbench files that the top
+testbench had since come to need, and then on the 900 s limit of a run, because the simulator kept
+the netlists on its slower forms for waits with iff. With both mended (commits 197dd00 and
+eb6947e, ``tools/tools.mk``) the top rows were run again by their own targets
+(``build/gatesim/TOP.result``) on the same netlists of that ``make synth`` (1,683,138 and 1,065,996
+cells), each with its eight frames matched by the C model and its pcap files passed by tshark. The
+gate control row is a routed netlist of an earlier RTL.
 
-The cell manager row is a routed bus netlist of an earlier RTL, from an earlier cell manager layout
-than the one in the table above. On a netlist the testbench leaves out the checks that look inside
+On a netlist the testbench leaves out the checks that look inside
 the RTL (``MTS_NETLIST``): the delay from a release to its splice, the bit flips into the count
 RAM's model and the offers during the rebuild of a flush. The injected errors that go through the
 ports, and every other check, still run. The gate-level runs are zero delay, so they show reset and
@@ -649,12 +638,17 @@ Misses and limits
 
 - Both full tops meet the period in synthesis with 23.7 ps (bus) and 10.0 ps (payload), which
   small changes elsewhere have been seen to undo.
-- The payload variant's cell manager ends with 2 router DRC violations, both M5 end-of-line
-  keep-out between two nets, in its latest layout (above).
+- The two variants of the cell manager take different layout settings (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
 - The gate control's upset sweep ran on the netlist of commit 9d7d5b4, whose engine state held
   1,194 bits. The routed gate control of the present RTL has had no gate-level run.
 - Paths between units are in no row. They are timed by ``make synth`` on the full top.
 - The payload gate list store misses setup at WC by 6.7 ps at its output ``evt_tmr_correct``
-  (above).
+  (above), so ``make pnr`` fails. A direct compare of the three writer copies in the store, exactly
+  equivalent to the OR of each copy's compare with its vote, closed both variants of the store
+  (payload 72.0 ps at WC, bus 17.9 ps, proved, TMR check passed) but left both full tops short of
+  the period in synthesis (payload -18.0 ps, bus -47.1 ps, on paths in other units), so it was not
+  kept.
+- The core's flush-end flop, its ready AND, the scheduler's OR of each port's copy-back flags and
+  the top's core reset synchronizer lie in no unit and are timed by ``make synth`` only.
 - The DRC figure is the router's own check. The flow has no sign-off DRC deck for ASAP7.

@@ -27,8 +27,8 @@ explains the design.
 This is release 1.0 with frame preemption added. Release 1.0 holds every feature listed here but
 the last, and no data corruption or hang is known in it. Frame preemption is built in both variants
 and tested at the top level, synthesized at full size and laid out unit by unit, but the rest of
-its sign-off (gate-level runs of the full tops, coverage, proofs and planted faults of its units) is
-still to come, so it is not part of a release yet. The known issues below give the sign-off figures
+its sign-off (coverage, proofs and planted faults of its units, and the layout of the payload gate
+list store) is still to come, so it is not part of a release yet. The known issues below give the sign-off figures
 that are missed, the checks not yet run and the parts that the specification leaves unhardened.
 
 - Store-and-forward switching through a shared buffer of 1,024 cells with Hsiao SECDED on every
@@ -79,8 +79,9 @@ its version.
 | `make mutants-prove` | the equivalence proofs of the table's equivalent rows (outside CI) |
 | `make soak` | the whole frame size sweeps of both variants, of which `make test` runs every fourth length (outside CI) |
 | `make model` | the Murphi models of 802.1CB recovery (outside CI) |
-| `make synth TOP=mts_switch_bus` | full-size synthesis at the slow corner with the TMR copy check (outside CI) |
-| `make pnr`, `make gatesim` | layout of the units of both variants, and the gate-level runs with the routed upset sweeps (outside CI) |
+| `make synth` | full-size synthesis of both tops at the slow corner, failing on negative setup slack, with the TMR copy check (`TOP=mts_switch_bus` for one; outside CI) |
+| `make pnr` | layout of the design unit by unit in both variants, then the gate-level runs of the routed cell manager and of both synthesized tops; it fails when any check of any unit misses (outside CI, after `make synth`) |
+| `make gatesim` | the gate-level runs with the routed upset sweeps (outside CI) |
 
 Outputs go to `build/`. CI runs `.ci/run`, which installs the Debian packages, runs `make formal`,
 `make lint`, `make elab` and `make test` on one job server, then `make mutants`, and ends with a
@@ -93,21 +94,30 @@ Tests that are known to fail are listed with their reason in
 [dv/known_failures.txt](dv/known_failures.txt); they still run but do not fail `make test` or
 `make coverage`.
 
+The full tops are far too large for one layout run (about 1.7 and 1.1 million cells after
+synthesis), so `make pnr` lays the design out unit by unit at full size, each unit from the same
+config and SDC: the units that the core instantiates, with a port's core side taken as its egress
+and its ingress and the gate scheduler as one port's gate control, the gate list store and the
+divider, and the port side. Units whose parameters differ between the variants run in both. Only the
+core's flush-end flop, its ready AND, the scheduler's OR of each port's copy-back flags and the top's
+core reset synchronizer lie outside every unit. They, and every path between units, are timed by
+`make synth`. [doc/signoff.rst](doc/signoff.rst) lists the units and their figures.
+
 ## Results
 
-Each figure below names the make target that measured it. The tests, proofs, mutants and CI times
-come from a run of `.ci/run` on a clean clone of commit 99c8da0 with an empty HOME, and the full-size
-synthesis from commit f823df1, of the same RTL. The layout figures come from the RTL of the commit
-that each row of doc/signoff.rst names. The coverage figures come from commit 39f7b2c. The
-throughput, latency and bound figures come from earlier runs of the named tests, which still pass on
-commit 99c8da0 but whose figures were not read again, and those of frame preemption from runs during
-its integration (commits b07854c to c3bf222). Detail is in
-[doc/verification.rst](doc/verification.rst) and [doc/signoff.rst](doc/signoff.rst), which also say
-which layout rows come from earlier RTL.
+Each figure below names the make target that measured it. The tests, proofs and mutants come from a
+run of `.ci/run` on a clean clone of commit ab362cc with an empty HOME, and the full-size synthesis,
+layout and cell manager gate-level figures from one run of `make synth` and then `make pnr` on a
+clean clone of the same commit, whose full-top gate-level runs were repeated on commit eb6947e (see
+their row). The coverage figures come from commit 39f7b2c. The throughput, latency and bound
+figures come from earlier runs of the named tests, which still pass on commit ab362cc but whose
+figures were not read again, and those of frame preemption from runs during its integration
+(commits b07854c to c3bf222). Detail is in [doc/verification.rst](doc/verification.rst) and
+[doc/signoff.rst](doc/signoff.rst).
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 308 passed, 0 failed, none on the known-failures list (commit 99c8da0) | `make test` |
+| unit and top-level tests, both variants | 308 passed, 0 failed, none on the known-failures list (commit ab362cc) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -122,6 +132,7 @@ which layout rows come from earlier RTL.
 | line and branch coverage of rtl/, and cover points | 95.9% of lines, 98.1% of branches; all 288 cover point bins hit, none waived (commit 39f7b2c, with the list store testbench fix) | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason; no row lies in the frame preemption units yet | `make mutants` |
+| CI on the same machine, clean clone of commit ab362cc, empty HOME, the full-size synthesis of both tops sharing the machine throughout | every step passed; 171.9 CPU minutes (install 0.1, formal 28.0, lint 4.2, elab 0.1, test 135.2, mutants 4.3) and 25 min wall, over the budget of 150 under that load | `.ci/run` |
 | CI on the 8-core machine, clean clone of commit 99c8da0, empty HOME, one unit layout sharing the machine | every step passed; 108.7 CPU minutes (install 0.0, formal 16.6, lint 2.8, elab 0.1, test 86.1, mutants 3.1) and 14 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
 | CI on the same machine, clean clone of commit 0d0020c, a full-top synthesis sharing the machine in its first minutes | every step passed; 130.4 CPU minutes (test 94.4) and 18 min wall | `.ci/run` |
 | the same CI while layouts and coverage builds loaded the machine (load average 20 to 25) | every step passed, 154.5 CPU minutes and 30 min wall, over the budget | `.ci/run` |
@@ -132,11 +143,11 @@ which layout rows come from earlier RTL.
 | longest express wait behind a preemptible remainder, a = 0 / 1 / 2 / 3 | payload 70 / 122 / 173 / 224 ns against B of 115 / 166 / 218 / 269 ns | `make test-top_payload_mm_block` |
 | latest preemptible octet after a Set-And-Hold-MAC boundary | 91 ns bus, 87 ns payload, against MM_HOLD_ADVANCE (1,210 ns and 240 ns at a = 0) | `make test-top_mm_hold`, `make test-top_payload_mm_hold` |
 | 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
-| full-size synthesis, slow corner, 1,876 ps | present RTL (commit f823df1): bus 23.7 ps, 1,683,138 cells; payload 10.0 ps, 1,065,996 cells; no failing endpoint, every TMR copy kept apart in both | `make synth TOP=mts_switch_bus`, `make synth TOP=mts_switch_payload` |
-| synthesized full tops from unknown state | both netlists pass their smoke test, control outputs known after every reset (earlier RTL) | `make gatesim` |
+| full-size synthesis, slow corner, 1,876 ps | present RTL (commit ab362cc): bus 23.7 ps, 1,683,138 cells; payload 10.0 ps, 1,065,996 cells; no failing endpoint, every TMR copy kept apart in both | `make synth` |
+| synthesized full tops from unknown state | both netlists of commit ab362cc pass their smoke test, every frame as the model predicts, control outputs known after every reset (run again by their own targets on commit eb6947e, after the run of `make pnr` had failed them on a missing testbench file and then a time-out) | `make pnr` |
 | routed gate control, upset sweep (netlist of commit 9d7d5b4, not repeated on the present one) | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
-| routed PTP clock, upset sweep | all 606 count bits of the six copies flipped over 6 runs, time, stamps and corrections exact | `make gatesim` |
-| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants laid out on the present RTL: every net routed, no negative setup or hold slack but -6.7 ps of setup at one output of the payload gate list store; no router DRC violation but 2 in the payload cell manager; every routed netlist proved equal to its RTL; routed TMR copies share no tie cell or driver | `make pnr` (the units' own targets, doc/signoff.rst) |
+| routed PTP clock, upset sweep (netlist of commit 9d7d5b4, not repeated on the present one) | all 606 count bits of the six copies flipped over 6 runs, time, stamps and corrections exact | `make gatesim` |
+| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants laid out on the present RTL (commit ab362cc), 26 runs: every net routed, every register clocked and every endpoint constrained, no router DRC violation, every routed netlist proved equal to its RTL, routed TMR copies kept apart in all 11 runs that hold them, no negative setup or hold slack but -6.7 ps of setup at one output of the payload gate list store, so `make pnr` fails | `make pnr` |
 
 ## Known issues
 
@@ -145,10 +156,11 @@ weakness found in review, or a feature not yet built.
 
 - Not built: 802.1CB latent error detection, cyclic queuing, asynchronous shaping and the 25 Gb/s
   trunk variant.
-- Frame preemption is not signed off. Every unit is laid out on its RTL and both full tops meet
-  the clock in synthesis, but gate-level runs of the full tops and coverage were not run on it,
-  there is no proof of `mts_mm_tx` or `mts_mm_rx`, and the planted-fault table holds no row in
-  its units, because the table's 30 rows were all drawn before they landed.
+- Frame preemption is not signed off. Every unit is laid out on its RTL, both full tops meet the
+  clock in synthesis and pass their gate-level smoke tests, but one unit misses its layout (below),
+  coverage was not run on it, there is no proof of `mts_mm_tx` or `mts_mm_rx`, and the
+  planted-fault table holds no row in its units, because the table's 30 rows were all drawn before
+  they landed.
 - Frame preemption, by specification: the payload variant's `PRE_RELEASE_EXTRA` (256 ns) is set
   from a top-level measurement with 34 ns of margin, not from a worst case worked out from the
   design. A class changes stream only when every frame of its old
@@ -165,19 +177,27 @@ weakness found in review, or a feature not yet built.
   (its 3.2 ms wait), releaseAdvance is checked for continuations only, and the top-level tests do
   not run under Verilator, whose coverage run has not been repeated on this RTL.
 - Both full-size tops meet the 533 MHz clock at the slow corner with little margin (`make synth`,
-  bus 23.7 ps, payload 10.0 ps). Their worst paths have moved by tens of ps with changes
-  elsewhere in the design, so any RTL change needs both runs again.
+  bus 23.7 ps, payload 10.0 ps). Synthesis stops improving a path once it meets the period, so
+  many paths end just above it, and a change in one unit tips paths in others. In trials on the
+  gate list store alone, a flop at its TMR event output left the payload top at -0.7 ps, and the
+  shallower writer compare below left it at -18.0 ps and the bus top at -47.1 ps, on paths in
+  gate engines, an egress selection, an ingress word buffer and the cell manager. A setup margin
+  of 50 ps kept free during synthesis still left the payload top at -19.5 ps. Any RTL change
+  therefore needs both runs again.
+- `make pnr` fails. The payload variant's gate list store misses setup at WC by 6.7 ps after
+  layout, at its output `evt_tmr_correct`, against the 30% of the period that the SDC leaves a
+  unit's outputs. The path runs from a writer copy's state through its voter and its 6,721-bit
+  compare of state and vote. Comparing the three writer copies directly in the store, which is
+  exactly equivalent (proved, and read against the specification), closes that unit with 72.0 ps
+  at WC (bus 17.9 ps) and every proof and TMR check, but was not kept, because both full-top
+  syntheses then miss the clock (above). Every other unit of both variants passes, and in the full
+  top that output reaches register block flops through one OR within the period.
 - `make pnr` lays the design out unit by unit, so paths between units are timed only by
-  `make synth`. The payload variant's cell manager ends with 2 router DRC violations (M5
-  end-of-line keep-out between two nets) at the pin edges of its count RAM register files, after
-  earlier attempts ended at 29 (macro pins on the track grid, a tie cell for every write mask pin,
-  and the router run again while the count falls). The bus variant closes.
-- The payload variant's gate list store misses setup at WC by 6.7 ps after layout, at its output
-  `evt_tmr_correct` against the 30% of the period that the SDC leaves a unit's outputs. In the
-  full top that output reaches register block flops through one OR, and the full-top synthesis
-  meets the period. The gate-level runs of the full tops use earlier netlists and were not
-  repeated, and the routed gate control of the present RTL has had no gate-level run, neither the
-  upset cases of its unit test nor the upset sweep.
+  `make synth`. The payload cell manager closes only with V4 obstructed over its count RAM
+  register files, and the bus cell manager only without it (190 violations and shorts with it,
+  where the macro placer leaves 2.2 um channels), so the two variants take different settings.
+- The routed gate control of the present RTL has had no gate-level run, neither the upset cases
+  of its unit test nor the upset sweep.
 - The constraints bound the paths from FIFO storage toward every port clock, its own write clock
   included, so the loop from a storage word back to itself through its load mux is checked against
   the port period rather than the write clock's period. That loop is one mux deep, far inside
