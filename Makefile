@@ -353,9 +353,9 @@ pnr:
 $(PNR_DIR)/%/tmr.txt: $(PNR_DIR)/%/layout.txt
 	@scripts/tmr_copies.py $(call pnr_netlist,$*) $(call pnr_module,$*) required $(TMR_MODULES) \
 	  --routed $(call pnr_results,$*)/6_final.v > $@.part 2>&1; \
-	status=$$?; cat $@.part; \
-	if [ $$status -eq 0 ] && grep -q '^routed ' $@.part; then echo "tmr pass" >> $@.part; mv $@.part $@; \
-	else echo "FAIL routed TMR copies of $*"; echo "tmr fail" >> $@.part; mv $@.part $@; exit 1; fi
+	status=$$?; cat $@.part; verdict=pass; \
+	[ $$status -eq 0 ] && grep -q '^routed ' $@.part || { verdict=fail; echo "FAIL routed TMR copies of $*"; }; \
+	echo "tmr $$verdict" >> $@.part; mv $@.part $@; [ $$verdict = pass ]
 
 # The figures of each step stay for the table
 .PRECIOUS: $(PNR_DIR)/%/layout.txt $(PNR_DIR)/%/equiv.txt $(PNR_DIR)/%/tmr.txt
