@@ -911,8 +911,8 @@ starts the next in lane 0 of the first word that leaves at least 12 idle bytes, 
 It does not use a deficit idle count, so the time from commit to the SFD stays fixed.
 
 Copies that wait for the line leave back to back, each one starting exactly its wire time (see
-Transmission selection) after the start of the copy before it, in both variants and with every
-R-TAG action. For example, a run of stripped copies of 1,129 bytes on XGMII starts one copy every
+Transmission selection) after the start of the copy before it, in both variants, with every R-TAG
+action and whether or not the copy before was padded. For example, a run of stripped copies of 1,129 bytes on XGMII starts one copy every
 143 transmit cycles.
 
 TX_FRAMES counts every copy whose last word entered the transmit path, aborted ones included,
@@ -1811,11 +1811,16 @@ CMD.FLUSH, starts a flush. It runs in this order:
    none of their bytes has reached the line yet, because their data no longer depends on buffer
    management state. A copy that has started into the transmit
    path ends with eight zero bytes after the bytes that its port had read from the buffer when the
-   flush started, and goes out aborted, with no padding. A copy starts into the transmit path only
-   with its first buffer word, so a cut copy holds at least that word (8 bytes in the bus variant,
-   32 in the payload variant). For example, an unedited copy of 600 bytes whose first 96 bytes had
-   been read leaves a frame of 108 bytes: those 96 bytes, eight zero bytes and the inverted FCS.
-   The line then stays idle for the rest of the whole copy's wire time. A copy with nothing sent
+   flush started, and goes out aborted, with no padding. Stored FCS bytes among those read are
+   dropped as always, and the zero bytes stop where the whole copy, edited and padded, would have
+   ended ahead of its FCS, so a cut copy is never longer than the whole copy. A copy starts into
+   the transmit path only with its first buffer word, so a cut copy holds at least that word (8
+   bytes in the bus variant, 32 in the payload variant). For example, an unedited copy of 600
+   bytes whose first 96 bytes had been read leaves a frame of 108 bytes: those 96 bytes, eight zero
+   bytes and the inverted FCS. An unedited copy of 74 bytes whose first 72 bytes had been read,
+   its 70 data bytes and two of its FCS bytes, leaves 74 bytes: the 70 data bytes and the inverted
+   FCS, with no zero byte. The line then stays idle for the rest of the whole copy's wire time, so
+   the next copy starts exactly as it would after the whole copy. A copy with nothing sent
    yet is dropped without leaving anything on the line or a transmit stamp. A release
    still in flight when the flush starts is suppressed as well, because the rebuild frees every
    cell anyway. While FLUSH_BUSY is set no copy is discarded from a queue for DROP_LINK_DOWN. A
