@@ -1008,12 +1008,15 @@ entry shorter than about two cycles, the boundary after it can show up to two cy
 
 An accepted change gets the change time CT = ADMIN_BASE + m x ADMIN_CYCLE, with m the smallest
 whole number, zero included, for which CT is equal to or later than T0 + ``CHANGE_MARGIN``. T0 is
-the PTP time of the first access cycle of the CONFIG_CHANGE write, or of the cycle after INIT_DONE
-is set if the write waited for the init sequence. So a base time in the past, or
-closer than ``CHANGE_MARGIN``, moves to a later cycle start. CHANGE_TIME shows CT, and PENDING is
-set. The base is compared with T0 + ``CHANGE_MARGIN`` as a signed 64-bit difference, so the rule
-holds for bases up to 2^63 ns (about 292 years) after it. A base further ahead counts as in the
-past.
+the whole ns of the PTP time of the first access cycle of the CONFIG_CHANGE write, or of the cycle
+after INIT_DONE is set if the write waited for the init sequence. So a base time in the past, or
+closer than ``CHANGE_MARGIN``, moves to a later cycle start. Because the fraction is dropped, CT
+can fall short of ``CHANGE_MARGIN`` after the exact time of that cycle by less than 1 ns. For
+example, with ADMIN_BASE 0 and ADMIN_CYCLE 1,000 ns, a write whose first access cycle has the PTP
+time 4,808.5 ns has T0 = 4,808 ns and gets CT = 13,000 ns, although the exact time plus the margin
+is 13,000.5 ns. CHANGE_TIME shows CT, and PENDING is set. The base is compared with
+T0 + ``CHANGE_MARGIN`` as a signed 64-bit difference, so the rule holds for bases up to 2^63 ns
+(about 292 years) after it. A base further ahead counts as in the past.
 
 While the change is pending, the old oper list keeps running. At each start S of an old cycle,
 the cycle ends at CT if CT is no later than S + OperCycleTime + OperCycleTimeExtension, so the last
@@ -2121,8 +2124,8 @@ Name                    Value                       Meaning
                                                     reaches the cycle start, k counts as if it were
                                                     set 6 cycles after that cycle.
 ``OPEN_RUN_CAP``        65,535 ns                   value at which a stored open run saturates
-``CHANGE_MARGIN``       8,192 ns                    earliest change time after a ConfigChange, measured
-                                                    from its first access cycle
+``CHANGE_MARGIN``       8,192 ns                    earliest change time after T0 of a ConfigChange
+                                                    (Config change)
 ``CHANGE_ACCEPT_MAX``   2,048 cycles                at most, from the first access cycle of a
                                                     ConfigChange write to its completion
 ``DIVIDE_CYCLES``       73 cycles                   one use of the shared divider
