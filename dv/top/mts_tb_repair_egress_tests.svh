@@ -107,7 +107,7 @@ task automatic gate_arm(int port, int gates[$], longint intervals[$], longint ba
                         longint extension, output longint change);
   logic [31:0] low;
   logic [31:0] high;
-  longint unsigned earliest;
+  longint earliest;
   longint expected = base;
   mts_gate_admin(port, base, cycle, gates.size());
   mts_gate_extension(port, extension);
@@ -124,8 +124,8 @@ task automatic gate_arm(int port, int gates[$], longint intervals[$], longint ba
   apb_driver.write(switch_config.gcl_register(port, GclAdminLength), gates.size());
   apb_driver.write(switch_config.gcl_register(port, GclControl), 1);
   logged_write(switch_config.gcl_register(port, GclCommand), 1 << GclConfigChange);
-  earliest = ptp_units(write_access_cycle) + (longint'(ChangeMargin) << 32);
-  while ((longint'(expected) << 32) < earliest) expected += cycle;
+  earliest = ptp_ns_of(write_access_cycle) + ChangeMargin;
+  while (expected < earliest) expected += cycle;
   gcl_read(port, GclChangeTimeLow, low);
   gcl_read(port, GclChangeTimeHigh, high);
   change = longint'({high, low});

@@ -2461,6 +2461,8 @@ module tb_gate_ctrl
     int base_corrections;
     int resync_count;
     longint base;
+    logic [63:0] access_ns;
+    logic [31:0] access_frac;
 
     reset_inputs();
     repeat (4) @(posedge clk);
@@ -2707,6 +2709,32 @@ module tb_gate_ctrl
       repeat (3000) @(negedge clk);
 
       hold_lists();
+
+      // A past base with a cycle start at the whole ns of the access cycle's time plus the
+      // margin, where that time has a fraction. The fraction is dropped, so the change takes
+      // that cycle start and not the next one.
+      wait_swap(5);
+      list = even_list(2, 500, 1000);
+      list.gates[0] = 8'h3C;
+      list.gates[1] = 8'hC3;
+      write_list(5, list);
+      do begin
+        @(negedge clk);
+        {access_ns, access_frac} = {now_ns, now_frac} + {32'd0, increment};
+      end while (access_frac == '0);
+      config_change(5, longint'(access_ns) + ChangeMarginNs - 5000, 1);
+      if (change_time[5] !== access_ns + 64'(ChangeMarginNs)) begin
+        fail($sformatf(
+             "port 5 change time %0d for an access at %0d.%08x ns",
+             change_time[5],
+             access_ns,
+             access_frac
+             ));
+      end
+      wait_swap(5);
+      if (oper_start[5] !== access_ns + 64'(ChangeMarginNs))
+        fail($sformatf("port 5 OPER_START %0d after a change at a whole ns", oper_start[5]));
+      repeat (3000) @(negedge clk);
     end
 
     if (SCENARIO == 0) begin
