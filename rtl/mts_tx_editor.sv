@@ -147,7 +147,6 @@ module mts_tx_editor
   logic [LenW-1:0] gap_timer;
   logic feeding;
   logic [WordW-1:0] feed_index;
-  logic [WordW-1:0] feed_words;
   logic [3:0] feed_timer;
   logic feed_drop;
   logic feed_now;
@@ -190,7 +189,6 @@ module mts_tx_editor
       gap_timer <= '0;
       feeding <= 1'b0;
       feed_index <= '0;
-      feed_words <= '0;
       feed_timer <= '0;
       feed_drop <= 1'b0;
       feed_seq <= '0;
@@ -200,7 +198,6 @@ module mts_tx_editor
       gap_timer <= '0;
       feeding <= 1'b0;
       feed_index <= '0;
-      feed_words <= '0;
       feed_timer <= '0;
       feed_drop <= 1'b0;
       commit_event <= 1'b0;
@@ -214,14 +211,13 @@ module mts_tx_editor
         gap_timer <= info_head.wire_cycles - 1'b1;
         feed_seq <= commit_seq;
         commit_seq <= commit_seq + 1'b1;
-        feed_words <= info_head.words;
-        feeding <= info_head.words != WordW'(1) && !edit_head.last;
+        feeding <= !edit_head.last;
         feed_index <= WordW'(1);
         feed_timer <= 4'(FeedFirst + FeedStep - 1);
       end else if (feed_now) begin
         feed_index <= feed_index + 1'b1;
         feed_timer <= 4'(FeedStep - 1);
-        if (feed_index == feed_words - 1'b1 || feed_underrun || edit_head.last) feeding <= 1'b0;
+        if (feed_underrun || edit_head.last) feeding <= 1'b0;
       end
 
       // After an underrun the rest of the frame is dropped from the edit buffer
@@ -503,6 +499,16 @@ module mts_tx_editor
           : path_write + 1'b1 != path_read || !out_pop;
   endproperty
 
+  // A cut copy never outgrows the whole copy
+  logic [LenW-1:0] feed_bytes;
+
+  always_ff @(posedge tx_clk) if (commit) feed_bytes <= info_head.bytes;
+
+  property p_feed_in_length;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      feed_valid && !commit |-> {feed_index, 3'd0} < feed_bytes;
+  endproperty
+
   // A commit only on a grant
   property p_commit_granted;
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) commit |-> start_grant && start_request;
@@ -533,6 +539,8 @@ module mts_tx_editor
   assert property (p_stamp_expected);
   a_path_room :
   assert property (p_path_room);
+  a_feed_in_length :
+  assert property (p_feed_in_length);
 `endif
 
 endmodule

@@ -8,7 +8,6 @@ package mts_tx_editor_pkg;
   typedef struct packed {
     logic [mts_pkg::CommitSeqW-1:0] commit_seq;
     logic [mts_pkg::LenW-1:0] bytes;
-    logic [WordW-1:0] words;
     logic [mts_pkg::LenW-1:0] wire_cycles;
     mts_pkg::ptp_kind_e ptp_kind;
     logic [WordW-1:0] corr_word;

@@ -78,9 +78,8 @@ module mts_tx_editor_reader
   logic [4:0] acc_count;
   logic comp_first;
   logic comp_stored_done;
-  logic comp_complete;
-  logic [LenW-1:0] comp_total;
-  logic [LenW-1:0] comp_appended;
+  // Out bytes of the frame not yet in the accumulator, only zero bytes once its stored words are in
+  logic [LenW-1:0] comp_left;
 
   // Edit buffer
   edit_word_t [EditDepth-1:0] edit_word;
@@ -164,10 +163,10 @@ module mts_tx_editor_reader
         << (8 * (chunk_head + (chunk_tag ? 4'd6 : 4'd0))));
     chunk_count = chunk_head + (chunk_tag ? 4'd6 : 4'd0) + (chunk_limit - chunk_tail);
 
-    // The closing word of a cut copy adds its eight zero bytes as they are, wherever it falls
+    // The closing word of a cut copy brings no byte, only its zero bytes (see comp_left)
     if (fifo_word.cut) begin
       chunk = '0;
-      chunk_count = 4'd8;
+      chunk_count = 4'd0;
     end
   end
 
@@ -188,47 +187,62 @@ module mts_tx_editor_reader
       .residue_ok(residue_ok)
   );
 
-  // Emit from the accumulator, then append a stored word or padding
+  // Emit from the accumulator, then append a stored word. The accumulator is zero above its count,
+  // so zero bytes are never appended: an emit past the frame's stored words takes them from
+  // comp_left as it fills its word.
+  localparam logic [EditCountW-1:0] EditFull = EditCountW'(EditDepth);
+
+  logic comp_ending;
+  logic comp_last;
+  logic [4:0] comp_rest;
   logic emit;
   logic [4:0] count_after_emit;
   logic [127:0] acc_after_emit;
+  logic [LenW-1:0] left_after_emit;
+  logic [LenW-1:0] left_after_take;
   logic data_word;
   logic data_take;
   logic stored_last;
   logic stored_cut;
-  logic pad_append;
-  logic [3:0] pad_count;
-  logic [LenW-1:0] pad_left;
 
-  assign emit = (acc_count >= 5'd8 || (comp_complete && acc_count != '0)) && edit_count != ($clog2(
-      EditDepth
-  ) + 1)'(EditDepth);
+  assign comp_ending = comp_stored_done && (acc_count != '0 || comp_left != '0);
+  assign comp_rest = acc_count + 5'(comp_left[3:0]);
+  assign comp_last = comp_stored_done && comp_left <= LenW'(8) && comp_rest <= 5'd8;
+
+  // The word that holds the frame's last byte waits for its last stored word, which may hold
+  // only stored FCS bytes or be the closing word of a cut.
+  assign emit = (acc_count > 5'd8 || (acc_count == 5'd8 && comp_left != '0) || comp_ending)
+      && edit_count != EditFull;
   assign count_after_emit = emit ? (acc_count >= 5'd8 ? acc_count - 5'd8 : 5'd0) : acc_count;
   assign acc_after_emit = emit ? acc >> 64 : acc;
+  always_comb begin
+    left_after_emit = comp_left;
+    if (emit && acc_count < 5'd8) begin
+      left_after_emit = comp_last ? '0 : comp_left - LenW'(5'd8 - acc_count);
+    end
+  end
 
-  // The previous frame must have left the accumulator before this one enters it
+  // The next frame's first word enters in the cycle in which the frame before emits its last
+  // word. A frame boundary then costs the reader no cycle beyond the metadata word, so on XGMII a
+  // copy takes no more reader cycles than wire cycles and the edit buffer keeps its lead back to
+  // back.
   logic previous_busy;
 
-  assign previous_busy = comp_stored_done && comp_total != '0;
+  assign previous_busy = comp_ending && !(emit && comp_last);
   assign data_word = read_state == ReadData && fifo_valid && !fifo_word.meta;
   assign data_take = data_word && !previous_busy && (stored_index == '0 || !comp_stored_done)
       && count_after_emit + 5'(chunk_count) <= 5'd16;
   assign stored_last = stored_index == stored_words - 1'b1;
   // A frame cut short by its source ends here, a metadata word showing up in its place
   assign stored_cut = read_state == ReadData && fifo_valid && fifo_word.meta && !previous_busy;
-
-  assign pad_left = comp_total - comp_appended;
-  assign pad_count = pad_left > 11'd8 ? 4'd8 : pad_left[3:0];
-  assign comp_complete = comp_total != '0 && pad_left == '0;
-  assign pad_append = comp_stored_done && comp_total != '0 && pad_left != '0
-      && count_after_emit + 5'(pad_count) <= 5'd16;
+  assign left_after_take = (stored_index == '0 ? edited_bytes : comp_left) - LenW'(chunk_count);
 
   always_comb begin
     edit_in = '0;
     edit_in.first = comp_first;
     edit_in.data = acc[63:0];
-    edit_in.last = comp_complete && acc_count <= 5'd8;
-    edit_in.bytes_m1 = edit_in.last ? 3'(acc_count - 5'd1) : 3'd7;
+    edit_in.last = comp_last;
+    edit_in.bytes_m1 = comp_last ? 3'(comp_rest - 5'd1) : 3'd7;
     edit_push = emit;
   end
 
@@ -250,7 +264,6 @@ module mts_tx_editor_reader
     info_in = '0;
     info_in.commit_seq = meta_in.commit_seq;
     info_in.bytes = meta_out_bytes;
-    info_in.words = WordW'((meta_out_bytes + 11'd7) >> 3);
     if (XGMII) info_in.wire_cycles = LenW'(((meta_padded + 11'd12 + 11'd7) >> 3) + 11'd1);
     else info_in.wire_cycles = meta_padded + LenW'(WireOverheadBytes);
     info_in.ptp_kind = meta_in.ptp_kind;
@@ -276,8 +289,7 @@ module mts_tx_editor_reader
       acc_count <= '0;
       comp_first <= 1'b0;
       comp_stored_done <= 1'b1;
-      comp_total <= '0;
-      comp_appended <= '0;
+      comp_left <= '0;
     end else if (!link_up) begin
       read_state <= ReadMeta;
       stored_index <= '0;
@@ -286,8 +298,7 @@ module mts_tx_editor_reader
       acc_count <= '0;
       comp_first <= 1'b0;
       comp_stored_done <= 1'b1;
-      comp_total <= '0;
-      comp_appended <= '0;
+      comp_left <= '0;
     end else begin
       // Reader
       unique case (read_state)
@@ -322,40 +333,24 @@ module mts_tx_editor_reader
       // Composer
       acc_count <= count_after_emit;
       acc <= acc_after_emit;
-      if (emit) begin
-        comp_first <= 1'b0;
-        if (edit_in.last) begin
-          comp_total <= '0;
-          comp_appended <= '0;
-        end
-      end
+      comp_left <= left_after_emit;
+      if (emit) comp_first <= 1'b0;
 
       if (data_take) begin
-        if (stored_index == '0) begin
-          comp_first <= 1'b1;
-          comp_total <= edited_bytes;
-          comp_appended <= 11'(chunk_count);
-        end else begin
-          comp_appended <= comp_appended + 11'(chunk_count);
-        end
-        // A cut copy ends after its zero bytes, with no padding
-        if (fifo_word.cut) comp_total <= (stored_index == '0 ? '0 : comp_appended) + 11'd8;
+        if (stored_index == '0) comp_first <= 1'b1;
+        // A cut copy ends with up to eight zero bytes, never past the whole copy's end
+        if (fifo_word.cut && left_after_take > LenW'(8)) comp_left <= LenW'(8);
+        else comp_left <= left_after_take;
         acc <= acc_after_emit | ({16'd0, chunk} << (8 * count_after_emit));
         acc_count <= count_after_emit + 5'(chunk_count);
-        if (stored_last || fifo_word.last) comp_stored_done <= 1'b1;
-        else comp_stored_done <= 1'b0;
+        comp_stored_done <= stored_last || fifo_word.last;
       end else if (stored_cut) begin
         comp_stored_done <= 1'b1;
         if (stored_index == '0) begin
           comp_first <= 1'b1;
-          comp_total <= edited_bytes;
-          comp_appended <= '0;
+          comp_left  <= edited_bytes;
         end
-      end else if (pad_append) begin
-        acc_count <= count_after_emit + 5'(pad_count);
-        comp_appended <= comp_appended + 11'(pad_count);
       end
-
     end
   end
 
@@ -442,8 +437,6 @@ module mts_tx_editor_reader
 
 `ifndef SYNTHESIS
   // Queue bounds
-  localparam logic [$clog2(EditDepth):0] EditFull = ($clog2(EditDepth) + 1)'(EditDepth);
-
   property p_info_room;
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
       info_push |-> info_count != 2'd2 || info_pop;
@@ -466,6 +459,18 @@ module mts_tx_editor_reader
     @(posedge tx_clk) disable iff (!tx_rst_n || !link_up) edit_pop |-> edit_count != '0;
   endproperty
 
+  // Zero above the count, which the emits rely on for padding and the zeros of a cut
+  property p_acc_clear;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      acc_count <= 5'd16 && (acc >> (8 * acc_count)) == '0;
+  endproperty
+
+  // Stored bytes never run past the frame's out length
+  property p_take_in_length;
+    @(posedge tx_clk) disable iff (!tx_rst_n || !link_up)
+      data_take |-> LenW'(chunk_count) <= (stored_index == '0 ? edited_bytes : comp_left);
+  endproperty
+
   a_info_room :
   assert property (p_info_room);
   a_result_room :
@@ -476,6 +481,10 @@ module mts_tx_editor_reader
   assert property (p_info_pop);
   a_edit_pop :
   assert property (p_edit_pop);
+  a_acc_clear :
+  assert property (p_acc_clear);
+  a_take_in_length :
+  assert property (p_take_in_length);
 `endif
 
 endmodule
