@@ -28,7 +28,7 @@ module tb_tx_editor #(
   );
 
   // Cut copies against the preemptible editor's release level, raised by its FIFO depth of 16
-  if (SCENARIO == 0) begin : gen_raised
+  if (SCENARIO == 0 || SCENARIO == 4) begin : gen_raised
     logic gmii_raised_done;
     logic xgmii_raised_done;
     int   gmii_raised_errors;
@@ -36,7 +36,7 @@ module tb_tx_editor #(
 
     tb_tx_editor_env #(
         .XGMII        (1'b0),
-        .SCENARIO     (2),
+        .SCENARIO     (SCENARIO == 0 ? 2 : 4),
         .RELEASE_WORDS(4 + 16)
     ) u_gmii_raised (
         .done  (gmii_raised_done),
@@ -45,7 +45,7 @@ module tb_tx_editor #(
 
     tb_tx_editor_env #(
         .XGMII        (1'b1),
-        .SCENARIO     (2),
+        .SCENARIO     (SCENARIO == 0 ? 2 : 4),
         .RELEASE_WORDS(8 + 16)
     ) u_xgmii_raised (
         .done  (xgmii_raised_done),

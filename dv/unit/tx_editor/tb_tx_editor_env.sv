@@ -1,7 +1,8 @@
 // One variant of the transmit editor testbench: FIFO model, stamp return, editor, MAC and reference
 module tb_tx_editor_env #(
     parameter bit XGMII = 1'b0,
-    // 0: every case, 1: a run of stripped copies only, 2: copies cut by a flush only
+    // 0: every case, 1: a run of stripped copies only, 2: copies cut by a flush only, 3: pairs of
+    // short copies back to back, 4: cut copies between two whole ones
     parameter int SCENARIO = 0,
     // Transmit FIFO words at release, raised by the FIFO depth for a preemptible editor
     parameter int RELEASE_WORDS = XGMII ? 8 : 4
@@ -18,7 +19,7 @@ module tb_tx_editor_env #(
 
   localparam int LevelW = 6;
   localparam int FifoDepth = 32;
-  localparam int MaxFrames = 1024;
+  localparam int MaxFrames = 16384;
   localparam int PathCycles = EditPathCycles;
   localparam int EventToSfd = XGMII ? XgmiiTxEventToSfd : GmiiTxEventToSfd;
 
@@ -252,8 +253,8 @@ module tb_tx_editor_env #(
     late[id] = late_stamp;
     cut_bytes[id] = -1;
 
-    source_q.push_back('{meta: 1'b1, last: 1'b0, bad: 1'b0, cut: 1'b0, bytes_m1: 3'd7, data: meta[id],
-                       res_stamp: ingress[id]});
+    source_q.push_back('{meta: 1'b1, last: 1'b0, bad: 1'b0, cut: 1'b0, bytes_m1: 3'd7,
+                       data: meta[id], res_stamp: ingress[id]});
     for (int w = 0; w < (frame.size() + 7) / 8; w++) begin
       tx_word_t word = '0;
       int bytes = frame.size() - 8 * w > 8 ? 8 : frame.size() - 8 * w;
@@ -283,9 +284,14 @@ module tb_tx_editor_env #(
     int position = meta[id].ctag ? 16 : 12;
     logic [63:0] field;
     logic [47:0] residence;
+    // The stored FCS bytes among those read are dropped, and the zero bytes stop where the whole
+    // copy, padded, would end ahead of its FCS
     if (cut_bytes[id] >= 0) begin
-      edited = stored[id][0:cut_bytes[id]-1];
-      repeat (8) edited.push_back(8'h00);
+      int data_bytes = stored[id].size() - 4;
+      int kept = cut_bytes[id] < data_bytes ? cut_bytes[id] : data_bytes;
+      int whole = data_bytes < 60 ? 60 : data_bytes;
+      edited = stored[id][0:kept-1];
+      while (edited.size() < kept + 8 && edited.size() < whole) edited.push_back(8'h00);
       aborted = 1;
       corr_at = -1;
       return;
@@ -460,6 +466,14 @@ module tb_tx_editor_env #(
       cut_copies();
       report_counts();
       done = 1;
+    end else if (SCENARIO == 3) begin
+      short_pairs();
+      report_counts();
+      done = 1;
+    end else if (SCENARIO == 4) begin
+      cut_between();
+      report_counts();
+      done = 1;
     end else begin
       every_case();
       done = 1;
@@ -486,7 +500,7 @@ module tb_tx_editor_env #(
   // at once, and the next frame no earlier than the whole cut copy's wire time after it.
   task automatic cut_copies();
     int lengths[4] = '{200, 600, 1500, 200};
-    int reads[4] = '{96, 32, 64, 8};
+    int reads  [4] = '{96, 32, 64, 8};
     foreach (lengths[n]) begin
       int committed_before = committed;
       int waited = 0;
@@ -504,6 +518,96 @@ module tb_tx_editor_env #(
       add_frame(100, RtagKeep, 0, PtpNone, 0, -1, 0);
       wait_idle();
     end
+  endtask
+
+  // A cut copy between two whole ones, all three back to back, where the cut leaves the last
+  // stored word unread and that word holds only stored FCS bytes, or a few data bytes and the FCS.
+  // The copy after it must start exactly the whole cut copy's wire time after it.
+  task automatic cut_between();
+    int lengths[8] = '{74, 73, 76, 78, 130, 132, 134, 600};
+    int reads  [8] = '{72, 72, 72, 72, 128, 128, 128, 96};
+    foreach (lengths[n]) begin
+      int waited = 0;
+      back_to_back = 1;
+      previous_commit = -1;
+      add_frame(400, RtagKeep, 0, PtpNone, 0, -1, 0);
+      add_cut_frame(lengths[n], reads[n]);
+      add_frame(100, RtagKeep, 0, PtpNone, 0, -1, 0);
+      while ((checked < queued || source_q.size() != 0) && waited < 8000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (checked < queued) begin
+        $error("%s: copy of %0d bytes cut after %0d, %0d of the 3 copies out",
+               XGMII ? "XGMII" : "GMII", lengths[n], reads[n], 3 - (queued - checked));
+        errors++;
+        break;
+      end
+      back_to_back = 0;
+      wait_idle();
+    end
+  endtask
+
+  // Pairs of copies back to back from an idle line, each pair followed by a third copy. The first
+  // copy of a pair is released with the least lead in the edit buffer, and the next two must
+  // each start exactly the wire time of the copy before after it. The
+  // XGMII sweep takes every R-TAG action, with and without a C-tag, for every length of 64 to 72
+  // bytes (stripped copies of up to 69 bytes are padded) and two long ones. The GMII sweep takes
+  // the padded stripped copies only. Last, a run of every padded stripped copy twice over, then
+  // an unedited one.
+  task automatic short_pairs();
+    int sizes[$];
+    rtag_action_e actions[$];
+    bit ctags[$];
+    rtag_action_e swept[3] = '{RtagStrip, RtagKeep, RtagInsert};
+    for (int length = 64; length <= 72; length++) begin
+      foreach (swept[a]) begin
+        for (int ctag = 0; ctag < 2; ctag++) begin
+          if (XGMII || (swept[a] == RtagStrip && length <= 69)) begin
+            sizes.push_back(length);
+            actions.push_back(swept[a]);
+            ctags.push_back(ctag);
+          end
+        end
+      end
+    end
+    if (XGMII) begin
+      foreach (swept[a]) begin
+        for (int ctag = 0; ctag < 2; ctag++) begin
+          sizes.push_back(1129);
+          actions.push_back(swept[a]);
+          ctags.push_back(ctag);
+          sizes.push_back(1130);
+          actions.push_back(swept[a]);
+          ctags.push_back(ctag);
+        end
+      end
+    end
+    stamp_delay = 9;
+    foreach (sizes[x]) begin
+      foreach (sizes[y]) begin
+        int z = (7 * x + y) % sizes.size();
+        back_to_back = 1;
+        previous_commit = -1;
+        add_frame(sizes[x], actions[x], ctags[x], PtpNone, 0, -1, 0);
+        add_frame(sizes[y], actions[y], ctags[y], PtpNone, 0, -1, 0);
+        add_frame(sizes[z], actions[z], ctags[z], PtpNone, 0, -1, 0);
+        wait_idle();
+        back_to_back = 0;
+      end
+    end
+
+    back_to_back = 1;
+    previous_commit = -1;
+    repeat (2) begin
+      for (int length = 64; length <= 69; length++) begin
+        add_frame(length, RtagStrip, 1, PtpNone, 0, -1, 0);
+        add_frame(length < 69 ? length + 1 : 64, RtagStrip, 0, PtpNone, 0, -1, 0);
+      end
+    end
+    add_frame(64, RtagKeep, 0, PtpNone, 0, -1, 0);
+    wait_idle();
+    back_to_back = 0;
   endtask
 
   task automatic report_counts();
@@ -582,6 +686,7 @@ module tb_tx_editor_env #(
     fill_mode = 0;
 
     cut_copies();
+    cut_between();
 
     // Reset in mid-frame, then a frame at once
     add_frame(1500, RtagKeep, 0, PtpL2, 0, -1, 0);
