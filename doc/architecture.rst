@@ -693,23 +693,32 @@ UDP checksum, and the MAC appends the new FCS.
 When a flush cuts a copy that the egress is reading, the egress lets out the buffer words it has
 staged and closes the copy with one FIFO word marked cut, which stands for eight zero bytes. The
 metadata word waits for the first buffer word, so even a copy cut at once carries its Ethernet
-header and no runt of bare zero bytes reaches the line. The editor appends those bytes as they are, ends
-the frame there without padding and marks it aborted. The feed stops at that last word, while the
-gap timer still runs for the whole copy, so the time from commit to the next frame is unchanged.
-A cut copy brings fewer words than its length announces and may never reach the release level, so
-the editor also releases a frame once its end word is in the FIFO. Each transmit FIFO flags a last
-word or a metadata word in hand for this. The flag is registered, shows a new word one cycle late
-and drops in the cycle after the word is read.
+header and no runt of bare zero bytes reaches the line. The editor drops the stored FCS bytes among
+the words read, as for every copy, and adds the zero bytes without padding, but only up to where the
+whole copy, edited and padded, would have ended ahead of its FCS. The cut copy is therefore never
+longer than the whole copy, and it is marked aborted. For example, a cut that leaves unread only the
+last stored word of a 74-byte copy, which holds two of its FCS bytes, gives the 70 data bytes and no
+zero byte. A frame ends at its last stored word (its last word, the cut word or a metadata word in
+its place), never at the length in its metadata, so the word that holds its last byte waits for that
+word, and the feed runs until the last word of the frame in the edit buffer. The gap timer still
+runs for the whole copy, so the time from commit to the next frame is unchanged. A cut copy brings
+fewer words than its length announces and may never reach the release level, so the editor also
+releases a frame once its end word is in the FIFO. Each transmit FIFO flags a last word or a
+metadata word in hand for this. The flag is registered, shows a new word one cycle late and drops in
+the cycle after the word is read.
 
-On XGMII the reader takes one FIFO word a cycle, the same rate at which the path takes edited
-words. Each copy is led by a single metadata word, and the FIFO word is wide enough to carry the
-48-bit residence stamp beside the frame's metadata, so a copy never needs more FIFO words than it
-has cycles on the line. For example, a stripped copy of 1,129 bytes takes 143 words in the FIFO
-(one metadata word and 142 stored words) and 143 cycles on the line. The edit buffer therefore
-keeps the lead it had at the commit, and a frame on an idle line is released by the same rule as
-any other. That rule asks for five edited words (or all of them) and for 13 words in the edit
-buffer and the FIFO together, because an edited word that the reader has already made serves the
-path as well as a stored word still in the FIFO.
+On XGMII the reader takes one FIFO word a cycle, the same rate at which the path takes edited words.
+Each copy is led by a single metadata word, and the FIFO word is wide enough to carry the 48-bit
+residence stamp beside the frame's metadata, so a copy never needs more FIFO words than it has
+cycles on the line. For example, a stripped copy of 1,129 bytes takes 143 words in the FIFO (one
+metadata word and 142 stored words) and 143 cycles on the line. A frame boundary costs the reader no
+further cycle. The accumulator is zero above its count, so the emits of a frame's last words add its
+padding themselves, and the next frame's first stored word enters the accumulator in the cycle in
+which the frame before emits its last word. The edit buffer therefore keeps the lead it had at the
+commit, and a frame on an idle line is released by the same rule as any other. That rule asks for
+five edited words (or all of them) and for 13 words in the edit buffer and the FIFO together,
+because an edited word that the reader has already made serves the path as well as a stored word
+still in the FIFO.
 
 MAC merge transmit
 ~~~~~~~~~~~~~~~~~~
