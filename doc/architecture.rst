@@ -691,21 +691,24 @@ the editor checks the stored FCS over the bytes as received, adds the residence 
 UDP checksum, and the MAC appends the new FCS.
 
 When a flush cuts a copy that the egress is reading, the egress lets out the buffer words it has
-staged and closes the copy with one FIFO word marked cut, which stands for eight zero bytes. The
-metadata word waits for the first buffer word, so even a copy cut at once carries its Ethernet
-header and no runt of bare zero bytes reaches the line. The editor drops the stored FCS bytes among
-the words read, as for every copy, and adds the zero bytes without padding, but only up to where the
-whole copy, edited and padded, would have ended ahead of its FCS. The cut copy is therefore never
-longer than the whole copy, and it is marked aborted. For example, a cut that leaves unread only the
-last stored word of a 74-byte copy, which holds two of its FCS bytes, gives the 70 data bytes and no
-zero byte. A frame ends at its last stored word (its last word, the cut word or a metadata word in
-its place), never at the length in its metadata, so the word that holds its last byte waits for that
-word, and the feed runs until the last word of the frame in the edit buffer. The gap timer still
-runs for the whole copy, so the time from commit to the next frame is unchanged. A cut copy brings
-fewer words than its length announces and may never reach the release level, so the editor also
-releases a frame once its end word is in the FIFO. Each transmit FIFO flags a last word or a
-metadata word in hand for this. The flag is registered, shows a new word one cycle late and drops in
-the cycle after the word is read.
+staged and closes the copy with one FIFO word marked cut. The cut word holds no stored byte, and the
+editor ends the copy with up to eight zero bytes in its place. The metadata word waits for the first
+buffer word, so even a copy cut at once carries its Ethernet header and no runt of bare zero bytes
+reaches the line. The editor drops the stored FCS bytes among the words read, as for every copy, and
+adds the zero bytes without padding, but only up to where the whole copy, edited and padded, would
+have ended ahead of its FCS. The cut copy is therefore never longer than the whole copy, and it is
+marked aborted. For example, a cut that leaves unread only the last stored word of a 74-byte copy,
+which holds two of its FCS bytes, gives the 70 data bytes and no zero byte. The word that holds a
+frame's last byte waits for the frame's last stored word or its cut word, even when the words before
+already hold all of its data bytes and that word holds only stored FCS bytes. A frame cut short at
+its source, where the next metadata word shows up in place of a data word, ends at that metadata
+word and is filled with zero bytes up to the end of the whole copy, edited and padded, because
+``comp_left`` still holds the rest of it. The feed runs until the last word of the frame in the edit
+buffer. The gap timer still runs for the whole copy, so the time from commit to the next frame is
+unchanged. A cut copy brings fewer words than its length announces and may never reach the release
+level, so the editor also releases a frame once its end word is in the FIFO. Each transmit FIFO
+flags a last word or a metadata word in hand for this. The flag is registered, shows a new word one
+cycle late and drops in the cycle after the word is read.
 
 On XGMII the reader takes one FIFO word a cycle, the same rate at which the path takes edited words.
 Each copy is led by a single metadata word, and the FIFO word is wide enough to carry the 48-bit

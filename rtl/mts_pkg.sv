@@ -146,7 +146,8 @@ package mts_pkg;
     logic meta;
     logic last;
     logic bad;
-    // Closing word of a copy cut by a flush, which stands for eight zero bytes
+    // Closing word of a copy cut by a flush. It holds no stored byte, and the editor ends the copy
+    // with up to eight zero bytes in its place.
     logic cut;
     logic [2:0] bytes_m1;
     logic [63:0] data;

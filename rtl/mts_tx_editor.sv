@@ -62,10 +62,16 @@ module mts_tx_editor
   // Release rule. A frame is committed when its first edited word heads the edit buffer, the
   // buffer holds EditLead words of it (or all of them), and the edit buffer and the transmit FIFO
   // together hold EditLead + RELEASE_WORDS words (or the FIFO holds every stored word of the frame
-  // not yet read). After that the reader needs at most one stored word per edited word, plus one
-  // for a strip, and the FIFO fills at 1.7 times line rate or more, so the words in hand cover any
-  // fill pause of up to RELEASE_WORDS word times. Edited words beyond the lead count like FIFO
-  // words, because the reader has already taken their stored words out of the FIFO.
+  // not yet read). Edited word j needs at most j + 1 stored words, one more after a strip, and one
+  // more for the last word of a copy without an insert, because that word waits for the last
+  // stored word, which may hold only stored FCS bytes (an unedited 1,025-byte copy takes 129 stored
+  // words for 128 edited ones, a stripped one 129 for 127). So the reader needs at most two stored
+  // words beyond one per edited word. The words in hand cover a fill pause of up to RELEASE_WORDS
+  // word times, and the FIFO fills at 1.7 times line rate or more, whose surplus pays the two
+  // extra words. The copies whose last stored word holds only FCS bytes are the tightest case, and
+  // at exactly 1.7 times line rate they still leave two word times to spare beyond the pause.
+  // Edited words beyond the lead count like FIFO words, because the reader has already taken
+  // their stored words out of the FIFO.
   //
   // A copy cut by a flush, or cut short at its source, brings fewer words than its length says,
   // so we also release once its end word (its last word, or the next frame's metadata word) is in

@@ -163,7 +163,7 @@ module mts_tx_editor_reader
         << (8 * (chunk_head + (chunk_tag ? 4'd6 : 4'd0))));
     chunk_count = chunk_head + (chunk_tag ? 4'd6 : 4'd0) + (chunk_limit - chunk_tail);
 
-    // The closing word of a cut copy brings no byte, only its zero bytes (see comp_left)
+    // The closing word of a cut brings no stored byte. Its zero bytes come from comp_left.
     if (fifo_word.cut) begin
       chunk = '0;
       chunk_count = 4'd0;
