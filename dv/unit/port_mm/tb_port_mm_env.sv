@@ -256,8 +256,8 @@ module tb_port_mm_env
     end
   endtask
 
-  // A copy cut by a flush after its first read_words words: those words, then the cut word of
-  // eight zero bytes in place of the rest
+  // A copy cut by a flush after its first read_words words: those words, then the cut word in
+  // place of the rest
   task automatic commit_cut_frame(input int stream, input int length, input int read_words,
                                   output int id);
     commit_frame(stream, length, id);
@@ -532,6 +532,8 @@ module tb_port_mm_env
     int status;
     int fragments;
     longint start;
+    int kept;
+    int zeros;
     while (mts_mm_line_frames(
         line_handle
     ) != 0) begin
@@ -544,29 +546,34 @@ module tb_port_mm_env
         ended_seen[frame_stream[id]]++;
         check_end_cycle(id);
         if (frame_cut[id] >= 0) begin
-          // The read bytes, eight zero bytes and the inverted FCS, aborted. A preemptible copy
-          // that ends in the word of a cut stops at the cut octet, so some zero bytes can be left
-          // off. That cut was placed by the express frame now next in line, at an allowed octet.
-          stopped_at_cut = frame_stream[id] == 1 && expect_active && length >= frame_cut[id] + 5
-              && length < frame_cut[id] + 12 && start_order.size() != 0
+          // The data bytes read, at most eight zero bytes up to the whole copy's padded length,
+          // and the inverted FCS, aborted. A preemptible copy that ends in the word of a cut stops
+          // at the cut octet, so some zero bytes can be left off. That cut was placed by the
+          // express frame now next in line, at an allowed octet.
+          kept = frame_cut[id] < frame_bytes[id].size() - 4 ? frame_cut[id] :
+              frame_bytes[id].size() - 4;
+          zeros = frame_bytes[id].size() - 4 < 60 ? 60 - kept : frame_bytes[id].size() - 4 - kept;
+          if (zeros > 8) zeros = 8;
+          stopped_at_cut = frame_stream[id] == 1 && expect_active && length >= kept + 5
+              && length < kept + zeros + 4 && start_order.size() != 0
               && frame_stream[start_order[0]] == 0
               && mts_mm_line_data(line_handle) >= mts_mm_min_fragment(int'(mm_status.frag_size));
           if (status == 0) fail($sformatf("cut frame %0d ends without an error", id));
           if (stopped_at_cut) begin
             for (int i = 0; i < length - 4; i++) begin
               if (byte'(mts_mm_line_frame_byte(line_handle, i)) !=
-                  (i < frame_cut[id] ? frame_bytes[id][i] : 8'h00)) begin
+                  (i < kept ? frame_bytes[id][i] : 8'h00)) begin
                 fail($sformatf("cut frame %0d octet %0d differs", id, i));
                 break;
               end
             end
-          end else if (length != frame_cut[id] + 12) begin
+          end else if (length != kept + zeros + 4) begin
             fail($sformatf(
-                 "cut frame %0d has %0d octets, expected %0d", id, length, frame_cut[id] + 12));
+                 "cut frame %0d has %0d octets, expected %0d", id, length, kept + zeros + 4));
           end else begin
-            for (int i = 0; i < frame_cut[id] + 8; i++) begin
+            for (int i = 0; i < kept + zeros; i++) begin
               if (byte'(mts_mm_line_frame_byte(line_handle, i)) !=
-                  (i < frame_cut[id] ? frame_bytes[id][i] : 8'h00)) begin
+                  (i < kept ? frame_bytes[id][i] : 8'h00)) begin
                 fail($sformatf("cut frame %0d octet %0d differs", id, i));
                 break;
               end
@@ -1477,22 +1484,33 @@ module tb_port_mm_env
     compare(label);
   endtask
 
-  // A copy cut by a flush in either stream, alone in its FIFO, leaves at once and aborted
+  // A copy cut by a flush in either stream, alone in its FIFO, leaves at once and aborted. The
+  // 74-byte copy is cut with only its last stored word unread, so it ends after its 70 data bytes
+  // with no zero byte.
   task automatic case_cut_copy();
     int id;
     int ended;
+    int lengths[2] = '{200, 74};
+    int reads[2] = '{12, 9};
     string label = "copies cut by a flush";
     snapshot();
     for (int stream = 0; stream < 2; stream++) begin
-      real deadline;
-      ended = ended_seen[stream];
-      commit_cut_frame(stream, 200, 12, id);
-      deadline = $realtime + 3.0e6;
-      while (ended_seen[stream] == ended && $realtime < deadline) @(posedge clk);
-      if (ended_seen[stream] == ended)
-        fail($sformatf("%s: stream %0d copy still waits 3 us after its cut word", label, stream));
-      commit_frame(stream, 100, id);
-      settle(label);
+      foreach (lengths[n]) begin
+        real deadline;
+        ended = ended_seen[stream];
+        commit_cut_frame(stream, lengths[n], reads[n], id);
+        deadline = $realtime + 3.0e6;
+        while (ended_seen[stream] == ended && $realtime < deadline) @(posedge clk);
+        if (ended_seen[stream] == ended)
+          fail($sformatf(
+               "%s: stream %0d copy of %0d bytes still waits 3 us after its cut word",
+               label,
+               stream,
+               lengths[n]
+               ));
+        commit_frame(stream, 100, id);
+        settle(label);
+      end
     end
   endtask
 

@@ -2,7 +2,8 @@
 module tb_tx_editor_env #(
     parameter bit XGMII = 1'b0,
     // 0: every case, 1: a run of stripped copies only, 2: copies cut by a flush only, 3: pairs of
-    // short copies back to back, 4: cut copies between two whole ones
+    // short copies back to back, 4: cut copies between two whole ones, 5: a fill pause at every
+    // commit
     parameter int SCENARIO = 0,
     // Transmit FIFO words at release, raised by the FIFO depth for a preemptible editor
     parameter int RELEASE_WORDS = XGMII ? 8 : 4
@@ -135,6 +136,10 @@ module tb_tx_editor_env #(
   tx_word_t fifo_q[$];
   tx_word_t source_q[$];
   int fill_mode = 0;
+  int fill_credit = 0;
+  int pause_delay = 0;
+  int pause_start = -1;
+  int pause_end = -1;
 
   assign fifo_valid = fifo_q.size() != 0;
   assign fifo_word  = fifo_valid ? fifo_q[0] : '0;
@@ -148,9 +153,25 @@ module tb_tx_editor_env #(
     int pushes;
     if (fifo_take) void'(fifo_q.pop_front());
     fifo_take = 0;
-    // Fill: all at once, or at about 1.7 times line rate
+    // Fill: all at once, at about 1.7 times line rate, or at exactly 1.7 times line rate with no
+    // word for RELEASE_WORDS word times from pause_delay cycles after every commit
     unique case (fill_mode)
       0: pushes = 8;
+      2: begin
+        // The first push after a commit comes at this edge, in its commit_event cycle
+        if (commit_event) begin
+          pause_start = cycle + pause_delay;
+          pause_end   = pause_start + RELEASE_WORDS * (XGMII ? 1 : 8);
+        end
+        if (cycle >= pause_start && cycle < pause_end) begin
+          pushes = 0;
+          fill_credit = 0;
+        end else begin
+          fill_credit += 17;
+          pushes = fill_credit / (XGMII ? 10 : 80);
+          fill_credit -= pushes * (XGMII ? 10 : 80);
+        end
+      end
       default: pushes = XGMII ? (cycle % 3 == 0 ? 1 : 2) : (cycle % 4 == 0 ? 1 : 0);
     endcase
     for (int i = 0; i < pushes && source_q.size() != 0 && fifo_q.size() < FifoDepth; i++)
@@ -266,46 +287,56 @@ module tb_tx_editor_env #(
     end
   endtask
 
-  // A copy cut by a flush after its first read_bytes: those words, then the cut word of eight
-  // zero bytes, and nothing more of the stored frame
-  task automatic add_cut_frame(input int length, input int read_bytes);
+  // A copy cut by a flush after its first read_bytes: those words, then the cut word, and
+  // nothing more of the stored frame
+  task automatic add_cut_frame(input int length, input rtag_action_e action, input bit ctag,
+                               input int read_bytes);
     int id = queued;
     int words = read_bytes / 8;
-    add_frame(length, RtagKeep, 0, PtpNone, 0, -1, 0);
+    add_frame(length, action, ctag, PtpNone, 0, -1, 0);
     cut_bytes[id] = read_bytes;
     repeat ((stored[id].size() + 7) / 8 - words) void'(source_q.pop_back());
     source_q.push_back('{meta: 1'b0, last: 1'b1, bad: 1'b1, cut: 1'b1, bytes_m1: 3'd7,
                        data: 64'd0, res_stamp: '0});
   endtask
 
+  // Data bytes of the whole copy, edited and padded
+  function automatic int whole_bytes(input int id);
+    int bytes = stored[id].size() - 4;
+    if (meta[id].rtag_action == RtagInsert) bytes += 6;
+    if (meta[id].rtag_action == RtagStrip) bytes -= 6;
+    return bytes < 60 ? 60 : bytes;
+  endfunction
+
   // Reference edit, written from the rule
   task automatic reference(input int id, output byte edited[$], output bit aborted,
                            output int corr_at);
     int position = meta[id].ctag ? 16 : 12;
+    int kept = stored[id].size() - 4;
     logic [63:0] field;
     logic [47:0] residence;
-    // The stored FCS bytes among those read are dropped, and the zero bytes stop where the whole
-    // copy, padded, would end ahead of its FCS
-    if (cut_bytes[id] >= 0) begin
-      int data_bytes = stored[id].size() - 4;
-      int kept = cut_bytes[id] < data_bytes ? cut_bytes[id] : data_bytes;
-      int whole = data_bytes < 60 ? 60 : data_bytes;
-      edited = stored[id][0:kept-1];
-      while (edited.size() < kept + 8 && edited.size() < whole) edited.push_back(8'h00);
-      aborted = 1;
-      corr_at = -1;
-      return;
-    end
-    edited = stored[id][0:stored[id].size()-5];
+    // A cut copy keeps the data bytes read. The R-TAG is inserted only when the stored byte at its
+    // position was read, and only the R-TAG bytes read are stripped.
+    if (cut_bytes[id] >= 0 && cut_bytes[id] < kept) kept = cut_bytes[id];
+    edited = stored[id][0:kept-1];
     unique case (meta[id].rtag_action)
       RtagInsert: begin
         byte tag[6];
         tag = '{8'hF1, 8'hC1, 8'h00, 8'h00, meta[id].seq[15:8], meta[id].seq[7:0]};
-        for (int i = 5; i >= 0; i--) edited.insert(position, tag[i]);
+        if (kept > position) for (int i = 5; i >= 0; i--) edited.insert(position, tag[i]);
       end
-      RtagStrip: for (int i = 0; i < 6; i++) edited.delete(position);
+      RtagStrip: for (int i = 0; i < 6 && position < edited.size(); i++) edited.delete(position);
       default:   ;
     endcase
+    // Then at most eight zero bytes, which stop where the whole copy, edited and padded, would
+    // end ahead of its FCS
+    if (cut_bytes[id] >= 0) begin
+      int zeros = whole_bytes(id) - edited.size() < 8 ? whole_bytes(id) - edited.size() : 8;
+      repeat (zeros) edited.push_back(8'h00);
+      aborted = 1;
+      corr_at = -1;
+      return;
+    end
     while (edited.size() < 60) edited.push_back(8'h00);
     corr_at = -1;
     if (meta[id].ptp_kind != PtpNone) begin
@@ -386,8 +417,7 @@ module tb_tx_editor_env #(
 
     // Commits follow each other by at least the wire time of the frame before, the whole copy's
     // for a cut one
-    wire_bytes = cut_bytes[id] < 0 ? edited.size() : stored[id].size() < 64 ? 60 :
-        stored[id].size() - 4;
+    wire_bytes = whole_bytes(id);
     wire_time = XGMII ? 1 + (wire_bytes + 4 + 12 + 7) / 8 : wire_bytes + 4 + 20;
     if (previous_commit >= 0 && commit_cycle[id] - previous_commit < previous_wire) begin
       $error("frame %0d: committed %0d cycles after the previous one, wire time %0d", id,
@@ -474,6 +504,10 @@ module tb_tx_editor_env #(
       cut_between();
       report_counts();
       done = 1;
+    end else if (SCENARIO == 5) begin
+      release_pause();
+      report_counts();
+      done = 1;
     end else begin
       every_case();
       done = 1;
@@ -505,7 +539,7 @@ module tb_tx_editor_env #(
       int committed_before = committed;
       int waited = 0;
       repeat (100) @(posedge clk);
-      add_cut_frame(lengths[n], reads[n]);
+      add_cut_frame(lengths[n], RtagKeep, 0, reads[n]);
       while (committed == committed_before && waited < 200) begin
         @(posedge clk);
         waited++;
@@ -520,26 +554,71 @@ module tb_tx_editor_env #(
     end
   endtask
 
-  // A cut copy between two whole ones, all three back to back, where the cut leaves the last
-  // stored word unread and that word holds only stored FCS bytes, or a few data bytes and the FCS.
-  // The copy after it must start exactly the whole cut copy's wire time after it.
+  // A cut copy between two whole ones, all three back to back, then a padded stripped copy. The
+  // unedited cuts leave the last stored word unread, where it holds only stored FCS bytes or a few
+  // data bytes and the FCS. The edited ones cut an inserted copy ahead of, at and past the R-TAG
+  // position, cut a stripped copy ahead of, inside and past its R-TAG, and cut short stripped
+  // copies whose zero bytes stop at their padded length. Each copy must start exactly the wire
+  // time of the whole copy before it after that one.
+  typedef struct {
+    int length;
+    rtag_action_e action;
+    bit ctag;
+    int read_bytes;
+  } cut_case_t;
+
   task automatic cut_between();
-    int lengths[8] = '{74, 73, 76, 78, 130, 132, 134, 600};
-    int reads  [8] = '{72, 72, 72, 72, 128, 128, 128, 96};
-    foreach (lengths[n]) begin
+    cut_case_t cases[$] = '{
+        '{74, RtagKeep, 0, 72},
+        '{73, RtagKeep, 0, 72},
+        '{76, RtagKeep, 0, 72},
+        '{78, RtagKeep, 0, 72},
+        '{130, RtagKeep, 0, 128},
+        '{132, RtagKeep, 0, 128},
+        '{134, RtagKeep, 0, 128},
+        '{600, RtagKeep, 0, 96},
+        '{1025, RtagKeep, 0, 1024},
+        '{100, RtagInsert, 0, 8},
+        '{100, RtagInsert, 0, 16},
+        '{100, RtagInsert, 1, 8},
+        '{100, RtagInsert, 1, 16},
+        '{100, RtagInsert, 1, 24},
+        '{100, RtagInsert, 0, 96},
+        '{64, RtagInsert, 0, 56},
+        '{64, RtagInsert, 1, 56},
+        '{70, RtagInsert, 1, 64},
+        '{66, RtagStrip, 0, 64},
+        '{66, RtagStrip, 0, 56},
+        '{66, RtagStrip, 0, 8},
+        '{66, RtagStrip, 0, 16},
+        '{66, RtagStrip, 1, 16},
+        '{65, RtagStrip, 1, 64},
+        '{65, RtagStrip, 1, 56},
+        '{69, RtagStrip, 0, 64},
+        '{69, RtagStrip, 1, 64},
+        '{69, RtagStrip, 0, 56},
+        '{69, RtagStrip, 1, 56},
+        '{70, RtagStrip, 0, 64},
+        '{130, RtagStrip, 0, 128},
+        '{1025, RtagStrip, 1, 1024},
+        '{200, RtagStrip, 1, 96}
+    };
+    foreach (cases[n]) begin
       int waited = 0;
       back_to_back = 1;
       previous_commit = -1;
       add_frame(400, RtagKeep, 0, PtpNone, 0, -1, 0);
-      add_cut_frame(lengths[n], reads[n]);
+      add_cut_frame(cases[n].length, cases[n].action, cases[n].ctag, cases[n].read_bytes);
+      add_frame(66, RtagStrip, 0, PtpNone, 0, -1, 0);
       add_frame(100, RtagKeep, 0, PtpNone, 0, -1, 0);
       while ((checked < queued || source_q.size() != 0) && waited < 8000) begin
         @(posedge clk);
         waited++;
       end
       if (checked < queued) begin
-        $error("%s: copy of %0d bytes cut after %0d, %0d of the 3 copies out",
-               XGMII ? "XGMII" : "GMII", lengths[n], reads[n], 3 - (queued - checked));
+        $error("%s: copy of %0d bytes (%s, C-tag %0d) cut after %0d, %0d of the 4 copies out",
+               XGMII ? "XGMII" : "GMII", cases[n].length, cases[n].action.name(), cases[n].ctag,
+               cases[n].read_bytes, 4 - (queued - checked));
         errors++;
         break;
       end
@@ -608,6 +687,29 @@ module tb_tx_editor_env #(
     add_frame(64, RtagKeep, 0, PtpNone, 0, -1, 0);
     wait_idle();
     back_to_back = 0;
+  endtask
+
+  // Copies fed at exactly 1.7 times line rate from an idle editor, so each is committed with the
+  // least it may hold, and a fill pause of RELEASE_WORDS word times from its commit, moved a word
+  // time later each round. The lengths include those whose last stored word holds only stored FCS
+  // bytes, and the release rule must keep the path from running dry.
+  task automatic release_pause();
+    int lengths[$] = '{64, 65, 66, 68, 69, 70, 72, 73, 76, 77, 80, 129, 130, 1025, 1026, 2000};
+    rtag_action_e swept[3] = '{RtagStrip, RtagKeep, RtagInsert};
+    fill_mode = 2;
+    stamp_delay = 3;
+    for (int delay = 0; delay <= 2 * RELEASE_WORDS; delay++) begin
+      pause_delay = delay * (XGMII ? 1 : 8);
+      foreach (lengths[n]) begin
+        foreach (swept[a]) begin
+          for (int ctag = 0; ctag < 2; ctag++) begin
+            add_frame(lengths[n], swept[a], ctag, PtpNone, 0, -1, 0);
+            wait_idle();
+          end
+        end
+      end
+    end
+    fill_mode = 0;
   endtask
 
   task automatic report_counts();

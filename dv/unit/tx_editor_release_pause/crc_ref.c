@@ -1,0 +1,1 @@
+../tx_editor/crc_ref.c
