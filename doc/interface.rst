@@ -1816,7 +1816,9 @@ CMD.FLUSH, starts a flush. It runs in this order:
    path ends with eight zero bytes after the bytes that its port had read from the buffer when the
    flush started, and goes out aborted, with no padding. Stored FCS bytes among those read are
    dropped as always, and the zero bytes stop where the whole copy, edited and padded, would have
-   ended ahead of its FCS, so a cut copy is never longer than the whole copy. A copy starts into
+   ended ahead of its FCS, so a cut copy is never longer than the whole copy. An inserted R-TAG
+   belongs to a cut copy only when the stored byte at its place (byte 12, or 16 after a C-tag) had
+   been read, and of an R-TAG to be stripped only the bytes read are removed. A copy starts into
    the transmit path only with its first buffer word, so a cut copy holds at least that word (8
    bytes in the bus variant, 32 in the payload variant). For example, an unedited copy of 600
    bytes whose first 96 bytes had been read leaves a frame of 108 bytes: those 96 bytes, eight zero
