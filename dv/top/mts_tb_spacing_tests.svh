@@ -246,6 +246,14 @@ task automatic spacing_run();
     for (int ctag = 0; ctag < 2; ctag++) copies.push_back('{SpacingStrip, ctag[0], length});
   spacing_batch("stripped lengths 64 to 76", copies);
 
+  // Longer copies right behind the first short copies of a run
+  copies = '{'{SpacingPlain, 0, 64}, '{SpacingInsert, 0, 1499}};
+  spacing_batch("plain 64 then inserted 1,499", copies);
+  copies = '{'{SpacingStrip, 1, 77}, '{SpacingStrip, 0, 2000}};
+  spacing_batch("stripped 77 then stripped 2,000", copies);
+  copies = '{'{SpacingStrip, 0, 68}, '{SpacingKeep, 0, 74}, '{SpacingPlain, 0, 300}};
+  spacing_batch("stripped 68, kept 74, then plain 300", copies);
+
   // The tour in batches that share their end copies, so every pair of neighbours is measured once
   spacing_tour(tour);
   for (int start = 0; start + 1 < tour.size(); start += SpacingBatch - 1) begin
