@@ -465,8 +465,9 @@ A second monitor on every transmit port keeps the frames that leave aborted, bes
 scoreboard's own, so that each one can be matched to the copy it stands for. A copy aborted for
 an uncorrectable buffer read must carry the copy's bytes with the inverse of its FCS. A flip of two
 data bits may change the bytes of one buffer word, and the FCS is then the inverse of the one over
-the bytes sent. A copy cut by a flush must be a prefix of its copy followed by eight zero bytes and
-an FCS.
+the bytes sent. A copy cut by a flush must be a prefix of its copy followed by eight zero bytes, or
+fewer where the whole copy, edited and padded, ends ahead of its FCS sooner, and the inverse of the
+FCS over the bytes sent.
 
 The buffer-management RAMs are tested on five unicast frames of 600 bytes held behind closed gates
 at port 2, with the error in the third. Admission can write a frame's information, count and
@@ -549,6 +550,55 @@ With these tests the double-bit bins of the buffer and the FDB, the uncorrectabl
 every drop reason at every port are no longer waived. The double-bit bin of the stream table and
 the flush bins of both reason-by-port crosses stay waived, because only the known failures above
 reach them at every port, and the counts of a failed run are left out.
+
+Flush cuts
+----------
+
+The tests in dv/top/mts_tb_cut_tests.svh cut a copy with a flush while only its last buffer word,
+or its last two, are still unread, so the cut falls at the end of the copy (Flush, step 2, in the
+interface specification). Port 0 sends a frame A and, 12 idle bytes later, a frame B, both to port
+1 through PORT_DEFAULT_MASK. B's copy is committed behind A's, and its reads stop while the transmit
+path holds A, so they come one buffer word at a time in the read slots of port 1. The test takes
+B's buffer words from the writes at the RAM macro pins and watches the read of each. A rehearsal
+sends both frames whole and gives the slot and the pace of the reads. In each try CMD.FLUSH is
+written so that the flush, whose first cycle the flush probe reports, starts midway between the
+slot expected to read the last word to be read and the slot after it. A word read at the pins at
+least three cycles ahead of that cycle counts as read, and a word read after it as unread. A try
+that finds another count than the one aimed at is judged by the count it found, and one with a read
+in between by the general rule for cut copies alone. Either is repeated with the pace it showed,
+four times at most, and a case that never gets its count fails.
+
+The expected cut copy is worked out in the test from the model's whole copy: the edited bytes of
+the stored bytes read, without the stored FCS bytes among them, then eight zero bytes, or as many
+as reach the end of the whole copy ahead of its FCS, then the inverse of the FCS over them. On GMII
+``gmii_tx_er`` must be high with its last byte and with no other. A must leave whole. A frame of
+100 bytes from port 0, sent after FLUSH_BUSY clears, must leave within the time that the same frame
+takes on an idle switch, with two port cycles and four core cycles of slack, and QUEUE_LEVEL of
+port 1, CELLS_USED of port 0 and FREE_CELLS must then read 0, 0 and 1,024. TX_FRAMES and DROP_FLUSH
+of port 1, FLUSH_COUNT and FLUSH_LOST are compared with the model after every try, and every
+counter at the end of the test. A case that finds the port hung, with the frame after the flush
+still missing 20 us after it was sent, ends the test. ``+cut_case=NAME`` runs one case alone.
+
+The rule that the line stays idle for the rest of the whole copy's wire time is not observed here.
+A copy can follow the cut copy only from a frame that arrives after FLUSH_BUSY has cleared, and by
+then the whole copy's wire time has long passed.
+
+==============================  ============================================================================
+Test (bus and payload)          What it checks
+==============================  ============================================================================
+top_flush_fcs_word              B of 74 bytes (130 in the payload variant), whose last buffer word holds two
+                                stored FCS bytes, behind an A of 400, 300 and 1,000 bytes (1,200, 800 and
+                                2,000). The cut copy is the 70 data bytes (126) and the inverted FCS, with
+                                no zero byte.
+top_flush_cut_sweep             B of every length from 8k + 1 to 8k + 8 bytes for k = 9 and 16 (32k + 1 to
+                                32k + 8 for k = 4 and 8, and 140 and 148 bytes) with its last word unread, so
+                                that the last word holds FCS bytes alone or a few data bytes as well. B of
+                                74 and 80 bytes (130 and 136) with its last two words unread. B with its
+                                R-TAG stripped (76 bytes, and 80 with a C-tag, or 132 and 136), with an R-TAG
+                                inserted (74, or 130), and stripped from 66 bytes, so padded to 64, with one
+                                and with two words unread.
+==============================  ============================================================================
+
 Hardening and bounds
 --------------------
 

@@ -137,14 +137,22 @@ function automatic bit aborted_copy(const ref byte unsigned expected[$],
   );
 endfunction
 
-// A copy cut by a flush: the bytes already read, eight zero bytes and an FCS, sent aborted
+// A copy cut by a flush: a prefix of the copy, then eight zero bytes, or fewer where the whole
+// copy ends ahead of its FCS sooner, then the inverse of the FCS over the bytes sent. The prefix
+// may itself end in zero bytes, so every split that the rule allows is tried.
 function automatic bit flush_cut_copy(const ref byte unsigned expected[$],
                                       const ref byte unsigned seen[$]);
-  int length = seen.size();
-  if (length < 12 || length - 12 > expected.size()) return 0;
-  for (int i = 0; i < length - 12; i++) if (seen[i] != expected[i]) return 0;
-  for (int i = length - 12; i < length - 4; i++) if (seen[i] != 8'h00) return 0;
-  return 1;
+  int whole_end = expected.size() - 4;
+  int length = seen.size() - 4;
+  if (length < 0 || length > whole_end) return 0;
+  if (frame_fcs(seen) != ~ethernet_crc(seen, length)) return 0;
+  for (int kept = length; kept >= 0 && kept >= length - 8; kept--) begin
+    bit match = length - kept == (whole_end - kept < 8 ? whole_end - kept : 8);
+    for (int i = 0; i < kept && match; i++) if (seen[i] != expected[i]) match = 0;
+    for (int i = kept; i < length && match; i++) if (seen[i] != 8'h00) match = 0;
+    if (match) return 1;
+  end
+  return 0;
 endfunction
 
 // Tapped frames of an uncorrectable buffer read, each retired against the copy it stands for

@@ -446,6 +446,8 @@ module tb_top;
 
   `include "mts_tb_repair_tests.svh"
 
+  `include "mts_tb_cut_tests.svh"
+
   // The checkers run in a process of their own, so a test's wait fork never waits for them
   bit built;
   initial begin
@@ -471,6 +473,7 @@ module tb_top;
     if (!found) run_mm_test(test_name, found);
     if (!found) run_repair_egress_test(test_name, found);
     if (!found) run_repair_test(test_name, found);
+    if (!found) run_cut_test(test_name, found);
     if (!found) run_test(test_name);
     finish();
   end
