@@ -121,7 +121,8 @@ endfunction
 
 // The cut copy by the rule of Flush, step 2: the edited bytes of the stored bytes read, stored FCS
 // bytes left out, then up to eight zero bytes, never past the end of the whole copy ahead of its
-// FCS, then the inverse of the FCS over all of them
+// FCS, then the inverse of the FCS over all of them. An inserted R-TAG comes with the stored byte
+// at its place, and a stripped one loses only the bytes read.
 function automatic void cut_expected(const ref byte unsigned whole[$], input int length,
                                      input int action, input bit ctag, input int words_read,
                                      ref byte unsigned cut[$]);
@@ -133,7 +134,7 @@ function automatic void cut_expected(const ref byte unsigned whole[$], input int
   int zeros;
   bit [31:0] fcs;
   if (action == CutStrip && data > at) kept = data >= at + 6 ? data - 6 : at;
-  if (action == CutInsert && data >= at) kept = data + 6;
+  if (action == CutInsert && data > at) kept = data + 6;
   zeros = whole_end - kept < 8 ? whole_end - kept : 8;
   cut.delete();
   for (int i = 0; i < kept; i++) cut.push_back(whole[i]);
