@@ -596,7 +596,11 @@ top_flush_cut_sweep             B of every length from 8k + 1 to 8k + 8 bytes fo
                                 74 and 80 bytes (130 and 136) with its last two words unread. B with its
                                 R-TAG stripped (76 bytes, and 80 with a C-tag, or 132 and 136), with an R-TAG
                                 inserted (74, or 130), and stripped from 66 bytes, so padded to 64, with one
-                                and with two words unread.
+                                word unread, and on GMII also with two.
+top_flush_cut_start             B with its first buffer word alone read: unedited (64 bytes, or 96), stripped
+                                from 66 bytes and with an R-TAG to be inserted. On GMII also with the first
+                                two words read, which takes the inserted R-TAG whole and removes the four
+                                bytes read of the R-TAG to be stripped.
 ==============================  ============================================================================
 
 Hardening and bounds

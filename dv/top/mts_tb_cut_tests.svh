@@ -607,7 +607,29 @@ task automatic test_flush_cut_sweep();
   cases.push_back(cut_make($sformatf("strip_ctag_%0d", base + 8), firsts[1], base + 8, CutStrip, 1));
   cases.push_back(cut_make($sformatf("insert_%0d", base + 2), firsts[1], base + 2, CutInsert));
   cases.push_back(cut_make("strip_padded_66", firsts[1], 66, CutStrip));
-  cases.push_back(cut_make("strip_padded_66_two_words", firsts[1], 66, CutStrip, 0, 2));
+
+  // On XGMII the same copy with two words unread has only its first word read (see below)
+  if (VARIANT == 0) cases.push_back(cut_make("strip_padded_66_two_words", firsts[1], 66, CutStrip, 0, 2));
+  cut_run(cases);
+endtask
+
+// Cuts near the start of B: its first word alone read, unedited, stripped and with an R-TAG to be
+// inserted, and on GMII the second word too, which takes the inserted R-TAG and part of the one
+// to be stripped
+task automatic test_flush_cut_start();
+  int first = VARIANT == 0 ? 400 : 1200;
+  int length = VARIANT == 0 ? 64 : 96;
+  cut_case_t cases[$];
+  cases.push_back(cut_make($sformatf("first_word_%0d", length), first, length, CutKeep, 0,
+                           cut_words(length) - 1));
+  cases.push_back(cut_make("strip_padded_66_first_word", first, 66, CutStrip, 0, cut_words(66) - 1));
+  cases.push_back(cut_make($sformatf("insert_%0d_first_word", length), first, length, CutInsert, 0,
+                           cut_words(length) - 1));
+  if (VARIANT == 0) begin
+    cases.push_back(cut_make("second_word_64", first, 64, CutKeep, 0, 6));
+    cases.push_back(cut_make("strip_padded_66_second_word", first, 66, CutStrip, 0, 7));
+    cases.push_back(cut_make("insert_64_second_word", first, 64, CutInsert, 0, 6));
+  end
   cut_run(cases);
 endtask
 
@@ -616,6 +638,7 @@ task automatic run_cut_test(string name, output bit found);
   case (name)
     "flush_fcs_word": test_flush_fcs_word();
     "flush_cut_sweep": test_flush_cut_sweep();
+    "flush_cut_start": test_flush_cut_start();
     default: found = 0;
   endcase
 endtask
