@@ -566,7 +566,7 @@ slot expected to read the last word to be read and the slot after it. A word rea
 least three cycles ahead of that cycle counts as read, and a word read after it as unread. A try
 that finds another count than the one aimed at is judged by the count it found, and one with a read
 in between by the general rule for cut copies alone. Either is repeated with the pace it showed
-and an A longer by 3 bytes, six times at most, and a case that never gets its count fails.
+and an A shorter by 3 bytes, six times at most, and a case that never gets its count fails.
 
 The expected cut copy is worked out in the test from the model's whole copy: the edited bytes of
 the stored bytes read, without the stored FCS bytes among them, then eight zero bytes, or as many

@@ -496,8 +496,8 @@ task automatic cut_case(cut_case_t spec, int fill, output bit hung);
   for (int try_index = 0; try_index < CutTries && outcome == 1; try_index++) begin
     if (try_index) $display("%0s: aimed at %0d words read and missed, try %0d", spec.name,
                             cut_words(spec.length) - spec.unread, try_index + 1);
-    // A few bytes more of A move B's reads against the slots, in case the pace swings
-    spec.first_length += 3;
+    // A few bytes less of A move B's reads against the slots, in case the pace swings
+    spec.first_length -= 3;
     cut_try(spec, fill + 4 * (try_index + 1), pace, slot, outcome);
   end
   if (outcome == 1)
