@@ -1326,7 +1326,9 @@ to back, which leaves the mPacket or the change its gap.
 
 A preemptible frame is released to the line only when its editor holds at least
 ``PRE_RELEASE_WORDS`` transmit FIFO words of it, or all of it, against ``RELEASE_WORDS`` for an
-express frame (see the fixed latency table). A copy that ends short of its length, such as one cut
+express frame (see the fixed latency table). It waits for the line only from its release on, so a
+preemptible frame committed while a short frame is on the line can start later than back to back,
+by at most ``PRE_RELEASE_EXTRA``, while its words are brought. A copy that ends short of its length, such as one cut
 by a flush, is released in either stream once its last word is in the FIFO. The preemptible
 transmit FIFO holds ``PRE_TX_FIFO_DEPTH`` words.
 
