@@ -674,6 +674,20 @@ has left the buffer, which on GMII is up to about 1.9 us before the line is free
 about 300 ns, and the backlog already holds that wait, so the fit rule is not affected. The last
 column gives the longest wait measured from the fit check alone.
 
+The spacing tests (top_spacing and top_spacing_preemptible, each also as top_payload_NAME) queue
+copies from port 0 to port 1 behind closed gates, clear GATE_ENABLE, and measure in transmit cycles
+from each SFD or SMD-S to the next. The copies are short ones of every R-TAG action with and without
+a C-tag, stripped ones on both sides of the padding edge and long ones, and a tour of the kinds puts
+every kind behind every kind once. In the express runs every copy must start the wire time of the
+copy before it (Transmission selection) after that copy's start. The preemptible runs send the same
+copies in the preemptible stream with preemption active. A preemptible frame is released only with
+``PRE_RELEASE_WORDS`` words in hand, so there a start may also be late by up to
+``PRE_RELEASE_EXTRA`` in whole transmit cycles, rounded up (64 on GMII, 40 on XGMII), but never
+early. Each run prints how many starts were exact and how many late, and the latest. In one run of
+each, top_spacing_preemptible had 154 of 155 starts exact and one 2 cycles late (a 1,499-octet copy
+with an R-TAG inserted behind a 64-octet copy), and top_payload_spacing_preemptible had 149 exact
+and 6 late by at most 7 cycles, each a copy of 300 octets or more right behind a short one.
+
 top_cell_return measured 18 returns of the two senders from three port pairs, the longest 11
 cycles, and top_payload_cell_return 16 returns from one pair, the longest 10 cycles with at most one
 admit or free offered in between, against the 64 cycles of ``CELL_RETURN_MAX``. Under Verilator the

@@ -5,6 +5,12 @@ localparam int SpacingEgress = 1;
 localparam int SpacingBatch = 24;
 localparam longint SpacingCycleNs = 1_000_000;
 
+// PRE_RELEASE_EXTRA in whole transmit cycles, rounded up (64 bus, 40 payload)
+localparam int SpacingReleaseExtraNs = VARIANT == 0 ? 511 : 256;
+localparam int SpacingTxTenthsNs = VARIANT == 0 ? 80 : 64;
+localparam int SpacingReleaseExtraCycles =
+    (SpacingReleaseExtraNs * 10 + SpacingTxTenthsNs - 1) / SpacingTxTenthsNs;
+
 // R-TAG actions, and the streams and keys that give them on the egress port
 localparam int SpacingPlain = 0;
 localparam int SpacingInsert = 1;
@@ -41,6 +47,10 @@ realtime spacing_period;
 int spacing_number;
 int spacing_pairs;
 int spacing_exact;
+int spacing_late;
+int spacing_late_max;
+string spacing_late_worst;
+int spacing_allowance;
 int spacing_missed[SpacingKinds][SpacingKinds];
 int spacing_seen[SpacingKinds][SpacingKinds];
 
@@ -164,11 +174,14 @@ task automatic spacing_setup();
 endtask
 
 // Queue the copies behind the closed gates, clear GATE_ENABLE, and check every start against the
-// start of the copy before it plus that copy's wire time
+// start of the copy before it plus that copy's wire time. A start may be late by up to
+// spacing_allowance cycles, which is nonzero only in the preemptible stream, where a frame waits
+// for its release level of words.
 task automatic spacing_batch(string label, spacing_copy_t copies[$], int kinds[$] = '{});
   int first = scoreboard.out_sfd[SpacingEgress].size();
   int count = copies.size();
   int exact = 0;
+  int late = 0;
   logic [31:0] level;
   int polls = 0;
   apb_driver.write(switch_config.gcl_register(SpacingEgress, GclControl), 1);
@@ -216,13 +229,24 @@ task automatic spacing_batch(string label, spacing_copy_t copies[$], int kinds[$
       continue;
     end
     if (kinds.size() == count) spacing_missed[kinds[i-1]][kinds[i]]++;
-    $error("%0s: copy %0d (%0s) starts %0d transmit cycles after copy %0d (%0s), whose wire time is %0d cycles",
-           label, i, spacing_name(copies[i]), seen, i - 1, spacing_name(copies[i-1]), expected);
+    if (seen > expected && seen - expected <= spacing_allowance) begin
+      late++;
+      if (seen - expected > spacing_late_max) begin
+        spacing_late_max = seen - expected;
+        spacing_late_worst = $sformatf("%0s, copy %0d (%0s) after copy %0d (%0s)", label, i,
+                                       spacing_name(copies[i]), i - 1, spacing_name(copies[i-1]));
+      end
+      continue;
+    end
+    $error("%0s: copy %0d (%0s) starts %0d transmit cycles after copy %0d (%0s), whose wire time is %0d cycles, allowed %0d to %0d",
+           label, i, spacing_name(copies[i]), seen, i - 1, spacing_name(copies[i-1]), expected,
+           expected, expected + spacing_allowance);
     scoreboard.errors++;
   end
   spacing_exact += exact;
-  $display("%0s: %0d copies, %0d of %0d spacings equal to the wire time", label, count, exact,
-           count - 1);
+  spacing_late += late;
+  $display("%0s: %0d copies, %0d of %0d spacings equal to the wire time, %0d late within %0d cycles",
+           label, count, exact, count - 1, late, spacing_allowance);
 endtask
 
 task automatic spacing_run();
@@ -270,8 +294,10 @@ task automatic spacing_run();
     spacing_batch(label, copies, kinds);
   end
 
-  $display("%0s: %0d of %0d spacings equal to the wire time", test_name, spacing_exact,
-           spacing_pairs);
+  $display("%0s: %0d of %0d spacings equal to the wire time, %0d late, at most %0d transmit cycles late (allowed %0d)",
+           test_name, spacing_exact, spacing_pairs, spacing_late, spacing_late_max,
+           spacing_allowance);
+  if (spacing_late_max != 0) $display("%0s: latest start in %0s", test_name, spacing_late_worst);
   for (int earlier = 0; earlier < SpacingKinds; earlier++) begin
     string row = "";
     for (int later = 0; later < SpacingKinds; later++) begin
@@ -282,7 +308,7 @@ task automatic spacing_run();
         row = {row, $sformatf(" %0s (%0d of %0d)", SpacingKindNames[later],
                               spacing_missed[earlier][later], spacing_seen[earlier][later])};
     end
-    if (row != "") $display("spacing missed after %0s:%0s", SpacingKindNames[earlier], row);
+    if (row != "") $display("spacing not exact after %0s:%0s", SpacingKindNames[earlier], row);
   end
   drain();
 endtask
@@ -292,8 +318,10 @@ task automatic test_spacing();
   check_cells_full();
 endtask
 
-// The same copies in the preemptible stream, with preemption active and no express frame
+// The same copies in the preemptible stream, with preemption active and no express frame. A frame
+// committed while a short one is on the line may start up to PRE_RELEASE_EXTRA late.
 task automatic test_spacing_preemptible();
+  spacing_allowance = SpacingReleaseExtraCycles;
   mm_start();
   mm_config(SpacingEgress, 1, 1, 0);
   mm_classes(SpacingEgress, 8'h01);
