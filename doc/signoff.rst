@@ -121,24 +121,24 @@ Bus variant
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
 Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  TMR     Time (s)
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
-``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       -       120 + 3
-``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       passed  212 + 5
-``mts_queue_mgr``     37,690   8,044       260 / 0   58 / 0   513 / 0   9 / 0    0    all     proved       passed  249 + 20
-``mts_egress``        24,862   3,488       459 / 0   42 / 0   911 / 0   20 / 0   0    all     proved       passed  167 + 6
-``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       passed  615 + 25
-``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       -       339 + 17
-``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       -       337 + 18
-``mts_gate_ctrl``     69,955   9,644       105 / 0   40 / 0   555 / 0   14 / 0   0    all     proved       passed  407 + 17
-``mts_ingress_port``  25,150   3,752       463 / 0   43 / 0   632 / 0   20 / 0   0    all     proved       -       195 + 9
-``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       -       478 + 26
-``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       -       191 + 8
-``mts_port``          64,602   9,034       408 / 0   53 / 0   859 / 0   26 / 0   0    all     proved       -       546 + 29
-``mts_gcl_store``     195,869  59,365      33 / 0    89 / 0   428 / 0   38 / 0   0    all     proved       passed  958 + 230
-``mts_gate_divider``  4,718    582         739 / 0   52 / 0   1034 / 0  38 / 0   0    all     proved       -       86 + 2
+``mts_buffer``        3,346    27,464      538 / 0   59 / 0   657 / 0   20 / 0   0    all     proved       -       129 + 3
+``mts_cell_mgr``      16,717   11,624      149 / 0   38 / 0   466 / 0   20 / 0   0    all     proved       passed  235 + 4
+``mts_queue_mgr``     37,690   8,044       260 / 0   58 / 0   513 / 0   9 / 0    0    all     proved       passed  409 + 14
+``mts_egress``        24,862   3,488       459 / 0   42 / 0   911 / 0   20 / 0   0    all     proved       passed  301 + 6
+``mts_ptp_clock``     127,021  17,323      70 / 0    40 / 0   408 / 0   12 / 0   0    all     proved       passed  701 + 27
+``mts_frer``          53,815   8,408       631 / 0   52 / 0   696 / 0   21 / 0   0    all     proved       -       447 + 14
+``mts_lookup``        47,625   9,664       340 / 0   51 / 0   547 / 0   20 / 0   0    all     proved       -       327 + 14
+``mts_gate_ctrl``     69,955   9,644       105 / 0   40 / 0   555 / 0   14 / 0   0    all     proved       passed  366 + 23
+``mts_ingress_port``  25,150   3,752       463 / 0   43 / 0   632 / 0   20 / 0   0    all     proved       -       179 + 8
+``mts_csr``           83,818   11,629      156 / 0   68 / 0   452 / 0   32 / 0   0    all     proved       -       384 + 24
+``mts_admission``     18,444   2,528       402 / 0   47 / 0   584 / 0   28 / 0   0    all     proved       -       156 + 8
+``mts_port``          62,768   8,891       418 / 0   45 / 0   856 / 0   29 / 0   0    all     proved       -       396 + 29
+``mts_gcl_store``     195,869  59,365      33 / 0    89 / 0   428 / 0   38 / 0   0    all     proved       passed  806 + 309
+``mts_gate_divider``  4,718    582         739 / 0   52 / 0   1034 / 0  38 / 0   0    all     proved       -       70 + 4
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
 
 Every row of both tables comes from one run of ``make synth`` and then ``make -j2 PNR_CORES=4 pnr``
-on a clean clone of commit ab362cc, which also counted the routed TMR copies of every unit that
+on a clean clone of commit fcc32e9, which also counted the routed TMR copies of every unit that
 holds them (TMR column). Recovery and removal are timed at every reset pin. In the bus gate list
 store the worst check at WC is the recovery of ``rst_n`` at a writer flop, at the end of a long
 buffer chain.
@@ -175,18 +175,18 @@ time.
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
 Unit                  Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Routed  Equivalence  TMR     Time (s)
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
-``mts_buffer``        11,874   55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       -       120 + 2
-``mts_cell_mgr``      13,962   11,339      142 / 0   48 / 0   457 / 0   14 / 0   0    all     proved       passed  144 + 3
-``mts_queue_mgr``     19,093   5,821       253 / 0   62 / 0   528 / 0   18 / 0   0    all     proved       passed  176 + 14
-``mts_egress``        30,308   4,197       431 / 0   39 / 0   899 / 0   18 / 0   0    all     proved       passed  233 + 14
-``mts_ptp_clock``     64,712   8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       passed  567 + 21
-``mts_lookup``        47,396   9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       -       415 + 19
-``mts_ingress_port``  33,692   5,049       501 / 0   36 / 0   632 / 0   19 / 0   0    all     proved       -       298 + 11
-``mts_csr``           47,104   6,460       356 / 0   54 / 0   559 / 0   28 / 0   0    all     proved       -       277 + 16
-``mts_admission``     16,471   2,288       522 / 0   45 / 0   640 / 0   23 / 0   0    all     proved       -       199 + 6
-``mts_gcl_store``     192,178  42,295      -7 / -7   91 / 0   395 / 0   31 / 0   0    all     proved       passed  749 + 185
-``mts_port``          76,020   10,779      388 / 0   35 / 0   846 / 0   22 / 0   0    all     proved       -       741 + 35
-``mts_gate_divider``  3,686    486         694 / 0   37 / 0   1003 / 0  38 / 0   0    all     proved       -       72 + 2
+``mts_buffer``        11,874   55,506      257 / 0   62 / 0   557 / 0   8 / 0    0    all     proved       -       111 + 3
+``mts_cell_mgr``      13,962   11,339      142 / 0   48 / 0   457 / 0   14 / 0   0    all     proved       passed  120 + 5
+``mts_queue_mgr``     19,093   5,821       253 / 0   62 / 0   528 / 0   18 / 0   0    all     proved       passed  171 + 13
+``mts_egress``        30,308   4,197       431 / 0   39 / 0   899 / 0   18 / 0   0    all     proved       passed  175 + 11
+``mts_ingress_port``  33,692   5,049       501 / 0   36 / 0   632 / 0   19 / 0   0    all     proved       -       210 + 9
+``mts_port``          75,449   10,692      402 / 0   58 / 0   849 / 0   26 / 0   0    all     proved       -       488 + 24
+``mts_ptp_clock``     64,712   8,917       162 / 0   46 / 0   454 / 0   17 / 0   0    all     proved       passed  360 + 17
+``mts_lookup``        47,396   9,643       441 / 0   56 / 0   597 / 0   22 / 0   0    all     proved       -       387 + 15
+``mts_admission``     16,471   2,288       522 / 0   45 / 0   640 / 0   23 / 0   0    all     proved       -       162 + 7
+``mts_csr``           47,104   6,460       356 / 0   54 / 0   559 / 0   28 / 0   0    all     proved       -       289 + 19
+``mts_gcl_store``     192,178  42,295      -7 / -7   91 / 0   395 / 0   31 / 0   0    all     proved       passed  799 + 246
+``mts_gate_divider``  3,686    486         694 / 0   37 / 0   1003 / 0  38 / 0   0    all     proved       -       63 + 2
 ====================  =======  ==========  ========  =======  ========  =======  ===  ======  ===========  ======  =========
 
 The payload rows come from the same run, and the port side is timed at 6,400 ps on its port clocks.
@@ -323,14 +323,14 @@ Top                       Cells      Area (um2)  Setup (WNS / TNS)  TMR copy che
 ``mts_switch_bus``        1,653,840  not read    -134.1 / -11,191   passed, every group three copies       ``make synth TOP=mts_switch_bus``
 ``mts_switch_bus``        1,654,243  330,832     -77.2 / -1,911.8   passed, every group three copies       ``make synth TOP=mts_switch_bus``
 ``mts_switch_payload``    1,058,624  249,138     -28.3 / -96.8      passed, every group three copies       ``make synth TOP=mts_switch_payload``
-``mts_switch_bus``        1,683,138  334,473     23.7 / 0           passed, every group three copies       ``make synth TOP=mts_switch_bus``
-``mts_switch_payload``    1,065,996  250,634     10.0 / 0           passed, every group three copies       ``make synth TOP=mts_switch_payload``
+``mts_switch_bus``        1,680,141  333,936     23.8 / 0           passed, every group three copies       ``make synth``
+``mts_switch_payload``    1,075,316  250,624     2.4 / 0            passed, every group three copies       ``make synth``
 ========================  =========  ==========  =================  =====================================  ======================================
 
-The last two rows are from the present RTL (commit f823df1), and both tops meet the period. The bus
+The last two rows are from the present RTL (commit fcc32e9), and both tops meet the period. The bus
 top's worst path runs from an egress selection's TMR head fields into its wire byte count
-(``s2_wire_bytes``), and the payload top's from ``s2_wire_bytes`` through the multiply by the byte
-time into ``s3_wire``. The two rows before them are from commit 2e159f5, where the bus top missed
+(``s2_wire_bytes``), and the payload top's from a queue head word of the queue manager into an
+egress selection's backlog addend (``backlog_addend``). The two rows before them are from commit 2e159f5, where the bus top missed
 in one gate engine copy, from a state bit of another copy through its voter into the next state on
 nets of up to 215 loads, and the payload top missed from a queue head word through its SECDED
 correction into the egress selections' committed descriptors (``commit_desc``).
@@ -548,18 +548,14 @@ Netlist                   Test                                  Result  Edges ch
 ========================  ====================================  ======  ==============================  ========  =================
 ``mts_cell_mgr`` routed   ``tb_cell_mgr``, seed 1, two resets   passed  109,195 cycles                  3         ``make pnr``
 ``mts_gate_ctrl`` routed  ``tb_gate_ctrl`` upsets, seed 1       passed  9,693 cycles in 8 instances     107       ``make gatesim``
-``mts_switch_bus``        top_smoke, seed 1                     passed  9,384 core and 17,605 port      79        ``make pnr``
-``mts_switch_payload``    top_payload_smoke, seed 1             passed  10,450 core and 12,252 port     78        ``make pnr``
+``mts_switch_bus``        top_smoke, seed 1                     passed  9,384 core and 17,605 port      106       ``make pnr``
+``mts_switch_payload``    top_payload_smoke, seed 1             passed  10,450 core and 12,252 port     88        ``make pnr``
 ========================  ====================================  ======  ==============================  ========  =================
 
-The cell manager row comes from the run of ``make pnr`` on commit ab362cc. In that run both top
-rows failed, first because the gate-level file list lacked two testbench files that the top
-testbench had since come to need, and then on the 900 s limit of a run, because the simulator kept
-the netlists on its slower forms for waits with iff. With both mended (commits 197dd00 and
-eb6947e, ``tools/tools.mk``) the top rows were run again by their own targets
-(``build/gatesim/TOP.result``) on the same netlists of that ``make synth`` (1,683,138 and 1,065,996
-cells), each with its eight frames matched by the C model and its pcap files passed by tshark. The
-gate control row is a routed netlist of an earlier RTL.
+The cell manager and top rows come from the run of ``make pnr`` on commit fcc32e9, the tops on
+the netlists of its ``make synth`` (1,680,141 and 1,075,316 cells), each with its eight frames
+matched by the C model and its pcap files passed by tshark. The gate control row is a routed
+netlist of an earlier RTL.
 
 On a netlist the testbench leaves out the checks that look inside
 the RTL (``MTS_NETLIST``): the delay from a release to its splice, the bit flips into the count
@@ -636,7 +632,7 @@ fails at its first upset, as the RTL run does.
 Misses and limits
 -----------------
 
-- Both full tops meet the period in synthesis with 23.7 ps (bus) and 10.0 ps (payload), which
+- Both full tops meet the period in synthesis with 23.8 ps (bus) and 2.4 ps (payload), which
   small changes elsewhere have been seen to undo.
 - The two variants of the cell manager take different layout settings (above).
 - The gate scheduler is laid out as its parts, with one gate control standing for all eight.
