@@ -19,7 +19,8 @@ reading of the RTL and the constraints against the specification after frame pre
 the other rows from 102 on from independent readings of their mends and of the specification, except
 row 126, which the full-size synthesis of the bus top found, and rows 127 to 131, which came from
 top-level and unit cases of the gate engine's checks and the list store's bounds and from the
-readings of their mends. The last column names the tests and runs that exist and says whether they pass. A top-level test passes
+readings of their mends. Rows 135 to 137 come from top-level cases of the transmit editor and of
+the change time, and rows 138 to 140 from the reading of the editor's mend and from its tests. The last column names the tests and runs that exist and says whether they pass. A top-level test passes
 unless it is on the known-failures list (dv/known_failures.txt), and the unit tests, make model and
 make formal were run on the committed design. A test marked planned does not exist yet.
 
@@ -1353,3 +1354,68 @@ make formal were run on the committed design. A test marked planned does not exi
      - The layout report runs the constraint checks and a unit fails on any finding, and synthesis
        fails on negative setup slack.
      - ``make pnr`` (every unit's ``constraints`` figure), ``make synth``.
+   * - 135
+     - A flush cut a copy whose last unread buffer word held only stored FCS bytes, for example a
+       74-byte copy on the bus with 72 bytes read. With its eight zero bytes the cut copy was longer
+       than its metadata length. The bus editor stopped feeding at the metadata word count and left
+       the closing word ahead of every later frame, and the payload composer closed the frame at the
+       metadata length and then began a second closing word, so in both variants the egress port
+       never sent again.
+     - high
+     - A frame ends only at its last stored word or at the closing word of its cut, and the zero
+       bytes of a cut copy stop at the end of the whole copy, edited and padded, so a cut copy is
+       never longer than the whole copy (Flush, step 2).
+     - tx_editor and tx_editor_cut_between (unit), top_flush_fcs_word, top_flush_cut_sweep,
+       top_flush_cut_start and their payload runs (pass).
+   * - 136
+     - Payload variant: copies waiting behind closed gates, a C-tagged copy of 65 bytes and then an
+       untagged one of 66 bytes, both with their R-TAG stripped and padded to 64 bytes. The second
+       started 12 transmit cycles after the first instead of 11, because the padding of the first
+       held up the second's first stored word, and the strip's short words then left the edit
+       buffer one word short of its release lead when the gap ended.
+     - medium
+     - Padding and the zero bytes of a cut come from the emits of the last words, and the next
+       frame's first stored word enters the composer in the cycle of the last emit of the frame
+       before, so a frame boundary costs the reader no cycle.
+     - tx_editor_short_pairs (unit), top_spacing and top_payload_spacing (pass).
+   * - 137
+     - Config change defined the change time against T0 with its fraction, while the design drops
+       the fraction. With ADMIN_BASE 0, ADMIN_CYCLE 1,000 ns and a first access cycle at
+       4,808.5 ns the text gave 14,000 ns and the design 13,000 ns.
+     - low
+     - The specification now defines T0 as the whole ns of that time, as the design has it. The
+       margin is then short of CHANGE_MARGIN by less than 1 ns.
+     - A directed case of gate_ctrl, and the change time check of top_repair_gates, which read the
+       fraction (pass).
+   * - 138
+     - Read from the mend of row 135: the release rule allowed one stored word per edited word plus
+       one for a strip, but the last edited word now waits for the last stored word, which can hold
+       only FCS bytes, so a stripped copy of 1,025 bytes takes 129 stored words for 127. The text
+       also still said that the closing word of a cut stands for eight zero bytes, and that every
+       frame ends at its last stored word, where a frame cut short at its source is filled with zero
+       bytes to its length.
+     - low
+     - Worked out for every length and R-TAG action: at most two stored words beyond one per edited
+       word, which the fill surplus after a pause pays, with two word times to spare. The comments
+       and doc/architecture.rst state it.
+     - tx_editor_release_pause (unit, a pause of RELEASE_WORDS word times after each commit from
+       an idle editor, pass).
+   * - 139
+     - Read from the mend of row 135: Flush did not say whether a cut copy keeps an inserted R-TAG
+       whose place, byte 16 after a C-tag, lies exactly at the end of the bytes read.
+     - low
+     - The specification now states that an inserted R-TAG belongs to a cut copy only when the
+       stored byte at its place was read, and that a stripped one loses only the bytes read.
+     - tx_editor_cut_between and top_flush_cut_sweep (pass).
+   * - 140
+     - Read from the tests of row 136: preemptible copies released behind closed gates, a plain copy
+       of 64 bytes and then one of 1,499 bytes with an R-TAG inserted. The second started 2 transmit
+       cycles later than back to back on the bus and up to 7 on the payload variant, because a
+       preemptible frame is released only with ``PRE_RELEASE_WORDS`` words in hand, and the
+       back-to-back rule did not say so.
+     - low
+     - The specification now states that a preemptible frame waits for the line only from its
+       release on, and that one committed while a short frame is on the line can start up to
+       ``PRE_RELEASE_EXTRA`` later than back to back.
+     - top_spacing_preemptible and top_payload_spacing_preemptible, which allow that lateness and
+       no early start (pass).

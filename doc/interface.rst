@@ -1995,7 +1995,7 @@ Admin accesses during COPY_BUSY                         They wait until the copy
 An admin list access and gate engine fetches            The fetches are served first, and the access
                                                         completes a fixed time after its grant
                                                         (Gate control list registers).
-CONFIG_CANCEL in the cycle of the swap, the first      The swap wins, and the cancel has no effect. A
+CONFIG_CANCEL in the cycle of the swap, the first       The swap wins, and the cancel has no effect. A
 cycle whose time is equal to or later than CT           cancel one cycle earlier clears PENDING, and
                                                         the swap does not happen.
 CONFIG_CANCEL and the cycle end of an extended cycle    A cancel whose access cycle is at or before the
