@@ -603,6 +603,24 @@ top_flush_cut_start             B with its first buffer word alone read: unedite
                                 bytes read of the R-TAG to be stripped.
 ==============================  ============================================================================
 
+Each test ran once in the simulator of ``make test`` in both variants, and each case also alone
+(``+cut_case=NAME``). On commit bc979f2, before the transmit editor ended frames at their last
+word, 50 of the 62 cases failed. On GMII the 74-byte B left as 76 bytes, its 70 data bytes, two
+zero bytes and the inverted FCS, so longer than the whole copy, and port 1 then sent nothing more,
+with the frame after the flush still missing 20 us later. On XGMII the 130-byte B left with the
+right bytes, and port 1 hung the same way. The 12 cases that passed there are the starts on GMII
+and the end cuts whose eight zero bytes fit inside the whole copy. With the mend (commits cf3d855 to
+2c8cd04) every case passes but the three of top_payload_flush_cut_start, which fail before the mend
+as well. In each, B's first word is read at the pins 4 cycles before the flush's first cycle, and B
+then leaves nothing on the line and counts in DROP_FLUSH. On GMII, with the read 8 cycles ahead,
+the word goes out with eight zero bytes and the inverted FCS. The interface specification cuts by
+the bytes read and drops a copy with nothing sent yet, but does not say from which cycle a first
+word that has been read has started into the transmit path, so the test takes the read as that
+start, and the test stands in dv/known_failures.txt until the specification settles it.
+top_drop_flush, top_repair_flush, top_uncorrectable_count_info and top_uncorrectable_chain pass in
+both variants with the check of cut copies above, as does top_payload_flush, before and after the
+mend.
+
 Hardening and bounds
 --------------------
 
