@@ -1821,8 +1821,8 @@ CMD.FLUSH, starts a flush. It runs in this order:
    ended ahead of its FCS, so a cut copy is never longer than the whole copy. An inserted R-TAG
    belongs to a cut copy only when the stored byte at its place (byte 12, or 16 after a C-tag) had
    been read, and of an R-TAG to be stripped only the bytes read are removed. A copy starts into
-   the transmit path only with its first buffer word, so a cut copy holds at least that word (8
-   bytes in the bus variant, 32 in the payload variant). For example, an unedited copy of 600
+   the transmit path only with its first buffer word, so a cut copy holds at least the bytes of
+   that word as edited (8 stored bytes in the bus variant, 32 in the payload variant). For example, an unedited copy of 600
    bytes whose first 96 bytes had been read leaves a frame of 108 bytes: those 96 bytes, eight zero
    bytes and the inverted FCS. An unedited copy of 74 bytes whose first 72 bytes had been read,
    its 70 data bytes and two of its FCS bytes, leaves 74 bytes: the 70 data bytes and the inverted
