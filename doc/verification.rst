@@ -1229,13 +1229,20 @@ slowest tests, its proofs and its lint cost about the same as on commit 0d0020c 
 on two cores, and its mutant step, which does the same work on every commit, took 52% more CPU.
 We take that run for a machine effect, which has not been explained.
 
+With the transmit editor's mends and their 15 new test runs, a clean clone of commit 94d3e41, run
+the same way with nothing else on the machine, passed every step with 323 tests passed, none failed
+and one on the known-failures list (top_payload_flush_cut_start). It took 23 minutes of wall time
+and 187.6 CPU minutes (formal 25.1, lint 3.8, test 154.5, mutants 4.1), over the budget of 150. The
+new runs take 10 of those minutes, and most other top-level tests cost about 1.5 to 2 times their
+CPU time in the run of commit 99c8da0.
+
 Mutants
 -------
 
 dv/mutants.tsv holds 30 deliberate one-line faults, each applied to a copy of the tree under
 BUILD/mutants and run against its unit test by ``make mutants``. The rows marked equivalent were
 proved with eqy, and ``make mutants-prove`` proves them again on the present RTL, outside
-continuous integration. The job takes the RTL as gold and the mutated copy as gate, with the
+continuous integration. Its last run, on commit 1980e1c, proved all six. The job takes the RTL as gold and the mutated copy as gate, with the
 row's own module as top, one partition per matched word and abc pdr as the engine. A row that
 needs more, such as unmatched state, has its settings in dv/mutants/ID.eqy. The two transmit
 reader rows m09 and m10 were proved again on their present lines, 67 partitions each in about

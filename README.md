@@ -106,18 +106,18 @@ core reset synchronizer lie outside every unit. They, and every path between uni
 ## Results
 
 Each figure below names the make target that measured it. The tests, proofs and mutants come from a
-run of `.ci/run` on a clean clone of commit ab362cc with an empty HOME, and the full-size synthesis,
-layout and cell manager gate-level figures from one run of `make synth` and then `make pnr` on a
-clean clone of the same commit, whose full-top gate-level runs were repeated on commit eb6947e (see
-their row). The coverage figures come from commit 39f7b2c. The throughput, latency and bound
-figures come from earlier runs of the named tests, which still pass on commit ab362cc but whose
+run of `.ci/run` on a clean clone of commit 94d3e41 with an empty HOME, and the full-size synthesis,
+layout and gate-level figures from one run of `make synth` and then `make pnr` on a clean clone of
+commit fcc32e9, whose RTL differs from the present one in comments only. The coverage figures come
+from commit 39f7b2c. The throughput, latency and bound
+figures come from earlier runs of the named tests, which still pass on commit 94d3e41 but whose
 figures were not read again, and those of frame preemption from runs during its integration
 (commits b07854c to c3bf222). Detail is in [doc/verification.rst](doc/verification.rst) and
 [doc/signoff.rst](doc/signoff.rst).
 
 | what | result | target |
 |---|---|---|
-| unit and top-level tests, both variants | 308 passed, 0 failed, none on the known-failures list (commit ab362cc) | `make test` |
+| unit and top-level tests, both variants | 323 passed, 0 failed, 1 on the known-failures list (commit 94d3e41) | `make test` |
 | bus throughput, 8 GMII ports at once, 64 / 512 / 1518 / 2000-byte frames back to back | 0.9999 / 1.0000 / 0.9999 / 1.0000 of line rate | `make test-top_line_rate_64` (and `_512`, `_1518`, `_2000`) |
 | bus latency, SFD in to SFD out, mean / max, same runs | 1,077 / 1,083 ns, 4,659 / 4,665 ns, 12,707 / 12,715 ns, 16,561 / 16,568 ns | the same |
 | payload throughput, 4 XGMII ports at once, 64 / 512 / 1518 / 2000-byte frames | 1.0000 / 0.9999 / 1.0000 / 0.9999 of the XGMII line rate with lane 0 starts | `make test-top_payload_line_rate_64` (and `_512`, `_1518`, `_2000`) |
@@ -132,7 +132,7 @@ figures were not read again, and those of frame preemption from runs during its 
 | line and branch coverage of rtl/, and cover points | 95.9% of lines, 98.1% of branches; all 288 cover point bins hit, none waived (commit 39f7b2c, with the list store testbench fix) | `make coverage` |
 | formal proofs: Hsiao, TMR, queue order, cell ownership, CDC order across resets, FRER bypass, lookup latency, admission settlement, egress fit rule, gate control progress and voting | all 10 pass, the bounded ones with their depth in doc/verification.rst | `make formal` |
 | planted faults (deliberate test bugs, each applied to a copy) | 30 rows: 23 killed, 6 proved equivalent, 1 waived with its reason; no row lies in the frame preemption units yet | `make mutants` |
-| CI on the same machine, clean clone of commit ab362cc, empty HOME, the full-size synthesis of both tops sharing the machine throughout | every step passed; 171.9 CPU minutes (install 0.1, formal 28.0, lint 4.2, elab 0.1, test 135.2, mutants 4.3) and 25 min wall, over the budget of 150 under that load | `.ci/run` |
+| CI on the 8-core machine, clean clone of commit 94d3e41, empty HOME, nothing else running | every step passed; 187.6 CPU minutes (install 0.0, formal 25.1, lint 3.8, elab 0.1, test 154.5, mutants 4.1) and 23 min wall, over the budget of 150 CPU minutes | `.ci/run` |
 | CI on the 8-core machine, clean clone of commit 99c8da0, empty HOME, one unit layout sharing the machine | every step passed; 108.7 CPU minutes (install 0.0, formal 16.6, lint 2.8, elab 0.1, test 86.1, mutants 3.1) and 14 min wall, against a budget of 150 CPU minutes and about 30 min | `.ci/run` |
 | CI on the same machine, clean clone of commit 0d0020c, a full-top synthesis sharing the machine in its first minutes | every step passed; 130.4 CPU minutes (test 94.4) and 18 min wall | `.ci/run` |
 | the same CI while layouts and coverage builds loaded the machine (load average 20 to 25) | every step passed, 154.5 CPU minutes and 30 min wall, over the budget | `.ci/run` |
@@ -143,11 +143,11 @@ figures were not read again, and those of frame preemption from runs during its 
 | longest express wait behind a preemptible remainder, a = 0 / 1 / 2 / 3 | payload 70 / 122 / 173 / 224 ns against B of 115 / 166 / 218 / 269 ns | `make test-top_payload_mm_block` |
 | latest preemptible octet after a Set-And-Hold-MAC boundary | 91 ns bus, 87 ns payload, against MM_HOLD_ADVANCE (1,210 ns and 240 ns at a = 0) | `make test-top_mm_hold`, `make test-top_payload_mm_hold` |
 | 802.1CB recovery models | both pass: 7,713,064 states in 92 s and 433,140 states in 8 s, 8 threads at a load average of about 20 (commit 3bead75) | `make model` |
-| full-size synthesis, slow corner, 1,876 ps | present RTL (commit ab362cc): bus 23.7 ps, 1,683,138 cells; payload 10.0 ps, 1,065,996 cells; no failing endpoint, every TMR copy kept apart in both | `make synth` |
-| synthesized full tops from unknown state | both netlists of commit ab362cc pass their smoke test, every frame as the model predicts, control outputs known after every reset (run again by their own targets on commit eb6947e, after the run of `make pnr` had failed them on a missing testbench file and then a time-out) | `make pnr` |
+| full-size synthesis, slow corner, 1,876 ps | present RTL (commit fcc32e9): bus 23.8 ps, 1,680,141 cells; payload 2.4 ps, 1,075,316 cells; no failing endpoint, every TMR copy kept apart in both | `make synth` |
+| synthesized full tops from unknown state | both netlists of commit fcc32e9 pass their smoke test, every frame as the model predicts, control outputs known after every reset | `make pnr` |
 | routed gate control, upset sweep (netlist of commit 9d7d5b4, not repeated on the present one) | all 1,194 state bits of one engine copy flipped over 12 runs, every upset outvoted with one mismatch cycle, gates and close times as the schedule model | `make gatesim` |
 | routed PTP clock, upset sweep (netlist of commit 9d7d5b4, not repeated on the present one) | all 606 count bits of the six copies flipped over 6 runs, time, stamps and corrections exact | `make gatesim` |
-| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants laid out on the present RTL (commit ab362cc), 26 runs: every net routed, every register clocked and every endpoint constrained, no router DRC violation, every routed netlist proved equal to its RTL, routed TMR copies kept apart in all 11 runs that hold them, no negative setup or hold slack but -6.7 ps of setup at one output of the payload gate list store, so `make pnr` fails | `make pnr` |
+| layout at 533 MHz, WC and BC corners, port sides at 125 MHz and 156.25 MHz, recovery and removal and the crossing bounds timed | every unit of both variants laid out on the present RTL (commit fcc32e9), 26 runs: every net routed, every register clocked and every endpoint constrained, no router DRC violation, every routed netlist proved equal to its RTL, routed TMR copies kept apart in all 11 runs that hold them, no negative setup or hold slack but -6.7 ps of setup at one output of the payload gate list store, so `make pnr` fails | `make pnr` |
 
 ## Known issues
 
@@ -177,7 +177,7 @@ weakness found in review, or a feature not yet built.
   (its 3.2 ms wait), releaseAdvance is checked for continuations only, and the top-level tests do
   not run under Verilator, whose coverage run has not been repeated on this RTL.
 - Both full-size tops meet the 533 MHz clock at the slow corner with little margin (`make synth`,
-  bus 23.7 ps, payload 10.0 ps). Synthesis stops improving a path once it meets the period, so
+  bus 23.8 ps, payload 2.4 ps). Synthesis stops improving a path once it meets the period, so
   many paths end just above it, and a change in one unit tips paths in others. In trials on the
   gate list store alone, a flop at its TMR event output left the payload top at -0.7 ps, and the
   shallower writer compare below left it at -18.0 ps and the bus top at -47.1 ps, on paths in
@@ -202,6 +202,9 @@ weakness found in review, or a feature not yet built.
   included, so the loop from a storage word back to itself through its load mux is checked against
   the port period rather than the write clock's period. That loop is one mux deep, far inside
   either bound, but the bound is wider than its reason.
+- CI misses its budget of 150 CPU minutes: commit 94d3e41 took 187.6 with nothing else on the
+  machine, 154.5 of them in `make test`, of which the 15 test runs added with the transmit editor's
+  mends take 10. Two cores need at least 94 minutes of wall time at that figure.
 - CI's CPU time varies between runs on the same machine. Commit 99c8da0 took 108.7 CPU minutes,
   but commit d0c83f9, of nearly the same tests, took 218.4, over the budget of 150, although its
   slowest tests and every other step cost about the same as on earlier commits when measured
@@ -300,6 +303,18 @@ weakness found in review, or a feature not yet built.
   the cycle of the registered hold. The C gate model counts hold times by the plain cycle time in
   an extended cycle, and no run of port_mm produces a flush-cut preemptible copy that stops at a
   cut in its zero bytes, whose acceptance rule is therefore not exercised.
+- Flush cuts: the specification does not say from which cycle a copy whose first buffer word has
+  been read counts as started into the transmit path. `make test-top_payload_flush_cut_start`
+  takes the read at the RAM pins, and the payload design drops such a copy, with nothing on the
+  line, when the flush starts 4 cycles after that read, so the test fails and is on the
+  known-failures list. The flush-cut tests aim the flush at a count of words read through the RAM
+  pins, with a margin of 3 cycles, and cannot see the rule that the line stays idle for the rest of
+  the whole copy's wire time, because the next copy comes from a frame received after the flush.
+  A copy that its source ends early, a metadata word in place of a stored word, is filled with zero
+  bytes to its whole length, which the specification does not describe.
+- The preemptible back-to-back runs (`make test-top_spacing_preemptible`, and its payload run)
+  accept any start up to `PRE_RELEASE_EXTRA` late, so a late start where no release wait can arise
+  passes them.
 - An error injected into the LINK RAM shows only at the next read of that word, which for a free
   list word can be long after.
 - Every RTL change of this release was read against the specification by an engineer who did not
@@ -318,7 +333,9 @@ weakness found in review, or a feature not yet built.
   now states and no test sends, and the delay of row 122's close times by a fetch return, which
   rests on reading. Rows 125 to 131 come from the latest repairs and their readings. Every fault
   there has its test but row 130, a bound that no test reaches, and row 131, which is not
-  mended, and the chain of late entries of row 128 is reached only by a run outside the suite.
+  mended, and the chain of late entries of row 128 is reached only by a run outside the suite. The
+  transmit editor's mends of flush-cut copies and back-to-back starts were read in the same way
+  (rows 135 to 140), and every fault found there has its test.
 - Coverage counts the cover points of dv/top/mts_tb_cover.sv from the counter block's event
   inputs, not from the top's pins and registers, and the FRER outcome points from the stream
   counters, so they show that each outcome happened, not each event. The coverage figures come
