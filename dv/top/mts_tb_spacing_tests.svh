@@ -69,8 +69,8 @@ function automatic int spacing_edited_length(spacing_copy_t copy);
 endfunction
 
 function automatic int spacing_wire_cycles(spacing_copy_t copy);
-  int wire_bytes = spacing_edited_length(copy) + 20;
-  return VARIANT == 0 ? wire_bytes : (wire_bytes + 7) / 8;
+  int length = spacing_edited_length(copy);
+  return VARIANT == 0 ? length + 20 : payload_wire_bytes(length) / 8;
 endfunction
 
 // The copy of a kind at its nth occurrence, so the lengths of a kind step through their range
